@@ -1,0 +1,334 @@
+package gmb_pkg;
+
+  // system sizes
+  localparam int unsigned CTRL_NUM = 8;
+  localparam int unsigned CTRL_IDX_W = 3;
+  localparam int unsigned LANES_PER_CTRL = 16;
+  localparam int unsigned LANE_IDX_W = 4;
+  localparam int unsigned MACRO_MAX = 128;
+  localparam int unsigned MACRO_IDX_W = 7;
+
+  // macro geometry
+  localparam int unsigned ADDR_W = 14;
+  localparam int unsigned DATA_W = 144;
+  localparam int unsigned ROW_W = 14;
+  localparam int unsigned COL_W = 3;
+  localparam int unsigned COL_MUX_LOG2_W = 2;
+  localparam int unsigned BIT_IDX_W = 8;
+  localparam int unsigned DEPTH_W = 15;
+  localparam int unsigned WIDTH_W = 8;
+  localparam int unsigned SPARE_MAX = 2;
+  localparam int unsigned SPARE_CNT_W = 2;
+  localparam int unsigned RL_W = 2;
+
+  // scrambling
+  localparam int unsigned SCR_ROW_BITS_MAX = 8;
+  localparam int unsigned SCR_ROW_SEL_W = 3;
+  localparam int unsigned SCR_ROW_BITS_W = 4;
+  localparam int unsigned SCR_COL_SEL_W = 2;
+
+  // power scheduling
+  localparam int unsigned WEIGHT_W = 8;
+  localparam int unsigned BUDGET_W = 16;
+  localparam int unsigned RANK_W = 7;
+
+  // programs
+  localparam int unsigned PROG_ELEMS = 8;
+  localparam int unsigned PROG_OPS = 6;
+  localparam int unsigned ELEM_IDX_W = 3;
+  localparam int unsigned ELEM_CNT_W = 4;
+  localparam int unsigned OP_IDX_W = 3;
+  localparam int unsigned OP_CNT_W = 3;
+  localparam int unsigned ELEM_ARG_W = 24;
+  localparam int unsigned WALK_W = 8;
+  localparam int unsigned PROG_WORD_W = 32;
+  localparam int unsigned PROG_IDX_W = 4;
+
+  // run timing, in run cycles
+  localparam int unsigned STAMP_W = 32;
+  localparam int unsigned STAMP_LOW_W = 4;
+  localparam int unsigned LANE_ISSUE_LAT = 2;
+  localparam int unsigned COMPARE_LAT = 5;
+
+  // registers and link words
+  localparam int unsigned REG_ADDR_W = 12;
+  localparam int unsigned REG_DATA_W = 32;
+  localparam int unsigned LOAD_IDX_W = 4;
+  localparam int unsigned LOAD_DATA_W = 32;
+  localparam int unsigned LOG_LEVEL_W = 8;
+  localparam logic [LOAD_IDX_W-1:0] LOAD_IDX_SETTINGS = 4'd8;
+  localparam logic [LOAD_IDX_W-1:0] LOAD_IDX_RANGE = 4'd9;
+
+  // fuse port
+  localparam int unsigned FUSE_ADDR_W = 8;
+  localparam int unsigned FUSE_DATA_W = 32;
+  localparam int unsigned FUSE_BIT_W = 5;
+
+  // reset values and identification
+  localparam logic [REG_DATA_W-1:0] REG_ID_VALUE = 32'h474D_4231;
+  localparam logic [31:0] IDCODE_DEFAULT = 32'h1B15_0001;
+
+  typedef enum logic [1:0] {
+    DIR_UP     = 2'd0,
+    DIR_DOWN   = 2'd1,
+    DIR_EITHER = 2'd2,
+    DIR_PAUSE  = 2'd3
+  } gmb_dir_e;
+
+  typedef enum logic [2:0] {
+    BG_SOLID      = 3'd0,
+    BG_CHECKER    = 3'd1,
+    BG_ROW_STRIPE = 3'd2,
+    BG_COL_STRIPE = 3'd3,
+    BG_WALK1      = 3'd4,
+    BG_WALK0      = 3'd5
+  } gmb_bg_e;
+
+  typedef enum logic [1:0] {
+    ALGO_MARCH_CM = 2'd0,
+    ALGO_MARCH_X  = 2'd1,
+    ALGO_PROG     = 2'd2
+  } gmb_algo_e;
+
+  // one March operation: read or write of the background or its complement
+  typedef struct packed {
+    logic write;
+    logic invert;
+  } gmb_op_t;
+
+  // program element word; ops[0] is the first operation, a pause element keeps its
+  // run-cycle count in arg
+  typedef struct packed {
+    logic [ELEM_ARG_W-1:0] arg;
+    logic [OP_CNT_W-1:0] op_count;
+    logic [2:0] reserved;
+    gmb_dir_e dir;
+  } gmb_elem_t;
+
+  typedef struct packed {
+    logic [ELEM_CNT_W-1:0] elem_count;
+    gmb_elem_t [PROG_ELEMS-1:0] elems;
+  } gmb_prog_t;
+
+  typedef struct packed {
+    logic [ROW_W-1:0] row_last;
+    logic [ROW_W-1:0] row_first;
+    logic [WALK_W-1:0] walk_passes;
+    logic either_down;
+    logic col_fast;
+    gmb_bg_e bg;
+  } gmb_settings_t;
+
+  typedef struct packed {
+    logic [SCR_ROW_BITS_W-1:0] row_bits;
+    logic [SCR_ROW_BITS_MAX-1:0][SCR_ROW_SEL_W-1:0] row_sel;
+    logic [SCR_ROW_BITS_MAX-1:0] row_inv;
+    logic [COL_W-1:0][SCR_COL_SEL_W-1:0] col_sel;
+    logic [COL_W-1:0] col_inv;
+  } gmb_scramble_t;
+
+  typedef struct packed {
+    logic [CTRL_IDX_W-1:0] ctrl;
+    logic [DEPTH_W-1:0] depth;
+    logic [WIDTH_W-1:0] width;
+    logic [COL_MUX_LOG2_W-1:0] col_mux_log2;
+    logic [SPARE_CNT_W-1:0] spare_rows;
+    logic [SPARE_CNT_W-1:0] spare_cols;
+    logic [RL_W-1:0] read_latency;
+    logic [WEIGHT_W-1:0] weight;
+    logic powerup;
+    logic [RANK_W-1:0] rank;
+    gmb_scramble_t scramble;
+  } gmb_macro_cfg_t;
+
+  // fail record as the lane pushes it
+  typedef struct packed {
+    logic [STAMP_W-1:0] stamp;
+    logic [ADDR_W-1:0] addr;
+    logic [ROW_W-1:0] row;
+    logic [COL_W-1:0] col;
+    logic [ELEM_IDX_W-1:0] elem;
+    logic [OP_IDX_W-1:0] op;
+    gmb_bg_e bg;
+    logic [WALK_W-1:0] walk;
+    logic [DATA_W-1:0] fail_bits;
+  } gmb_fail_t;
+
+  typedef struct packed {
+    logic [MACRO_IDX_W-1:0] macro;
+    gmb_fail_t fail;
+  } gmb_log_t;
+
+  // memory port request, used on the functional side, the test port and the window bus
+  typedef struct packed {
+    logic ce;
+    logic we;
+    logic [ADDR_W-1:0] addr;
+    logic [DATA_W-1:0] wdata;
+    logic [DATA_W-1:0] mask;
+  } gmb_mem_req_t;
+
+  typedef struct packed {
+    logic [SPARE_MAX-1:0] row_en;
+    logic [SPARE_MAX-1:0][ROW_W-1:0] row_addr;
+    logic [SPARE_MAX-1:0] col_en;
+    logic [SPARE_MAX-1:0][BIT_IDX_W-1:0] col_addr;
+  } gmb_repair_t;
+
+  // hub to wrapper link word
+  typedef struct packed {
+    logic run_clear;
+    logic run_en;
+    logic lane_start;
+    logic run_abort;
+    logic load_valid;
+    logic [LOAD_IDX_W-1:0] load_index;
+    logic [LOAD_DATA_W-1:0] load_data;
+    logic fail_credit;
+    logic repair_shift;
+    logic repair_capture;
+    logic repair_update;
+    logic repair_si;
+  } gmb_link_down_t;
+
+  // wrapper to hub link word
+  typedef struct packed {
+    logic fail_valid;
+    gmb_fail_t fail;
+    logic [STAMP_W-1:0] mark;
+    logic mark_inf;
+    logic fifo_low;
+    logic lane_busy;
+    logic lane_finish;
+    logic [STAMP_LOW_W-1:0] finish_low;
+    logic lane_fail;
+    logic repair_loaded;
+    logic repair_so;
+  } gmb_link_up_t;
+
+  // register block to run control
+  typedef struct packed {
+    logic start;
+    logic run_abort;
+    gmb_algo_e algo;
+    gmb_settings_t settings;
+    logic [MACRO_MAX-1:0] sel;
+    logic [BUDGET_W-1:0] budget;
+  } gmb_run_cmd_t;
+
+  typedef struct packed {
+    logic active;
+    logic stopped;
+    logic aborted;
+    logic [STAMP_W-1:0] cycles;
+    logic [CTRL_NUM-1:0] ctrl_busy;
+    logic [CTRL_NUM-1:0] ctrl_done;
+    logic [CTRL_NUM-1:0] ctrl_pass;
+    logic [MACRO_MAX-1:0] macro_done;
+    logic [MACRO_MAX-1:0] macro_fail;
+  } gmb_run_status_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [CTRL_IDX_W-1:0] ctrl;
+    logic [PROG_IDX_W-1:0] index;
+    logic [PROG_WORD_W-1:0] data;
+  } gmb_prog_wr_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [LOG_LEVEL_W-1:0] level;
+    gmb_log_t entry;
+  } gmb_log_head_t;
+
+  // bridge and register access status
+  typedef enum logic [1:0] {
+    ACC_READY   = 2'd0,
+    ACC_BUSY    = 2'd1,
+    ACC_ERROR   = 2'd2,
+    ACC_ABORTED = 2'd3
+  } gmb_acc_status_e;
+
+  // TAP instructions
+  localparam int unsigned IR_W = 4;
+  localparam logic [IR_W-1:0] IR_IDCODE = 4'h1;
+  localparam logic [IR_W-1:0] IR_REG_ACCESS = 4'h2;
+  localparam logic [IR_W-1:0] IR_STATUS = 4'h3;
+  localparam logic [IR_W-1:0] IR_LOG = 4'h4;
+  localparam logic [IR_W-1:0] IR_BYPASS = 4'hF;
+
+  // register map, byte addresses
+  localparam logic [REG_ADDR_W-1:0] REG_ID = 12'h000;
+  localparam logic [REG_ADDR_W-1:0] REG_CONFIG = 12'h004;
+  localparam logic [REG_ADDR_W-1:0] REG_RUN_CTRL = 12'h010;
+  localparam logic [REG_ADDR_W-1:0] REG_RUN_CFG = 12'h014;
+  localparam logic [REG_ADDR_W-1:0] REG_RUN_RANGE = 12'h018;
+  localparam logic [REG_ADDR_W-1:0] REG_BUDGET = 12'h01C;
+  localparam logic [REG_ADDR_W-1:0] REG_RUN_SEL0 = 12'h020;
+  localparam logic [REG_ADDR_W-1:0] REG_RUN_STATUS = 12'h030;
+  localparam logic [REG_ADDR_W-1:0] REG_RUN_CYCLES = 12'h034;
+  localparam logic [REG_ADDR_W-1:0] REG_ERR = 12'h038;
+  localparam logic [REG_ADDR_W-1:0] REG_MACRO_DONE0 = 12'h040;
+  localparam logic [REG_ADDR_W-1:0] REG_MACRO_FAIL0 = 12'h050;
+  localparam logic [REG_ADDR_W-1:0] REG_PROG_SEL = 12'h060;
+  localparam logic [REG_ADDR_W-1:0] REG_PROG_DATA = 12'h064;
+  localparam logic [REG_ADDR_W-1:0] REG_LOG_SEL = 12'h070;
+  localparam logic [REG_ADDR_W-1:0] REG_LOG_STATUS = 12'h074;
+  localparam logic [REG_ADDR_W-1:0] REG_LOG_POP = 12'h078;
+  localparam logic [REG_ADDR_W-1:0] REG_LOG_HEAD0 = 12'h080;
+  localparam logic [REG_ADDR_W-1:0] REG_CTRL_STATUS0 = 12'h0A0;
+
+  localparam int unsigned MACRO_WORDS = MACRO_MAX / REG_DATA_W;
+  localparam int unsigned LOG_HEAD_WORDS = 8;
+
+  // built-in programs
+  localparam gmb_elem_t ELEM_EITHER_W0 = '{arg: 24'h000002, op_count: 3'd1, reserved: '0, dir: DIR_EITHER};
+  localparam gmb_elem_t ELEM_UP_W0 = '{arg: 24'h000002, op_count: 3'd1, reserved: '0, dir: DIR_UP};
+  localparam gmb_elem_t ELEM_UP_R0_W1 = '{arg: 24'h00000C, op_count: 3'd2, reserved: '0, dir: DIR_UP};
+  localparam gmb_elem_t ELEM_UP_R1_W0 = '{arg: 24'h000009, op_count: 3'd2, reserved: '0, dir: DIR_UP};
+  localparam gmb_elem_t ELEM_DOWN_R0_W1 = '{arg: 24'h00000C, op_count: 3'd2, reserved: '0, dir: DIR_DOWN};
+  localparam gmb_elem_t ELEM_DOWN_R1_W0 = '{arg: 24'h000009, op_count: 3'd2, reserved: '0, dir: DIR_DOWN};
+  localparam gmb_elem_t ELEM_EITHER_R0 = '{arg: 24'h000000, op_count: 3'd1, reserved: '0, dir: DIR_EITHER};
+
+  localparam gmb_prog_t PROG_MARCH_CM = '{
+    elem_count: 4'd6,
+    elems: '{
+      gmb_elem_t'('0),
+      gmb_elem_t'('0),
+      ELEM_EITHER_R0,
+      ELEM_DOWN_R1_W0,
+      ELEM_DOWN_R0_W1,
+      ELEM_UP_R1_W0,
+      ELEM_UP_R0_W1,
+      ELEM_EITHER_W0
+    }
+  };
+
+  localparam gmb_prog_t PROG_MARCH_X = '{
+    elem_count: 4'd3,
+    elems: '{
+      gmb_elem_t'('0),
+      gmb_elem_t'('0),
+      gmb_elem_t'('0),
+      gmb_elem_t'('0),
+      gmb_elem_t'('0),
+      ELEM_UP_R1_W0,
+      ELEM_UP_R0_W1,
+      ELEM_UP_W0
+    }
+  };
+
+  // table lookups
+  function automatic int unsigned cfg_rows(gmb_macro_cfg_t cfg);
+    return int'(cfg.depth) >> cfg.col_mux_log2;
+  endfunction
+
+  function automatic int unsigned cfg_col_mux(gmb_macro_cfg_t cfg);
+    return 1 << cfg.col_mux_log2;
+  endfunction
+
+  function automatic int unsigned clog2_min1(int unsigned value);
+    return (value <= 2) ? 1 : $clog2(value);
+  endfunction
+
+endpackage
