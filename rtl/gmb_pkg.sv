@@ -49,6 +49,7 @@ package gmb_pkg;
   localparam int unsigned STAMP_LOW_W = 4;
   localparam int unsigned LANE_ISSUE_LAT = 2;
   localparam int unsigned COMPARE_LAT = 5;
+  localparam int unsigned FAIL_CREDITS = 2;
 
   // registers and link words
   localparam int unsigned REG_ADDR_W = 12;
@@ -158,6 +159,20 @@ package gmb_pkg;
     logic [MACRO_IDX_W-1:0] macro;
     gmb_fail_t fail;
   } gmb_log_t;
+
+  // operation leaving the issue stage, and the tag that follows it to the compare
+  typedef struct packed {
+    logic valid;
+    logic write;
+    logic invert;
+    logic [ELEM_IDX_W-1:0] elem;
+    logic [OP_IDX_W-1:0] op;
+    logic [ROW_W-1:0] row;
+    logic [COL_W-1:0] col;
+    logic [ADDR_W-1:0] addr;
+    gmb_bg_e bg;
+    logic [WALK_W-1:0] walk;
+  } gmb_issue_t;
 
   // memory port request, used on the functional side, the test port and the window bus
   typedef struct packed {
