@@ -707,6 +707,40 @@ The bridge is a four-phase request and acknowledge handshake. Each side waits af
 own reset for the other's level to return low. A system side that leaves reset and finds
 a request already high acknowledges it with ABORTED and does not perform it.
 
+Repair
+------
+
+The repair chain, the redundancy analyzer and the fuse controller are not built yet.
+Their rules are fixed here so that the units built now do not contradict them.
+
+* The chain passes through every wrapper with spares in macro order. Each segment has a
+  shift stage and an update stage, so the repair outputs never change while the chain
+  shifts. Shift stages are reset by ``rst_n`` only.
+* ``func_rst_n[c]`` clears the update stages and the loaded flags of controller c's
+  segments and starts a reload of those segments from the fuses. No other controller's
+  repair changes.
+* After ``rst_n`` the fuse controller reloads only segments marked not loaded, so a reset
+  of the test logic never changes a repair under a running owner.
+* At run start an analyzer loads the spares already in use and allocates only free ones.
+  A fail in a used spare column needs a free spare row, and a fail in a used spare row
+  needs a free spare column. A macro is reported unrepairable only when no assignment of
+  its free spares covers every logged fail.
+
+Power-up and online test (safety build)
+---------------------------------------
+
+These units are not built yet. Their rules are fixed here.
+
+* The power-up run starts only on controllers whose ``func_rst_n`` was asserted since the
+  last power-up run. A lone ``rst_n`` never starts it, so memories under a running owner
+  are never overwritten.
+* Every macro selected for the power-up run is stalled from reset until its own test has
+  finished, including while it waits for the scheduler.
+* An online window is ended by ``func_rst_n[c]`` or ``rst_n`` only after the engine has
+  restored every word of the window from its buffer. The owner stays stalled until then.
+  The engine's window state is reset only when ``rst_n`` and ``func_rst_n[c]`` are both
+  asserted.
+
 Hub to wrapper link
 -------------------
 

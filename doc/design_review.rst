@@ -1,0 +1,143 @@
+Design review
+=============
+
+The architecture was reviewed before design work started, by reviewers who had only the
+requirements and the plan. Each row gives a case that broke the plan, its severity, the
+change made and the test or run that covers it. A second set of cases was found later by
+reading the plan and the requirements. Rows whose covering test does not exist yet say
+so, and the known-issues list (``doc/known_issues.rst``) carries them.
+
+Plan review
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 30 22
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - Two lanes of one controller share a small log. Lane A fails on every read and stops
+       on the full log while lane B keeps running, so B's single fail lands among A's
+       entries at a place that depends on when the log is drained. The log cannot be
+       compared with an unbroken run.
+     - high
+     - One run clock enable stops every lane, pause counter and scheduler decision
+       together. Entries carry the run cycle of their compare, and each controller writes
+       its log in (stamp, macro) order.
+     - stop-and-resume tests with several failing lanes drained at random times, compared
+       entry by entry with the model (``make test``), and the Murphi models
+       ``dv/protocol/fail_path.m`` and ``dv/protocol/lane_pipe.m`` (``make model``)
+   * - With walking backgrounds over several passes, the last reads of a pass reach the
+       compare after the walking position has moved on, so a good macro fails at every
+       pass boundary.
+     - high
+     - The tag that follows each operation carries background and walking position, and
+       log fields come from the tag.
+     - walking 1 and walking 0 tests over several passes at read latency 1 and 2
+   * - Soft repair gives spare row 0 to row 10. A retest then needs a spare row for row 40,
+       and the analyzer hands out spare row 0 again and calls the macro repairable.
+     - high
+     - At run start the analyzer loads the spares already in use and allocates only free
+       ones.
+     - not built yet (repair)
+   * - A mode without logging dropped miscompares, which breaks the rule that every
+       miscompare is logged.
+     - medium
+     - Every run logs. The power-up run raises the safety error line at the first fail so
+       that the log can be drained over APB.
+     - not built yet (safety build)
+   * - A system reset while ``tck`` is parked drops the acknowledge that the TCK side is
+       waiting for, and the TAP side hangs.
+     - high
+     - A system side that leaves reset with a request already high acknowledges it with
+       ABORTED and does not perform it. Each side waits for the other's level to return
+       low after its own reset.
+     - access unit tests with ``rst_n`` in mid-transfer, ``tck`` running and parked, and an
+       access right after each reset
+   * - With transparent reads running ahead of writes, a coupling fault from word p to
+       word p + 1 is excited after the victim was read and then overwritten.
+     - high
+     - A prediction pass copies the window into a buffer, and the transparent March runs
+       in strict order with each read and write back to back.
+     - not built yet (online test)
+   * - A reset of the test logic alone during an online window leaves part of the window
+       complemented while the owner keeps running.
+     - high
+     - The online engine and its buffer are not reset by ``rst_n``. The engine restores the
+       window before it releases it.
+     - not built yet (online test)
+   * - First-fit by test length on a mix of two long light macros and many heavy ones
+       finishes at 1.5 times the lower bound.
+     - high
+     - The table generator computes a start rank for the reset budget by simulating the
+       start rule, and the power-up run starts macros in rank order.
+     - not built yet (power-up rank)
+   * - Fail FIFOs sized for every read in flight come to about 200,000 flops at full size.
+     - medium
+     - Reads in flight stop with the run clock, so a FIFO only covers the stop latency and
+       is as wide as its own macro.
+     - full-table synthesis (not run yet)
+   * - The analyzer's must-repair cascade does not fit one cycle at 425 MHz.
+     - high
+     - A stage outside the loop extracts the failing columns, the loop makes one
+       allocation per cycle, and an input queue absorbs the cascade.
+     - not built yet (repair)
+   * - Collars inside one central block need about 121,000 ports and route every
+       functional access through the block twice.
+     - medium
+     - Each macro has a wrapper placed beside it that holds the collar and the lane, and
+       meets the hub on a narrow link.
+     - full-table elaboration (``make lint``, ``make elab``)
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 30 22
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - Two lanes of one controller fail on every read of the final element. Their fail
+       FIFOs fill and the run clock stops. If FIFO pops and the merge moved only in run
+       cycles, draining the log would never let them move again, and the run would hang.
+     - high
+     - Slots, merges, credits, FIFO pops and log writes move on every ``clk`` cycle. Only
+       issue, compare and FIFO pushes wait for run cycles.
+     - stop-and-resume test with two lanes failing on every read and a small log
+   * - A reset of the test logic alone in the safety build restarts the power-up test and
+       overwrites memories whose owners are running.
+     - high
+     - The power-up test starts only on controllers whose functional reset was also
+       asserted (specification rule, safety build).
+     - not built yet (safety build)
+   * - One controller held in functional reset zeroes the repair chain for every segment
+       behind it, so other controllers load no repair.
+     - high
+     - Shift stages are reset by ``rst_n`` only. ``func_rst_n[c]`` clears the update stage
+       and the loaded flag and starts a reload of that controller's segments
+       (specification rule).
+     - not built yet (repair)
+   * - A macro waiting for its turn in the power-up run is open to its owner, which writes
+       boot data that the test later overwrites.
+     - high
+     - A selected macro is stalled from the start of the run (pending included) until its
+       own test has finished. For the power-up run the stall holds from reset.
+     - software runs: functional traffic test during a run; power-up: not built yet
+   * - A functional reset in the middle of an online window resets the window buffer and
+       leaves complemented words in the memory.
+     - high
+     - A functional reset during a window is an abort request. The owner stays stalled
+       while the window is restored from the buffer (specification rule).
+     - not built yet (online test)
+   * - A fail in a spare column already in use is called unrepairable although a free
+       spare row covers it.
+     - medium
+     - A fail in a used spare column needs a free spare row, and a fail in a used spare
+       row a free spare column. The macro is unrepairable only when no free spare covers
+       it (specification rule).
+     - not built yet (repair)
