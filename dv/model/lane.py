@@ -1,0 +1,186 @@
+from dataclasses import dataclass
+
+from .background import Backgrounds
+from .memory import UndefinedRead
+from .program import DIR_DOWN, DIR_EITHER, walk_passes
+
+ISSUE_LATENCY = 2
+COMPARE_LATENCY = 5
+FINISH_LATENCY = 6
+
+
+@dataclass(frozen=True)
+class Segment:
+    offset: int
+    length: int
+    elem: int
+    element: object
+    walk: int
+    down: bool
+
+    @property
+    def is_pause(self):
+        return self.element.is_pause
+
+
+@dataclass(frozen=True)
+class Fail:
+    stamp: int
+    addr: int
+    row: int
+    col: int
+    elem: int
+    op: int
+    walk: int
+    fail_bits: int
+
+
+@dataclass(frozen=True)
+class Access:
+    cycle: int
+    write: bool
+    addr: int
+    row: int
+    col: int
+    elem: int
+    op: int
+    walk: int
+    data: int
+
+
+class LanePlan:
+    """Operation sequence of one macro for one run, in run cycles from the first issue."""
+
+    def __init__(self, macro, program, bg, walk_setting, col_fast, either_down, row_first, row_last):
+        self.macro = macro
+        self.program = tuple(program)
+        self.bg = bg
+        self.order = macro.order(row_first, row_last, col_fast)
+        self.passes = walk_passes(bg, walk_setting, macro.width)
+        self.walk_positions = range(self.passes) if bg in (4, 5) else (0,)
+
+        words = len(self.order)
+        segments = []
+        offset = 0
+        for walk in self.walk_positions:
+            for elem, element in enumerate(self.program):
+                if element.is_pause:
+                    length = element.cycles
+                    down = False
+                else:
+                    length = words * len(element.ops)
+                    down = element.dir == DIR_DOWN or (element.dir == DIR_EITHER and either_down)
+                if length:
+                    segments.append(Segment(offset, length, elem, element, walk, down))
+                offset += length
+        self.segments = segments
+        self.length = offset
+
+    @property
+    def words(self):
+        return len(self.order)
+
+    @property
+    def operations(self):
+        return sum(s.length for s in self.segments if not s.is_pause)
+
+    def last_issue(self, start):
+        """Run cycle of the last operation or pause cycle, s + 1 when nothing issues."""
+        return start + ISSUE_LATENCY - 1 + self.length
+
+    def finish(self, start):
+        return self.last_issue(start) + self.macro.read_latency + FINISH_LATENCY
+
+    def accesses(self, start=0):
+        """Every operation in issue order with its run cycle and data."""
+        backgrounds = Backgrounds(self.bg, self.macro.width, self.macro.col_mux)
+        mask = self.macro.width_mask
+        first_issue = start + ISSUE_LATENCY
+        for segment in self.segments:
+            if segment.is_pause:
+                continue
+            cycle = first_issue + segment.offset
+            order = reversed(self.order) if segment.down else self.order
+            for row, col, addr in order:
+                base = backgrounds.word(row, col, segment.walk)
+                for op_index, op in enumerate(segment.element.ops):
+                    data = base ^ mask if op.invert else base
+                    yield Access(cycle, op.write, addr, row, col, segment.elem, op_index, segment.walk, data)
+                    cycle += 1
+
+    def run(self, memory, start, clk_offset=0):
+        """Apply the lane to memory and return its fails in stamp order."""
+        if memory.fault_free:
+            return self._run_independent(memory, start)
+        return self._run_in_order(memory, start, clk_offset)
+
+    def _run_in_order(self, memory, start, clk_offset):
+        backgrounds = Backgrounds(self.bg, self.macro.width, self.macro.col_mux)
+        mask = self.macro.width_mask
+        stamp_delay = self.macro.read_latency + COMPARE_LATENCY
+        first_issue = start + ISSUE_LATENCY
+        write = memory.write
+        read = memory.read
+        fails = []
+        for segment in self.segments:
+            if segment.is_pause:
+                continue
+            ops = [(op.write, mask if op.invert else 0, k) for k, op in enumerate(segment.element.ops)]
+            walk = segment.walk
+            elem = segment.elem
+            cycle = first_issue + segment.offset
+            order = reversed(self.order) if segment.down else self.order
+            for row, col, addr in order:
+                base = backgrounds.word(row, col, walk)
+                for is_write, invert, k in ops:
+                    data = base ^ invert
+                    if is_write:
+                        write(addr, data, clk_offset + cycle)
+                    else:
+                        got = read(addr, clk_offset + cycle)
+                        if got != data:
+                            fails.append(Fail(cycle + stamp_delay, addr, row, col, elem, k, walk, got ^ data))
+                    cycle += 1
+        return fails
+
+    def _run_independent(self, memory, start):
+        # without faults every word is independent, so the lane runs word by word and
+        # each compare is given the cycle it has in the issue order
+        backgrounds = Backgrounds(self.bg, self.macro.width, self.macro.col_mux)
+        mask = self.macro.width_mask
+        stamp_delay = self.macro.read_latency + COMPARE_LATENCY
+        first_issue = start + ISSUE_LATENCY
+        last_position = len(self.order) - 1
+
+        steps = []
+        for segment in self.segments:
+            if segment.is_pause:
+                continue
+            ops = tuple((op.write, mask if op.invert else 0, k) for k, op in enumerate(segment.element.ops))
+            steps.append((first_issue + segment.offset, len(ops), segment.down, segment.walk, segment.elem, ops))
+
+        fails = []
+        for position, (row, col, addr) in enumerate(self.order):
+            value, known = memory.peek(addr)
+            written = False
+            for base_cycle, op_count, down, walk, elem, ops in steps:
+                base = backgrounds.word(row, col, walk)
+                for is_write, invert, k in ops:
+                    data = base ^ invert
+                    if is_write:
+                        value = data
+                        known = mask
+                        written = True
+                    elif value != data or known != mask:
+                        index = last_position - position if down else position
+                        cycle = base_cycle + index * op_count + k
+                        if known != mask:
+                            raise UndefinedRead(
+                                f"{self.macro.name}: read of address {addr} in run cycle {cycle} "
+                                f"returns undefined bits {mask & ~known:#x}"
+                            )
+                        fails.append(Fail(cycle + stamp_delay, addr, row, col, elem, k, walk, value ^ data))
+            if written:
+                memory.write(addr, value)
+        fails.sort(key=lambda fail: fail.stamp)
+        return fails

@@ -1,0 +1,84 @@
+from dataclasses import dataclass, fields
+
+# gmb_log_t from the least significant field up
+LOG_LAYOUT = (
+    ("fail_bits", 144),
+    ("walk", 8),
+    ("bg", 3),
+    ("op", 3),
+    ("elem", 3),
+    ("col", 3),
+    ("row", 14),
+    ("addr", 14),
+    ("stamp", 32),
+    ("macro", 7),
+)
+LOG_BITS = sum(width for _, width in LOG_LAYOUT)
+
+
+@dataclass(frozen=True)
+class LogEntry:
+    macro: int
+    stamp: int
+    addr: int
+    row: int
+    col: int
+    elem: int
+    op: int
+    bg: int
+    walk: int
+    fail_bits: int
+
+    def pack(self):
+        """The entry as the packed gmb_log_t, 231 bits."""
+        value = 0
+        shift = 0
+        for name, width in LOG_LAYOUT:
+            value |= (getattr(self, name) & ((1 << width) - 1)) << shift
+            shift += width
+        return value
+
+    @classmethod
+    def unpack(cls, value):
+        values = {}
+        shift = 0
+        for name, width in LOG_LAYOUT:
+            values[name] = (value >> shift) & ((1 << width) - 1)
+            shift += width
+        return cls(**values)
+
+    def head_words(self):
+        """LOG_HEAD0 to LOG_HEAD7 while this entry is the head."""
+        fail = self.fail_bits
+        return [
+            1 | (self.macro << 1) | (self.elem << 8) | (self.op << 11) | (self.bg << 14) | (self.walk << 24),
+            self.row | (self.col << 14) | (self.addr << 18),
+            self.stamp & 0xFFFF_FFFF,
+            fail & 0xFFFF_FFFF,
+            (fail >> 32) & 0xFFFF_FFFF,
+            (fail >> 64) & 0xFFFF_FFFF,
+            (fail >> 96) & 0xFFFF_FFFF,
+            (fail >> 128) & 0xFFFF,
+        ]
+
+    @classmethod
+    def from_head_words(cls, words):
+        head0, head1, stamp = words[0], words[1], words[2]
+        fail = 0
+        for k, word in enumerate(words[3:8]):
+            fail |= word << (32 * k)
+        return cls(
+            macro=(head0 >> 1) & 0x7F,
+            stamp=stamp,
+            addr=(head1 >> 18) & 0x3FFF,
+            row=head1 & 0x3FFF,
+            col=(head1 >> 14) & 7,
+            elem=(head0 >> 8) & 7,
+            op=(head0 >> 11) & 7,
+            bg=(head0 >> 14) & 7,
+            walk=(head0 >> 24) & 0xFF,
+            fail_bits=fail,
+        )
+
+    def as_dict(self):
+        return {f.name: getattr(self, f.name) for f in fields(self)}

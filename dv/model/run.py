@@ -1,0 +1,224 @@
+from dataclasses import dataclass, field
+
+from .lane import LanePlan
+from .log import LogEntry
+from .memory import MacroMemory
+from .program import ALGO_PROG, MARCH_CM, program_for
+from .schedule import run_end, schedule
+from .table import CTRL_NUM, MACRO_MAX
+
+ROW_MASK = 0x3FFF
+
+
+@dataclass(frozen=True)
+class RunSettings:
+    algo: int = 0
+    bg: int = 0
+    walk_passes: int = 0
+    col_fast: bool = False
+    either_down: bool = False
+    row_first: int = 0
+    row_last: int = ROW_MASK
+    budget: int = 0xFFFF
+    select: frozenset = frozenset()
+    programs: object = None
+
+    @classmethod
+    def from_registers(cls, run_cfg=0, run_range=0x3FFF_0000, budget=0xFFFF, run_sel=(0, 0, 0, 0), programs=None):
+        select = frozenset(
+            32 * word_index + bit
+            for word_index, word in enumerate(run_sel)
+            for bit in range(32)
+            if (word >> bit) & 1
+        )
+        return cls(
+            algo=run_cfg & 3,
+            bg=(run_cfg >> 2) & 7,
+            walk_passes=(run_cfg >> 5) & 0xFF,
+            col_fast=bool((run_cfg >> 13) & 1),
+            either_down=bool((run_cfg >> 14) & 1),
+            row_first=run_range & ROW_MASK,
+            row_last=(run_range >> 16) & ROW_MASK,
+            budget=budget & 0xFFFF,
+            select=select,
+            programs=programs,
+        )
+
+    def run_cfg(self):
+        return (
+            self.algo
+            | (self.bg << 2)
+            | ((self.walk_passes & 0xFF) << 5)
+            | (int(self.col_fast) << 13)
+            | (int(self.either_down) << 14)
+        )
+
+    def run_range(self):
+        return (self.row_first & ROW_MASK) | ((self.row_last & ROW_MASK) << 16)
+
+    def run_sel(self):
+        words = [0, 0, 0, 0]
+        for index in self.select:
+            words[index // 32] |= 1 << (index % 32)
+        return words
+
+    def check(self):
+        if self.algo == 3:
+            raise ValueError("ALGO 3 is refused (BAD_VALUE)")
+        if self.bg in (6, 7):
+            raise ValueError(f"BG {self.bg} is refused (BAD_VALUE)")
+        if self.row_first > self.row_last:
+            raise ValueError("START with ROW_FIRST above ROW_LAST is refused (BAD_VALUE)")
+        if not 0 <= self.budget <= 0xFFFF:
+            raise ValueError("BUDGET is 16 bits")
+        if not 0 <= self.walk_passes <= 0xFF:
+            raise ValueError("WALK_PASSES is 8 bits")
+
+    def program(self, ctrl):
+        if self.algo != ALGO_PROG or self.programs is None:
+            return program_for(self.algo)
+        words = self.programs.get(ctrl) if isinstance(self.programs, dict) else self.programs
+        return program_for(self.algo, words)
+
+
+@dataclass
+class MacroSetup:
+    faults: tuple = ()
+    initial: object = None
+    repair: object = None
+    initial_write_clk: int = 0
+
+
+@dataclass
+class RunResult:
+    settings: RunSettings
+    link_stages: int
+    logs: dict
+    lanes: dict
+    plans: dict
+    memories: dict
+    run_cycles: int
+    macro_done: frozenset
+    macro_fail: frozenset
+    ctrl_done: tuple
+    ctrl_pass: tuple
+    ctrl_done_cycle: dict
+    clk_limit: object = None
+    fails: dict = field(default_factory=dict)
+
+    def entries(self):
+        return [entry for ctrl in range(CTRL_NUM) for entry in self.logs[ctrl]]
+
+    def macro_done_words(self):
+        return _words(self.macro_done)
+
+    def macro_fail_words(self):
+        return _words(self.macro_fail)
+
+    def ctrl_pass_bits(self):
+        return sum(int(p) << c for c, p in enumerate(self.ctrl_pass))
+
+    def ctrl_done_bits(self):
+        return sum(int(d) << c for c, d in enumerate(self.ctrl_done))
+
+
+def _words(indices):
+    words = [0, 0, 0, 0]
+    for index in indices:
+        words[index // 32] |= 1 << (index % 32)
+    return words
+
+
+def run(table, settings, link_stages=1, setups=None, clk_offset=0):
+    """Predict one unaborted run.
+
+    clk_offset is the clk cycle of run cycle 0 on the time base of each setup's
+    initial_write_clk, and is used only by retention faults.
+    """
+    settings.check()
+    if not 0 <= link_stages <= 3:
+        raise ValueError("LINK_STAGES is 0 to 3")
+    setups = setups or {}
+    selected = sorted(index for index in settings.select if 0 <= index < min(len(table), MACRO_MAX))
+
+    plans = {}
+    for index in selected:
+        macro = table[index]
+        plans[index] = LanePlan(
+            macro,
+            settings.program(macro.ctrl),
+            settings.bg,
+            settings.walk_passes,
+            settings.col_fast,
+            settings.either_down,
+            settings.row_first,
+            settings.row_last,
+        )
+    lanes = schedule(plans, settings.budget, link_stages)
+
+    memories = {}
+    fails = {}
+    logs = {ctrl: [] for ctrl in range(CTRL_NUM)}
+    for index in selected:
+        setup = setups.get(index, MacroSetup())
+        memory = MacroMemory(
+            table[index],
+            faults=setup.faults,
+            initial=setup.initial,
+            repair=setup.repair,
+            initial_write_clk=setup.initial_write_clk,
+        )
+        fails[index] = plans[index].run(memory, lanes[index].start, clk_offset)
+        memories[index] = memory
+        for fail in fails[index]:
+            logs[table[index].ctrl].append(
+                LogEntry(
+                    macro=index,
+                    stamp=fail.stamp,
+                    addr=fail.addr,
+                    row=fail.row,
+                    col=fail.col,
+                    elem=fail.elem,
+                    op=fail.op,
+                    bg=settings.bg,
+                    walk=fail.walk,
+                    fail_bits=fail.fail_bits,
+                )
+            )
+    for entries in logs.values():
+        entries.sort(key=lambda entry: (entry.stamp, entry.macro))
+
+    macro_fail = frozenset(index for index in selected if fails[index])
+    ctrl_pass = []
+    ctrl_done_cycle = {}
+    for ctrl in range(CTRL_NUM):
+        own = [index for index in selected if table[index].ctrl == ctrl]
+        ctrl_pass.append(not any(index in macro_fail for index in own))
+        ctrl_done_cycle[ctrl] = max((lanes[index].weight_return for index in own), default=None)
+
+    return RunResult(
+        settings=settings,
+        link_stages=link_stages,
+        logs=logs,
+        lanes=lanes,
+        plans=plans,
+        memories=memories,
+        run_cycles=run_end(lanes),
+        macro_done=frozenset(selected),
+        macro_fail=macro_fail,
+        ctrl_done=(True,) * CTRL_NUM,
+        ctrl_pass=tuple(ctrl_pass),
+        ctrl_done_cycle=ctrl_done_cycle,
+        clk_limit=_clk_limit(table, plans),
+        fails=fails,
+    )
+
+
+def _clk_limit(table, plans):
+    """Run start to ctrl_done in clk cycles, given only for one March C- macro at RL 2."""
+    if len(plans) != 1:
+        return None
+    (index, plan), = plans.items()
+    if plan.program != MARCH_CM or plan.passes != 1 or table[index].read_latency != 2:
+        return None
+    return 10 * plan.words + 32
