@@ -1,0 +1,390 @@
+-- fail entries of two lanes of one controller, from the fail FIFOs over the credit
+-- link into the merge and the log, drained by software pops
+
+const
+  LANES: 2;
+  RUN_LEN_MAX: 3;
+  STAMP_MAX: RUN_LEN_MAX;
+  FIFO_DEPTH: 2;
+  FAIL_CREDITS: 2;
+  LOG_DEPTH: 2;
+  LINK_WORDS: FAIL_CREDITS + 1;
+
+type
+  lane_t: 0..LANES-1;
+  stamp_t: 0..STAMP_MAX;
+  cycle_t: 0..RUN_LEN_MAX;
+  offset_t: 0..2;
+  fifo_count_t: 0..FIFO_DEPTH;
+  credit_t: 0..FAIL_CREDITS;
+  link_count_t: 0..LINK_WORDS;
+  log_count_t: 0..LOG_DEPTH;
+
+  entry_t: record
+    stamp: stamp_t;
+    macro: lane_t;
+  end;
+
+  -- up word; a word without an entry only carries the mark
+  word_t: record
+    has_entry: boolean;
+    stamp: stamp_t;
+    mark: stamp_t;
+    mark_inf: boolean;
+  end;
+
+  lane_state_t: record
+    -- wrapper
+    cycle: cycle_t;
+    has_pushed: boolean;
+    last_pushed: stamp_t;
+    fifo: array [0..FIFO_DEPTH-1] of stamp_t;
+    fifo_count: fifo_count_t;
+    credits: credit_t;
+    -- link, both directions
+    link: array [0..LINK_WORDS-1] of word_t;
+    link_count: link_count_t;
+    credits_back: credit_t;
+    -- hub
+    slots: array [0..FAIL_CREDITS-1] of stamp_t;
+    slot_count: credit_t;
+    hub_mark: stamp_t;
+    hub_mark_inf: boolean;
+    -- scoreboard
+    generated: array [stamp_t] of boolean;
+    logged: array [stamp_t] of boolean;
+  end;
+
+var
+  lanes: array [lane_t] of lane_state_t;
+  log: array [0..LOG_DEPTH-1] of entry_t;
+  log_count: log_count_t;
+  has_written: boolean;
+  last_written: entry_t;
+
+-- lane 1 is one run cycle shorter, so the lanes finish apart
+function run_len(lane: lane_t): cycle_t;
+begin
+  if lane = 0 then
+    return RUN_LEN_MAX;
+  else
+    return RUN_LEN_MAX - 1;
+  endif;
+end;
+
+function lane_done(lane: lane_t): boolean;
+begin
+  return lanes[lane].cycle = run_len(lane);
+end;
+
+function run_busy(): boolean;
+begin
+  return exists lane: lane_t do !lane_done(lane) endexists;
+end;
+
+-- a full FIFO stops the run clock; the exact stop margin is in lane_pipe.m
+function fifo_low(lane: lane_t): boolean;
+begin
+  return lanes[lane].fifo_count = FIFO_DEPTH;
+end;
+
+function lane_mark_inf(lane: lane_t): boolean;
+begin
+  return lanes[lane].fifo_count = 0 & lane_done(lane);
+end;
+
+function lane_mark(lane: lane_t): stamp_t;
+begin
+  if lanes[lane].fifo_count > 0 then
+    return lanes[lane].fifo[0];
+  else
+    return lanes[lane].cycle;
+  endif;
+end;
+
+function entry_before(a: entry_t; b: entry_t): boolean;
+begin
+  return a.stamp < b.stamp | (a.stamp = b.stamp & a.macro < b.macro);
+end;
+
+function links_in_flight(lane: lane_t): credit_t;
+var count: 0..LINK_WORDS;
+begin
+  count := 0;
+  for index: 0..LINK_WORDS-1 do
+    if index < lanes[lane].link_count then
+      if lanes[lane].link[index].has_entry then
+        count := count + 1;
+      endif;
+    endif;
+  endfor;
+  return count;
+end;
+
+procedure clear_run();
+begin
+  for lane: lane_t do
+    lanes[lane].cycle := 0;
+    lanes[lane].has_pushed := false;
+    undefine lanes[lane].last_pushed;
+    undefine lanes[lane].fifo;
+    lanes[lane].fifo_count := 0;
+    lanes[lane].credits := FAIL_CREDITS;
+    undefine lanes[lane].link;
+    lanes[lane].link_count := 0;
+    lanes[lane].credits_back := 0;
+    undefine lanes[lane].slots;
+    lanes[lane].slot_count := 0;
+    -- run_clear reaches the wrapper long before run cycle 0, so the hub has seen mark 0
+    lanes[lane].hub_mark := 0;
+    lanes[lane].hub_mark_inf := false;
+    for stamp: stamp_t do
+      lanes[lane].generated[stamp] := false;
+      lanes[lane].logged[stamp] := false;
+    endfor;
+  endfor;
+  undefine log;
+  log_count := 0;
+  has_written := false;
+  undefine last_written;
+end;
+
+startstate "run_clear"
+  clear_run();
+endstartstate;
+
+-- run cycle: every running lane may push one entry stamped with this cycle or the next
+ruleset offset0: offset_t; offset1: offset_t do
+  rule "run cycle"
+    run_busy()
+    & !(exists lane: lane_t do fifo_low(lane) endexists)
+    & (offset0 = 0 | !lane_done(0))
+    & (offset1 = 0 | !lane_done(1))
+  ==>
+  var offset: offset_t;
+      stamp: stamp_t;
+  begin
+    for lane: lane_t do
+      if !lane_done(lane) then
+        if lane = 0 then
+          offset := offset0;
+        else
+          offset := offset1;
+        endif;
+        if offset != 0 then
+          stamp := lanes[lane].cycle + offset - 1;
+          -- entries of one lane carry rising stamps
+          if !lanes[lane].has_pushed | stamp > lanes[lane].last_pushed then
+            assert lanes[lane].fifo_count < FIFO_DEPTH "fail FIFO overflow";
+            lanes[lane].fifo[lanes[lane].fifo_count] := stamp;
+            lanes[lane].fifo_count := lanes[lane].fifo_count + 1;
+            lanes[lane].has_pushed := true;
+            lanes[lane].last_pushed := stamp;
+            lanes[lane].generated[stamp] := true;
+          endif;
+        endif;
+        lanes[lane].cycle := lanes[lane].cycle + 1;
+      endif;
+    endfor;
+  end;
+endruleset;
+
+ruleset lane: lane_t do
+  -- wrapper sends the FIFO head while it holds a credit
+  rule "send entry"
+    lanes[lane].fifo_count > 0 & lanes[lane].credits > 0
+  ==>
+  var word: word_t;
+  begin
+    assert lanes[lane].link_count < LINK_WORDS "up link overrun";
+    word.has_entry := true;
+    word.stamp := lanes[lane].fifo[0];
+    for index: 0..FIFO_DEPTH-2 do
+      if index + 1 < lanes[lane].fifo_count then
+        lanes[lane].fifo[index] := lanes[lane].fifo[index+1];
+      else
+        undefine lanes[lane].fifo[index];
+      endif;
+    endfor;
+    undefine lanes[lane].fifo[FIFO_DEPTH-1];
+    lanes[lane].fifo_count := lanes[lane].fifo_count - 1;
+    lanes[lane].credits := lanes[lane].credits - 1;
+    -- the mark of a word applies after its entry
+    word.mark_inf := lane_mark_inf(lane);
+    if word.mark_inf then
+      undefine word.mark;
+    else
+      word.mark := lane_mark(lane);
+    endif;
+    lanes[lane].link[lanes[lane].link_count] := word;
+    lanes[lane].link_count := lanes[lane].link_count + 1;
+  end;
+
+  -- a new mark goes out with the next word; a mark still in flight is replaced, because
+  -- no entry was sent since and the newer mark is the stronger promise
+  rule "send mark"
+    lanes[lane].link_count = 0
+    & (lane_mark_inf(lane) != lanes[lane].hub_mark_inf
+       | (!lane_mark_inf(lane) & lane_mark(lane) != lanes[lane].hub_mark))
+  ==>
+  begin
+    lanes[lane].link[0].has_entry := false;
+    undefine lanes[lane].link[0].stamp;
+    lanes[lane].link[0].mark_inf := lane_mark_inf(lane);
+    if lane_mark_inf(lane) then
+      undefine lanes[lane].link[0].mark;
+    else
+      lanes[lane].link[0].mark := lane_mark(lane);
+    endif;
+    lanes[lane].link_count := 1;
+  end;
+
+  rule "update mark in flight"
+    lanes[lane].link_count > 0
+    & (lane_mark_inf(lane) != lanes[lane].link[lanes[lane].link_count-1].mark_inf
+       | (!lane_mark_inf(lane)
+          & lane_mark(lane) != lanes[lane].link[lanes[lane].link_count-1].mark))
+  ==>
+  begin
+    lanes[lane].link[lanes[lane].link_count-1].mark_inf := lane_mark_inf(lane);
+    if lane_mark_inf(lane) then
+      undefine lanes[lane].link[lanes[lane].link_count-1].mark;
+    else
+      lanes[lane].link[lanes[lane].link_count-1].mark := lane_mark(lane);
+    endif;
+  end;
+
+  -- hub takes the oldest word of the link
+  rule "receive word"
+    lanes[lane].link_count > 0
+  ==>
+  var word: word_t;
+  begin
+    word := lanes[lane].link[0];
+    for index: 0..LINK_WORDS-2 do
+      if index + 1 < lanes[lane].link_count then
+        lanes[lane].link[index] := lanes[lane].link[index+1];
+      else
+        undefine lanes[lane].link[index];
+      endif;
+    endfor;
+    undefine lanes[lane].link[LINK_WORDS-1];
+    lanes[lane].link_count := lanes[lane].link_count - 1;
+    if word.has_entry then
+      assert !lanes[lane].hub_mark_inf "entry after mark_inf";
+      assert word.stamp >= lanes[lane].hub_mark "entry below the mark";
+      assert lanes[lane].slot_count < FAIL_CREDITS "entry without a free slot";
+      lanes[lane].slots[lanes[lane].slot_count] := word.stamp;
+      lanes[lane].slot_count := lanes[lane].slot_count + 1;
+    endif;
+    lanes[lane].hub_mark_inf := word.mark_inf;
+    if word.mark_inf then
+      undefine lanes[lane].hub_mark;
+    else
+      assert lanes[lane].hub_mark_inf | word.mark >= lanes[lane].hub_mark "mark went back";
+      lanes[lane].hub_mark := word.mark;
+    endif;
+  end;
+
+  rule "receive credit"
+    lanes[lane].credits_back > 0
+  ==>
+  begin
+    assert lanes[lane].credits < FAIL_CREDITS "credit that was never used";
+    lanes[lane].credits_back := lanes[lane].credits_back - 1;
+    lanes[lane].credits := lanes[lane].credits + 1;
+  end;
+
+  -- the merge writes the smallest head when no empty lane can still send a smaller one
+  rule "merge"
+    lanes[lane].slot_count > 0
+    & log_count < LOG_DEPTH
+    & (forall other: lane_t do
+         lanes[other].slot_count = 0
+         | lanes[other].slots[0] > lanes[lane].slots[0]
+         | (lanes[other].slots[0] = lanes[lane].slots[0] & other >= lane)
+       endforall)
+    & (forall other: lane_t do
+         lanes[other].slot_count > 0
+         | lanes[other].hub_mark_inf
+         | lanes[other].hub_mark > lanes[lane].slots[0]
+         | (lanes[other].hub_mark = lanes[lane].slots[0] & other > lane)
+       endforall)
+  ==>
+  var entry: entry_t;
+  begin
+    entry.stamp := lanes[lane].slots[0];
+    entry.macro := lane;
+    assert !has_written | entry_before(last_written, entry) "log out of (stamp, macro) order";
+    assert lanes[lane].generated[entry.stamp] "entry never generated";
+    assert !lanes[lane].logged[entry.stamp] "entry logged twice";
+    lanes[lane].logged[entry.stamp] := true;
+    has_written := true;
+    last_written := entry;
+    log[log_count] := entry;
+    log_count := log_count + 1;
+    for index: 0..FAIL_CREDITS-2 do
+      if index + 1 < lanes[lane].slot_count then
+        lanes[lane].slots[index] := lanes[lane].slots[index+1];
+      else
+        undefine lanes[lane].slots[index];
+      endif;
+    endfor;
+    undefine lanes[lane].slots[FAIL_CREDITS-1];
+    lanes[lane].slot_count := lanes[lane].slot_count - 1;
+    lanes[lane].credits_back := lanes[lane].credits_back + 1;
+  end;
+endruleset;
+
+rule "software pop"
+  log_count > 0
+==>
+begin
+  for index: 0..LOG_DEPTH-2 do
+    if index + 1 < log_count then
+      log[index] := log[index+1];
+    else
+      undefine log[index];
+    endif;
+  endfor;
+  undefine log[LOG_DEPTH-1];
+  log_count := log_count - 1;
+end;
+
+function run_finished(): boolean;
+begin
+  return !run_busy()
+    & log_count = 0
+    & (forall lane: lane_t do
+         lanes[lane].fifo_count = 0
+         & lanes[lane].link_count = 0
+         & lanes[lane].slot_count = 0
+         & lanes[lane].hub_mark_inf
+       endforall);
+end;
+
+-- a finished run is followed by the next one, which keeps the state graph free of
+-- dead ends so that deadlock detection stays meaningful
+rule "next run"
+  run_finished()
+==>
+begin
+  clear_run();
+end;
+
+invariant "nothing lost at the end of a run"
+  run_finished() ->
+    forall lane: lane_t do
+      forall stamp: stamp_t do
+        lanes[lane].generated[stamp] = lanes[lane].logged[stamp]
+      endforall
+    endforall;
+
+invariant "credits conserved"
+  forall lane: lane_t do
+    lanes[lane].credits + links_in_flight(lane) + lanes[lane].slot_count
+      + lanes[lane].credits_back = FAIL_CREDITS
+  endforall;
+
+liveness "run finishes"
+  run_finished();
