@@ -1,0 +1,318 @@
+module gmb_sram_model
+  import gmb_pkg::*;
+  import gmb_tb_pkg::*;
+#(
+    parameter int unsigned DEPTH = 64,
+    parameter int unsigned WIDTH = 8,
+    parameter int unsigned READ_LATENCY = 1,
+    parameter int unsigned COL_MUX_LOG2 = 0,
+    parameter int unsigned SPARE_ROWS = 0,
+    parameter int unsigned SPARE_COLS = 0,
+    parameter gmb_scramble_t SCRAMBLE = '{
+        row_bits: '0,
+        row_sel: '{3'd7, 3'd6, 3'd5, 3'd4, 3'd3, 3'd2, 3'd1, 3'd0},
+        row_inv: '0,
+        col_sel: '{2'd2, 2'd1, 2'd0},
+        col_inv: '0
+    }
+) (
+    input logic clk,
+    input logic check_en,
+
+    input logic ce,
+    input logic we,
+    input logic [ADDR_W-1:0] addr,
+    input logic [DATA_W-1:0] wdata,
+    input logic [DATA_W-1:0] mask,
+    output logic [DATA_W-1:0] rdata,
+
+    input logic [SPARE_MAX-1:0] spare_row_en,
+    input logic [SPARE_MAX-1:0][ROW_W-1:0] spare_row_addr,
+    input logic [SPARE_MAX-1:0] spare_col_en,
+    input logic [SPARE_MAX-1:0][BIT_IDX_W-1:0] spare_col_addr,
+
+    input logic fault_we,
+    input logic [FAULT_IDX_W-1:0] fault_index,
+    input gmb_fault_t fault_data,
+
+    input logic bd_we,
+    input logic bd_fill,
+    input logic [ADDR_W-1:0] bd_addr,
+    input logic [DATA_W-1:0] bd_wdata,
+    output logic [DATA_W-1:0] bd_rdata
+);
+
+  localparam int unsigned COL_MUX = 1 << COL_MUX_LOG2;
+  localparam int unsigned SPARE_ROW_NUM = (SPARE_ROWS > 0) ? SPARE_ROWS : 1;
+  localparam int unsigned SPARE_COL_NUM = (SPARE_COLS > 0) ? SPARE_COLS : 1;
+
+  typedef logic [WIDTH-1:0] word_t;
+
+  // storage
+  word_t mem[DEPTH];
+  word_t spare_row_mem[SPARE_ROW_NUM][COL_MUX];
+  logic spare_col_mem[SPARE_COL_NUM][DEPTH];
+
+  // fault table
+  gmb_fault_t faults[FAULT_SLOTS];
+  // a cell never written counts from cycle 0
+  longint unsigned retention_time[FAULT_SLOTS];
+
+  longint unsigned cycle = 0;
+
+  // read pipeline
+  word_t read_data_q1;
+  word_t read_data_q2;
+  logic read_valid_q1 = 1'b0;
+  logic read_valid_q2 = 1'b0;
+
+  initial begin
+    for (int i = 0; i < FAULT_SLOTS; i++) begin
+      faults[i] = '0;
+      retention_time[i] = 0;
+    end
+  end
+
+  // address map
+  function automatic int unsigned physical_row(int unsigned address);
+    int unsigned logical_row;
+    int unsigned row;
+    logical_row = address >> COL_MUX_LOG2;
+    row = logical_row;
+    for (int j = 0; j < int'(SCRAMBLE.row_bits); j++) begin
+      row[SCRAMBLE.row_sel[j]] = logical_row[j] ^ SCRAMBLE.row_inv[j];
+    end
+    return row;
+  endfunction
+
+  function automatic int spare_row_hit(int unsigned address);
+    int unsigned row;
+    row = physical_row(address);
+    for (int k = 0; k < int'(SPARE_ROWS); k++) begin
+      if (spare_row_en[k] === 1'b1 && spare_row_addr[k] == row) return k;
+    end
+    return -1;
+  endfunction
+
+  function automatic int spare_col_hit(int unsigned bit_index);
+    for (int k = 0; k < int'(SPARE_COLS); k++) begin
+      if (spare_col_en[k] === 1'b1 && spare_col_addr[k] == bit_index) return k;
+    end
+    return -1;
+  endfunction
+
+  function automatic bit cell_replaced(int unsigned address, int unsigned bit_index);
+    return spare_row_hit(address) >= 0 || spare_col_hit(bit_index) >= 0;
+  endfunction
+
+  function automatic bit fault_at(int unsigned address);
+    for (int i = 0; i < FAULT_SLOTS; i++) begin
+      if (faults[i].kind != FAULT_NONE && faults[i].addr_a == address) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic int unsigned decode(int unsigned address);
+    for (int i = 0; i < FAULT_SLOTS; i++) begin
+      if (faults[i].kind == FAULT_AD_ALIAS && faults[i].addr_a == address) return faults[i].addr_v;
+    end
+    return address;
+  endfunction
+
+  // stuck-at cells hold their value whatever a write or a coupling does
+  task automatic force_stuck();
+    for (int i = 0; i < FAULT_SLOTS; i++) begin
+      if (faults[i].kind == FAULT_STUCK && faults[i].addr_a < DEPTH && faults[i].bit_a < WIDTH) begin
+        mem[faults[i].addr_a][faults[i].bit_a] = faults[i].value;
+      end
+    end
+  endtask
+
+  task automatic disturb_victim(int unsigned slot);
+    int unsigned victim;
+    int unsigned victim_bit;
+    victim = faults[slot].addr_v;
+    victim_bit = faults[slot].bit_v;
+    if (victim >= DEPTH || victim_bit >= WIDTH || cell_replaced(victim, victim_bit)) return;
+    case (faults[slot].kind)
+      FAULT_CFIN_RISE, FAULT_CFIN_FALL: mem[victim][victim_bit] = ~mem[victim][victim_bit];
+      default: mem[victim][victim_bit] = faults[slot].value;
+    endcase
+  endtask
+
+  task automatic write_word(int unsigned target, word_t data, word_t enable);
+    logic old_bit;
+    logic new_bit;
+    if (target >= DEPTH) return;
+    if (!fault_at(target)) begin
+      mem[target] = (mem[target] & ~enable) | (data & enable);
+      return;
+    end
+    for (int unsigned b = 0; b < WIDTH; b++) begin
+      if (enable[b] !== 1'b1) continue;
+      old_bit = mem[target][b];
+      new_bit = data[b];
+      for (int i = 0; i < FAULT_SLOTS; i++) begin
+        if (faults[i].addr_a != target || faults[i].bit_a != b) continue;
+        if (faults[i].kind == FAULT_TRANS_UP && old_bit === 1'b0 && new_bit === 1'b1)
+          new_bit = 1'b0;
+        if (faults[i].kind == FAULT_TRANS_DOWN && old_bit === 1'b1 && new_bit === 1'b0)
+          new_bit = 1'b1;
+      end
+      for (int i = 0; i < FAULT_SLOTS; i++) begin
+        if (faults[i].kind == FAULT_STUCK && faults[i].addr_a == target && faults[i].bit_a == b) begin
+          new_bit = faults[i].value;
+        end
+      end
+      mem[target][b] = new_bit;
+      for (int i = 0; i < FAULT_SLOTS; i++) begin
+        if (faults[i].addr_a != target || faults[i].bit_a != b) continue;
+        case (faults[i].kind)
+          FAULT_RETENTION: retention_time[i] = cycle;
+          FAULT_CFIN_RISE, FAULT_CFID_RISE: begin
+            if (old_bit === 1'b0 && new_bit === 1'b1) disturb_victim(i);
+          end
+          FAULT_CFIN_FALL, FAULT_CFID_FALL: begin
+            if (old_bit === 1'b1 && new_bit === 1'b0) disturb_victim(i);
+          end
+          default: ;
+        endcase
+      end
+      force_stuck();
+    end
+  endtask
+
+  task automatic write_access(int unsigned address, word_t data, word_t enable);
+    int row_slot;
+    int col_slot;
+    word_t core_enable;
+    row_slot = spare_row_hit(address);
+    if (row_slot >= 0) begin
+      spare_row_mem[row_slot][address&(COL_MUX-1)] =
+          (spare_row_mem[row_slot][address&(COL_MUX-1)] & ~enable) | (data & enable);
+      return;
+    end
+
+    core_enable = enable;
+    for (int unsigned b = 0; b < WIDTH; b++) begin
+      col_slot = spare_col_hit(b);
+      if (col_slot >= 0) begin
+        if (enable[b] === 1'b1) spare_col_mem[col_slot][address] = data[b];
+        core_enable[b] = 1'b0;
+      end
+    end
+    write_word(decode(address), data, core_enable);
+    for (int i = 0; i < FAULT_SLOTS; i++) begin
+      if (faults[i].kind == FAULT_AD_MULTI && faults[i].addr_a == address) begin
+        write_word(faults[i].addr_v, data, core_enable);
+      end
+    end
+  endtask
+
+  task automatic read_access(int unsigned address, output word_t data);
+    int row_slot;
+    int col_slot;
+    int unsigned target;
+    int unsigned b;
+    row_slot = spare_row_hit(address);
+    if (row_slot >= 0) begin
+      data = spare_row_mem[row_slot][address&(COL_MUX-1)];
+      return;
+    end
+
+    target = decode(address);
+    if (target >= DEPTH) begin
+      data = 'x;
+      return;
+    end
+    for (int i = 0; i < FAULT_SLOTS; i++) begin
+      if (faults[i].kind == FAULT_RETENTION && faults[i].addr_a == target &&
+          faults[i].bit_a < WIDTH && cycle - retention_time[i] > longint'(faults[i].cycles)) begin
+        mem[target][faults[i].bit_a] = faults[i].value;
+      end
+    end
+    force_stuck();
+    for (int i = 0; i < FAULT_SLOTS; i++) begin
+      b = faults[i].bit_a;
+      if (faults[i].kind == FAULT_READ_DESTR && faults[i].addr_a == target && b < WIDTH) begin
+        mem[target][b] = ~mem[target][b];
+      end
+    end
+    force_stuck();
+    data = mem[target];
+    for (b = 0; b < WIDTH; b++) begin
+      col_slot = spare_col_hit(b);
+      if (col_slot >= 0) data[b] = spare_col_mem[col_slot][address];
+    end
+  endtask
+
+  // testbench access, then the macro port
+  always @(posedge clk) begin
+    word_t read_word;
+    if (fault_we) begin
+      faults[fault_index] = fault_data;
+      retention_time[fault_index] = 0;
+    end
+    if (bd_fill) begin
+      for (int unsigned a = 0; a < DEPTH; a++) mem[a] = bd_wdata[WIDTH-1:0];
+    end else if (bd_we && bd_addr < DEPTH) begin
+      mem[bd_addr] = bd_wdata[WIDTH-1:0];
+    end
+
+    cycle <= cycle + 1;
+    read_valid_q1 <= 1'b0;
+    if (ce === 1'b1 && addr < DEPTH) begin
+      if (we === 1'b1) begin
+        write_access(addr, wdata[WIDTH-1:0], mask[WIDTH-1:0]);
+      end else if (we === 1'b0) begin
+        read_access(addr, read_word);
+        read_data_q1  <= read_word;
+        read_valid_q1 <= 1'b1;
+      end
+    end else if (ce === 1'b1 && we !== 1'b1) begin
+      read_data_q1  <= 'x;
+      read_valid_q1 <= 1'b1;
+    end
+    read_data_q2  <= read_data_q1;
+    read_valid_q2 <= read_valid_q1;
+  end
+
+  always_comb begin
+    rdata = '0;
+    if (READ_LATENCY == 1) rdata[WIDTH-1:0] = read_valid_q1 ? read_data_q1 : 'x;
+    else rdata[WIDTH-1:0] = read_valid_q2 ? read_data_q2 : 'x;
+  end
+
+  always_comb begin
+    bd_rdata = '0;
+    bd_rdata[WIDTH-1:0] = (bd_addr < DEPTH) ? mem[bd_addr] : 'x;
+  end
+
+  // pin checks
+  assert property (@(posedge clk) disable iff (!check_en) !$isunknown(ce))
+  else $error("%m: X on ce");
+
+  assert property (@(posedge clk) disable iff (!check_en) ce |-> !$isunknown(we))
+  else $error("%m: X on we");
+
+  assert property (@(posedge clk) disable iff (!check_en) ce |-> !$isunknown(addr))
+  else $error("%m: X on addr");
+
+  assert property (@(posedge clk) disable iff (!check_en) ce |-> addr < DEPTH)
+  else $error("%m: address %0d out of range (depth %0d)", addr, DEPTH);
+
+  assert property (@(posedge clk) disable iff (!check_en) ce && we |-> !$isunknown(mask[WIDTH-1:0]))
+  else $error("%m: X on mask");
+
+  for (genvar k = 0; k < SPARE_MAX; k++) begin : g_spare_check
+    if (k >= SPARE_ROWS) begin : g_row
+      assert property (@(posedge clk) disable iff (!check_en) spare_row_en[k] !== 1'b1)
+      else $error("%m: spare row %0d enabled but not fitted", k);
+    end
+    if (k >= SPARE_COLS) begin : g_col
+      assert property (@(posedge clk) disable iff (!check_en) spare_col_en[k] !== 1'b1)
+      else $error("%m: spare column %0d enabled but not fitted", k);
+    end
+  end
+
+endmodule
