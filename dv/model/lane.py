@@ -144,43 +144,76 @@ class LanePlan:
         return fails
 
     def _run_independent(self, memory, start):
-        # without faults every word is independent, so the lane runs word by word and
-        # each compare is given the cycle it has in the issue order
-        backgrounds = Backgrounds(self.bg, self.macro.width, self.macro.col_mux)
-        mask = self.macro.width_mask
+        # without faults every word is independent and its result depends only on its
+        # background class and initial contents, so each class is simulated once and the
+        # compares are then placed at the cycle each word has in the issue order
         stamp_delay = self.macro.read_latency + COMPARE_LATENCY
         first_issue = start + ISSUE_LATENCY
         last_position = len(self.order) - 1
+        steps = self._independent_steps()
+        backgrounds = Backgrounds(self.bg, self.macro.width, self.macro.col_mux)
+        outcomes = {}
 
+        plain = not memory.repair.rows and not memory.repair.cols
+        words = memory.words
+        known_bits = memory.known
+        mask = self.macro.width_mask
+
+        fails = []
+        for position, (row, col, addr) in enumerate(self.order):
+            if plain:
+                value, known = words[addr], known_bits[addr]
+            else:
+                value, known = memory.peek(addr)
+            key = (row & 1, col, value, known)
+            outcome = outcomes.get(key)
+            if outcome is None:
+                outcome = self._word_outcome(steps, backgrounds, row, col, value, known)
+                outcomes[key] = outcome
+            final, written, misses = outcome
+            for offset, op_count, down, k, elem, walk, bits in misses:
+                index = last_position - position if down else position
+                cycle = first_issue + offset + index * op_count + k
+                if bits is None:
+                    raise UndefinedRead(
+                        f"{self.macro.name}: read of address {addr} in run cycle {cycle} returns undefined bits"
+                    )
+                fails.append(Fail(cycle + stamp_delay, addr, row, col, elem, k, walk, bits))
+            if not written:
+                continue
+            if plain:
+                words[addr] = final
+                known_bits[addr] = mask
+            else:
+                memory.write(addr, final)
+        fails.sort(key=lambda fail: fail.stamp)
+        return fails
+
+    def _independent_steps(self):
+        mask = self.macro.width_mask
         steps = []
         for segment in self.segments:
             if segment.is_pause:
                 continue
             ops = tuple((op.write, mask if op.invert else 0, k) for k, op in enumerate(segment.element.ops))
-            steps.append((first_issue + segment.offset, len(ops), segment.down, segment.walk, segment.elem, ops))
+            steps.append((segment.offset, len(ops), segment.down, segment.walk, segment.elem, ops))
+        return steps
 
-        fails = []
-        for position, (row, col, addr) in enumerate(self.order):
-            value, known = memory.peek(addr)
-            written = False
-            for base_cycle, op_count, down, walk, elem, ops in steps:
-                base = backgrounds.word(row, col, walk)
-                for is_write, invert, k in ops:
-                    data = base ^ invert
-                    if is_write:
-                        value = data
-                        known = mask
-                        written = True
-                    elif value != data or known != mask:
-                        index = last_position - position if down else position
-                        cycle = base_cycle + index * op_count + k
-                        if known != mask:
-                            raise UndefinedRead(
-                                f"{self.macro.name}: read of address {addr} in run cycle {cycle} "
-                                f"returns undefined bits {mask & ~known:#x}"
-                            )
-                        fails.append(Fail(cycle + stamp_delay, addr, row, col, elem, k, walk, value ^ data))
-            if written:
-                memory.write(addr, value)
-        fails.sort(key=lambda fail: fail.stamp)
-        return fails
+    def _word_outcome(self, steps, backgrounds, row, col, value, known):
+        mask = self.macro.width_mask
+        written = False
+        misses = []
+        for offset, op_count, down, walk, elem, ops in steps:
+            base = backgrounds.word(row, col, walk)
+            for is_write, invert, k in ops:
+                data = base ^ invert
+                if is_write:
+                    value = data
+                    known = mask
+                    written = True
+                elif known != mask:
+                    misses.append((offset, op_count, down, k, elem, walk, None))
+                    return value, written, misses
+                elif value != data:
+                    misses.append((offset, op_count, down, k, elem, walk, value ^ data))
+        return value, written, misses

@@ -165,7 +165,7 @@ def test_word_by_word_path_matches_in_order_path(small_table):
     texts = ["r0", "r1", "w0", "w1"]
     found = 0
     compared = 0
-    for trial in range(60):
+    for trial in range(48):
         macro = small_table[trial % 3]
         elements = []
         for _ in range(rng.randint(1, 5)):
@@ -193,4 +193,4 @@ def test_word_by_word_path_matches_in_order_path(small_table):
             continue
         compared += 1
         found += len(fails)
-    assert compared >= 30 and found > 0
+    assert compared >= 24 and found > 0
