@@ -1,0 +1,303 @@
+module gmb_sequencer
+  import gmb_pkg::*;
+#(
+    parameter gmb_macro_cfg_t CFG = '0
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic run_en,
+
+    input logic issue_seq_clear,
+    input logic issue_seq_start,
+    input gmb_prog_t issue_seq_prog,
+    input gmb_bg_e issue_seq_bg,
+    input logic [WALK_W-1:0] issue_seq_walk_passes,
+    input logic issue_seq_either_down,
+
+    input  logic addr_seq_range_empty,
+    input  logic addr_seq_elem_end,
+    output logic seq_addr_load,
+    output logic seq_addr_load_down,
+    output logic seq_addr_step,
+
+    output logic seq_issue_valid,
+    output logic seq_issue_write,
+    output logic seq_issue_invert,
+    output logic [ELEM_IDX_W-1:0] seq_issue_elem,
+    output logic [OP_IDX_W-1:0] seq_issue_op,
+    output logic [WALK_W-1:0] seq_issue_walk,
+    output logic seq_issue_busy,
+    output logic seq_issue_last
+);
+
+  localparam int unsigned OPS_W = 2 * PROG_OPS;
+  localparam int unsigned WIDTH = int'(CFG.width) > 0 ? int'(CFG.width) : 1;
+
+  // next element that issues anything, in program order
+  typedef struct packed {
+    logic wrap;
+    logic [ELEM_IDX_W-1:0] index;
+  } successor_t;
+
+  // one element of one pass
+  typedef struct packed {
+    logic [ELEM_IDX_W-1:0] index;
+    logic [WALK_W-1:0] pass;
+    logic final_elem;
+    logic pause;
+    logic [OP_IDX_W-1:0] op_last;
+    logic [OPS_W-1:0] ops;
+  } elem_state_t;
+
+  // the same, with what is needed once on entry
+  typedef struct packed {
+    elem_state_t state;
+    logic down;
+    logic [ELEM_ARG_W-1:0] pause_left;
+    logic pause_last;
+  } slot_t;
+
+  function automatic logic [ELEM_IDX_W-1:0] lowest_set(logic [PROG_ELEMS-1:0] mask);
+    logic [ELEM_IDX_W-1:0] index;
+    index = '0;
+    for (int elem = PROG_ELEMS - 1; elem >= 0; elem--) begin
+      if (mask[elem]) index = ELEM_IDX_W'(elem);
+    end
+    return index;
+  endfunction
+
+  function automatic successor_t [PROG_ELEMS-1:0] successor_table(logic [PROG_ELEMS-1:0] issuing);
+    successor_t [PROG_ELEMS-1:0] successor;
+    logic [PROG_ELEMS-1:0] later;
+    for (int unsigned elem = 0; elem < PROG_ELEMS; elem++) begin
+      later = issuing & ~PROG_ELEMS'((2 << elem) - 1);
+      successor[elem].wrap = ~|later;
+      successor[elem].index = |later ? lowest_set(later) : lowest_set(issuing);
+    end
+    return successor;
+  endfunction
+
+  function automatic slot_t make_slot(gmb_dir_e dir, logic [OP_CNT_W-1:0] op_count,
+                                      logic [ELEM_ARG_W-1:0] arg, logic [ELEM_IDX_W-1:0] index,
+                                      logic [WALK_W-1:0] pass, logic final_elem, logic either_down);
+    slot_t slot;
+    slot.state.index = index;
+    slot.state.pass = pass;
+    slot.state.final_elem = final_elem;
+    slot.state.pause = dir == DIR_PAUSE;
+    if (op_count == '0) begin
+      slot.state.op_last = '0;
+    end else if (op_count > OP_CNT_W'(PROG_OPS)) begin
+      slot.state.op_last = OP_IDX_W'(PROG_OPS - 1);
+    end else begin
+      slot.state.op_last = op_count - OP_IDX_W'(1);
+    end
+    slot.state.ops = arg[OPS_W-1:0];
+    slot.down = dir == DIR_DOWN || (dir == DIR_EITHER && either_down);
+    slot.pause_left = arg == '0 ? '0 : arg - ELEM_ARG_W'(1);
+    slot.pause_last = arg <= ELEM_ARG_W'(1);
+    return slot;
+  endfunction
+
+  function automatic slot_t next_slot(
+      logic [ELEM_IDX_W-1:0] index, logic [WALK_W-1:0] pass, successor_t [PROG_ELEMS-1:0] successor,
+      gmb_elem_t [PROG_ELEMS-1:0] elems, logic [WALK_W-1:0] pass_last, logic either_down);
+    successor_t step;
+    logic [WALK_W-1:0] next_pass;
+    step = successor[index];
+    next_pass = pass + WALK_W'(step.wrap);
+    return make_slot(
+        elems[step.index].dir,
+        elems[step.index].op_count,
+        elems[step.index].arg,
+        step.index,
+        next_pass,
+        next_pass == pass_last && successor[step.index].wrap,
+        either_down
+    );
+  endfunction
+
+  // start stage, run cycle s
+  logic prepare_q;
+  logic either_down_q;
+  logic [WALK_W-1:0] pass_last_q;
+  logic [PROG_ELEMS-1:0] count_mask_q;
+  logic [PROG_ELEMS-1:0] pause_mask_q;
+  logic walking;
+  logic [WALK_W-1:0] walk_passes;
+  logic [PROG_ELEMS-1:0] count_mask;
+  logic [PROG_ELEMS-1:0] pause_mask;
+
+  assign walking = issue_seq_bg == BG_WALK1 || issue_seq_bg == BG_WALK0;
+  assign walk_passes = issue_seq_walk_passes == '0 || int'(issue_seq_walk_passes) > WIDTH
+      ? WALK_W'(WIDTH) : issue_seq_walk_passes;
+
+  for (genvar elem = 0; elem < PROG_ELEMS; elem++) begin : g_mask
+    assign count_mask[elem] = ELEM_CNT_W'(elem) < issue_seq_prog.elem_count;
+    assign pause_mask[elem] = issue_seq_prog.elems[elem].dir == DIR_PAUSE;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prepare_q <= 1'b0;
+    end else if (issue_seq_clear) begin
+      prepare_q <= 1'b0;
+    end else if (run_en) begin
+      prepare_q <= issue_seq_start;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      either_down_q <= 1'b0;
+      pass_last_q   <= '0;
+      count_mask_q  <= '0;
+      pause_mask_q  <= '0;
+    end else if (run_en && issue_seq_start) begin
+      either_down_q <= issue_seq_either_down;
+      pass_last_q   <= walking ? walk_passes - WALK_W'(1) : '0;
+      count_mask_q  <= count_mask;
+      pause_mask_q  <= pause_mask;
+    end
+  end
+
+  // preparation stage, run cycle s + 1
+  logic [PROG_ELEMS-1:0] active;
+  successor_t [PROG_ELEMS-1:0] successor_prepare;
+  logic nothing;
+  logic [ELEM_IDX_W-1:0] first_index;
+  slot_t first_slot;
+  slot_t second_slot;
+
+  assign active = count_mask_q & (pause_mask_q | {PROG_ELEMS{!addr_seq_range_empty}});
+  assign successor_prepare = successor_table(active);
+  assign nothing = ~|active;
+  assign first_index = lowest_set(active);
+  assign first_slot = make_slot(
+      issue_seq_prog.elems[first_index].dir,
+      issue_seq_prog.elems[first_index].op_count,
+      issue_seq_prog.elems[first_index].arg,
+      first_index,
+      '0,
+      pass_last_q == '0 && successor_prepare[first_index].wrap,
+      either_down_q
+  );
+  assign second_slot = next_slot(
+      first_index, '0, successor_prepare, issue_seq_prog.elems, pass_last_q, either_down_q
+  );
+
+  // issue stage, run cycles s + 2 to e
+  logic run_q;
+  successor_t [PROG_ELEMS-1:0] successor_q;
+  elem_state_t elem_q;
+  slot_t next_elem_q;
+  logic [OP_IDX_W-1:0] op_q;
+  logic [OPS_W-1:0] ops_q;
+  logic op_is_last_q;
+  logic [ELEM_ARG_W-1:0] pause_left_q;
+  logic pause_last_q;
+
+  logic elem_done;
+  logic elem_load;
+  logic lane_end;
+  slot_t elem_source;
+  slot_t next_source;
+
+  assign elem_done = elem_q.pause ? pause_last_q : op_is_last_q && addr_seq_elem_end;
+  assign lane_end = run_q && elem_done && elem_q.final_elem;
+  assign elem_load = (prepare_q && !nothing) || (run_q && elem_done && !elem_q.final_elem);
+  assign elem_source = prepare_q ? first_slot : next_elem_q;
+  assign next_source = prepare_q ? second_slot : next_slot(
+      next_elem_q.state.index,
+      next_elem_q.state.pass,
+      successor_q,
+      issue_seq_prog.elems,
+      pass_last_q,
+      either_down_q
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_q <= 1'b0;
+    end else if (issue_seq_clear) begin
+      run_q <= 1'b0;
+    end else if (run_en) begin
+      if (issue_seq_start) begin
+        run_q <= 1'b0;
+      end else if (prepare_q) begin
+        run_q <= !nothing;
+      end else if (lane_end) begin
+        run_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      successor_q <= '0;
+    end else if (run_en && prepare_q) begin
+      successor_q <= successor_prepare;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      elem_q <= '0;
+      next_elem_q <= '0;
+    end else if (run_en && elem_load) begin
+      elem_q <= elem_source.state;
+      next_elem_q <= next_source;
+    end
+  end
+
+  // operation within the element
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_q <= '0;
+      ops_q <= '0;
+      op_is_last_q <= 1'b0;
+    end else if (run_en && elem_load) begin
+      op_q <= '0;
+      ops_q <= elem_source.state.ops;
+      op_is_last_q <= elem_source.state.op_last == '0;
+    end else if (run_en && run_q && !elem_q.pause) begin
+      if (op_is_last_q) begin
+        op_q <= '0;
+        ops_q <= elem_q.ops;
+        op_is_last_q <= elem_q.op_last == '0;
+      end else begin
+        op_q <= op_q + OP_IDX_W'(1);
+        ops_q <= ops_q >> 2;
+        op_is_last_q <= op_q + OP_IDX_W'(1) == elem_q.op_last;
+      end
+    end
+  end
+
+  // pause length
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pause_left_q <= '0;
+      pause_last_q <= 1'b0;
+    end else if (run_en && elem_load) begin
+      pause_left_q <= elem_source.pause_left;
+      pause_last_q <= elem_source.pause_last;
+    end else if (run_en && run_q && elem_q.pause) begin
+      pause_left_q <= pause_left_q - ELEM_ARG_W'(1);
+      pause_last_q <= pause_left_q == ELEM_ARG_W'(1);
+    end
+  end
+
+  assign seq_addr_load = elem_load && !elem_source.state.pause;
+  assign seq_addr_load_down = elem_source.down;
+  assign seq_addr_step = run_q && !elem_q.pause && op_is_last_q && !addr_seq_elem_end;
+
+  assign seq_issue_valid = run_q && !elem_q.pause;
+  assign seq_issue_write = ops_q[1];
+  assign seq_issue_invert = ops_q[0];
+  assign seq_issue_elem = elem_q.index;
+  assign seq_issue_op = op_q;
+  assign seq_issue_walk = elem_q.pass;
+  assign seq_issue_busy = prepare_q || run_q;
+  assign seq_issue_last = lane_end || (prepare_q && nothing);
+
+endmodule
