@@ -1,0 +1,286 @@
+#!/usr/bin/env python3
+"""Compare the gmb_issue operation stream with a reference model of the interface rules."""
+
+import argparse
+import json
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[3]
+TABLE = ROOT / "dv/tables/small.json"
+SOURCES = [
+    "rtl/gmb_pkg.sv",
+    "dv/tables/gmb_table_small_pkg.sv",
+    "rtl/gmb_data_gen.sv",
+    "rtl/gmb_addr_gen.sv",
+    "rtl/gmb_sequencer.sv",
+    "rtl/gmb_issue.sv",
+    "rtl/gmb_issue_chk.sv",
+    "dv/unit/issue/tb_gmb_issue.sv",
+]
+
+UP, DOWN, EITHER, PAUSE = range(4)
+SOLID, CHECKER, ROW_STRIPE, COL_STRIPE, WALK1, WALK0 = range(6)
+OPS = {"r0": (0, 0), "r1": (0, 1), "w0": (1, 0), "w1": (1, 1)}
+
+
+def element(direction, ops=(), pause=0):
+    if direction == PAUSE:
+        return PAUSE | (pause << 8)
+    arg = 0
+    for index, name in enumerate(ops):
+        write, invert = OPS[name]
+        arg |= (write << 1 | invert) << (2 * index)
+    return direction | (len(ops) << 5) | (arg << 8)
+
+
+MARCH_CM = [
+    element(EITHER, ["w0"]),
+    element(UP, ["r0", "w1"]),
+    element(UP, ["r1", "w0"]),
+    element(DOWN, ["r0", "w1"]),
+    element(DOWN, ["r1", "w0"]),
+    element(EITHER, ["r0"]),
+]
+MARCH_X = [
+    element(UP, ["w0"]),
+    element(UP, ["r0", "w1"]),
+    element(UP, ["r1", "w0"]),
+]
+
+
+def positions(first, last, col_mux, down, col_fast):
+    if col_fast:
+        order = [(r, c) for r in range(first, last + 1) for c in range(col_mux)]
+    else:
+        order = [(r, c) for c in range(col_mux) for r in range(first, last + 1)]
+    return order[::-1] if down else order
+
+
+def scramble(macro, row, col):
+    table = macro["scramble"]
+    logical_row = row
+    for j in range(table["row_bits"]):
+        bit = (row >> table["row_sel"][j] & 1) ^ (table["row_inv"] >> j & 1)
+        logical_row = logical_row & ~(1 << j) | bit << j
+    logical_col = 0
+    for j in range(macro["col_mux"].bit_length() - 1):
+        logical_col |= ((col >> table["col_sel"][j] & 1) ^ (table["col_inv"] >> j & 1)) << j
+    return logical_row * macro["col_mux"] + logical_col
+
+
+def data_word(macro, bg, row, col, walk, invert):
+    word = 0
+    for i in range(macro["width"]):
+        line = i * macro["col_mux"] + col
+        value = {
+            SOLID: 0,
+            CHECKER: (line + row) % 2,
+            ROW_STRIPE: row % 2,
+            COL_STRIPE: line % 2,
+            WALK1: int(i == walk),
+            WALK0: int(i != walk),
+        }[bg]
+        word |= (value ^ invert) << i
+    return word
+
+
+def expected_trace(macro, case):
+    col_mux = macro["col_mux"]
+    rows = macro["depth"] // col_mux
+    first = case["row_first"]
+    last = min(case["row_last"], rows - 1)
+    walking = case["bg"] in (WALK1, WALK0)
+    passes = 1
+    if walking:
+        passes = case["walk_passes"]
+        if passes == 0 or passes > macro["width"]:
+            passes = macro["width"]
+
+    cycles = []
+    for walk in range(passes):
+        for index, word in enumerate(case["elems"][: case["elem_count"]]):
+            direction = word & 3
+            op_count = word >> 5 & 7
+            arg = word >> 8
+            if direction == PAUSE:
+                cycles += [f"0 {index}"] * max(arg, 1)
+                continue
+            down = direction == DOWN or (direction == EITHER and case["either_down"])
+            for row, col in positions(first, last, col_mux, down, case["col_fast"]):
+                addr = scramble(macro, row, col)
+                for op in range(op_count):
+                    write = arg >> (2 * op + 1) & 1
+                    invert = arg >> (2 * op) & 1
+                    data = data_word(macro, case["bg"], row, col, walk if walking else 0, invert)
+                    cycles.append(
+                        f"1 {index} {op} {walk if walking else 0} {case['bg']} {write} "
+                        f"{invert} {row} {col} {addr} {data:x}"
+                    )
+
+    lines = [f"1 {int(not cycles)} 0 -"]
+    for number, text in enumerate(cycles):
+        flag, rest = text.split(" ", 1)
+        lines.append(f"{number + 2} {int(number == len(cycles) - 1)} {flag} {rest}")
+    lines.append(f"end {len(cycles) + 2}")
+
+    abort_at = case["abort_at"]
+    if abort_at:
+        lines = lines[: abort_at - 1] + [f"abort {abort_at}", f"end {abort_at + 1}"]
+    return lines
+
+
+def make_cases():
+    base = {
+        "elem_count": 6,
+        "elems": MARCH_CM,
+        "bg": SOLID,
+        "walk_passes": 0,
+        "col_fast": 0,
+        "either_down": 0,
+        "row_first": 0,
+        "row_last": 0x3FFF,
+        "gap": 0,
+        "abort_at": 0,
+    }
+    pause_prog = [
+        element(PAUSE, pause=3),
+        element(UP, ["w0"]),
+        element(PAUSE, pause=0),
+        element(DOWN, ["r0", "w1", "r1"]),
+        element(PAUSE, pause=1),
+        element(EITHER, ["r1", "w0", "r0", "w1", "r1", "w0"]),
+    ]
+    single_ops = [element(UP, ["w1"]), element(DOWN, ["r1"]), element(UP, ["w0"])]
+    cases = []
+
+    def add(macro, **changes):
+        case = dict(base, macro=macro, **changes)
+        case["elems"] = (list(case["elems"]) + [0] * 8)[:8]
+        cases.append(case)
+
+    march_x = {"elem_count": 3, "elems": MARCH_X}
+    pause = {"elem_count": 6, "elems": pause_prog}
+    # full range, both programs, every macro
+    for macro in range(3):
+        add(macro)
+        add(macro, bg=CHECKER, col_fast=1, gap=30, **march_x)
+        add(macro, bg=COL_STRIPE, either_down=1, gap=10)
+    # sub-ranges, clipped ranges and both orders
+    add(2, row_first=60, row_last=70, col_fast=1, either_down=1, bg=ROW_STRIPE)
+    add(2, row_first=180, row_last=1000, bg=CHECKER, gap=40)
+    add(0, row_first=10, row_last=40, bg=ROW_STRIPE, either_down=1, col_fast=1)
+    add(0, row_first=63, row_last=63, bg=COL_STRIPE)
+    add(1, row_first=5, row_last=5, col_fast=1, elem_count=3, elems=single_ops, gap=50)
+    add(1, row_first=62, row_last=200, elem_count=3, elems=single_ops)
+    # walking passes
+    add(1, row_first=5, row_last=9, bg=WALK1, **march_x)
+    add(1, row_first=0, row_last=2, bg=WALK0, walk_passes=200, gap=20, **march_x)
+    add(0, row_first=0, row_last=3, bg=WALK0, walk_passes=3, col_fast=1)
+    add(2, row_first=100, row_last=101, bg=WALK1, walk_passes=5, **pause)
+    # pause elements, empty ranges and nothing to issue
+    add(0, row_first=2, row_last=6, **pause)
+    add(1, row_first=3, row_last=4, col_fast=1, either_down=1, gap=25, **pause)
+    add(1, row_first=100, row_last=200, **pause)
+    add(0, row_first=64, row_last=64, bg=WALK1, walk_passes=2, **pause)
+    add(2, row_first=500, row_last=600)
+    add(1, row_first=70, row_last=80, bg=WALK0, gap=30, **march_x)
+    add(1, row_first=0, row_last=0, elem_count=1, elems=[element(PAUSE, pause=0)])
+    # abort part way
+    add(2, row_first=10, row_last=20, gap=20, abort_at=57)
+    add(0, abort_at=1)
+    add(0, abort_at=2)
+    return cases
+
+
+def case_line(case):
+    words = " ".join(f"{word:08x}" for word in case["elems"])
+    fields = [
+        case["macro"],
+        case["elem_count"],
+        words,
+        case["bg"],
+        case["walk_passes"],
+        case["col_fast"],
+        case["either_down"],
+        case["row_first"],
+        case["row_last"],
+        case["gap"],
+        case["abort_at"],
+    ]
+    return " ".join(str(field) for field in fields)
+
+
+def split_cases(lines):
+    cases = []
+    for line in lines:
+        if line.startswith("case "):
+            cases.append([])
+        elif cases:
+            cases[-1].append(line)
+    return cases
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--build-dir", type=Path, required=True)
+    parser.add_argument("--seed", type=int, default=1)
+    args = parser.parse_args()
+
+    macros = json.loads(TABLE.read_text())["macros"]
+    build = args.build_dir.resolve()
+    build.mkdir(parents=True, exist_ok=True)
+    cases = make_cases()
+    (build / "cases.txt").write_text("".join(case_line(case) + "\n" for case in cases))
+
+    compile_cmd = [
+        "verilator", "--binary", "--timing", "--assert", "-j", "4",
+        "-Wno-fatal", "--top-module", "tb_gmb_issue", "--Mdir", str(build / "obj"),
+        "-o", "tb_gmb_issue",
+    ] + [str(ROOT / source) for source in SOURCES]
+    result = subprocess.run(compile_cmd, cwd=build, capture_output=True, text=True)
+    if result.returncode != 0:
+        print(result.stdout + result.stderr)
+        sys.exit("run_issue_test: compile failed")
+
+    trace = build / "trace.txt"
+    run_cmd = [
+        str(build / "obj/tb_gmb_issue"),
+        f"+cases={build / 'cases.txt'}",
+        f"+trace={trace}",
+        f"+verilator+seed+{args.seed}",
+    ]
+    result = subprocess.run(run_cmd, cwd=build, capture_output=True, text=True, timeout=600)
+    output = result.stdout + result.stderr
+    (build / "sim.log").write_text(output)
+    assertion_lines = [line for line in output.splitlines() if "Assertion failed" in line]
+    if result.returncode != 0 or assertion_lines or "cases run" not in output:
+        print(output[-4000:])
+        sys.exit("run_issue_test: simulation failed")
+
+    got = split_cases(trace.read_text().splitlines())
+    if len(got) != len(cases):
+        sys.exit(f"run_issue_test: {len(got)} traces for {len(cases)} cases")
+
+    failed = 0
+    for index, case in enumerate(cases):
+        want = expected_trace(macros[case["macro"]], case)
+        if got[index] == want:
+            continue
+        failed += 1
+        for number, (line_got, line_want) in enumerate(zip(got[index], want)):
+            if line_got != line_want:
+                break
+        else:
+            number = min(len(got[index]), len(want))
+        print(f"case {index} ({case_line(case)}): first difference at line {number}")
+        print(f"  got  {got[index][number] if number < len(got[index]) else '<none>'}")
+        print(f"  want {want[number] if number < len(want) else '<none>'}")
+
+    print(f"run_issue_test: {len(cases) - failed} passed, {failed} failed, seed {args.seed}")
+    sys.exit(1 if failed else 0)
+
+
+if __name__ == "__main__":
+    main()
