@@ -8,8 +8,8 @@ module gmb_mem_wrap
     input logic rst_n,
     input logic func_rst_n,
 
-    input gmb_link_down_t hub_wrap_link,
-    output gmb_link_up_t wrap_hub_link,
+    input  gmb_link_down_t hub_wrap_link,
+    output gmb_link_up_t   wrap_hub_link,
 
     input logic func_ce,
     input logic func_we,
@@ -27,5 +27,289 @@ module gmb_mem_wrap
     input logic [DATA_W-1:0] mem_rdata,
     output gmb_repair_t mem_repair
 );
+
+  localparam int unsigned READ_LAT = (CFG.read_latency == 2'd2) ? 2 : 1;
+  // the finish pulse leaves when W reaches e + RL + 6
+  localparam int unsigned FINISH_WAIT = READ_LAT + 5;
+  localparam int unsigned FINISH_WAIT_W = $clog2(FINISH_WAIT + 1);
+  localparam int unsigned CREDIT_W = $clog2(FAIL_CREDITS + 1);
+
+  // load word layouts
+  typedef struct packed {
+    logic [7:0] reserved_hi;
+    logic [WALK_W-1:0] walk_passes;
+    logic [6:0] reserved_lo;
+    logic either_down;
+    logic col_fast;
+    gmb_bg_e bg;
+    logic [ELEM_CNT_W-1:0] elem_count;
+  } load_settings_t;
+
+  typedef struct packed {
+    logic [1:0] reserved_hi;
+    logic [ROW_W-1:0] row_last;
+    logic [1:0] reserved_lo;
+    logic [ROW_W-1:0] row_first;
+  } load_range_t;
+
+  logic run_en;
+  logic run_clear;
+  logic run_abort;
+  logic lane_start;
+  logic [STAMP_W-1:0] run_count_q;
+
+  logic load_open_q;
+  logic load_en;
+  load_settings_t load_settings;
+  load_range_t load_range;
+  gmb_prog_t prog_q;
+  gmb_settings_t settings_q;
+
+  logic lane_wrap_last;
+  logic lane_wrap_push;
+  logic lane_wrap_fifo_empty;
+  logic lane_wrap_fifo_low;
+  gmb_fail_t lane_wrap_fail_head;
+  logic lane_collar_ce;
+  logic lane_collar_we;
+  logic [ADDR_W-1:0] lane_collar_addr;
+  logic [DATA_W-1:0] lane_collar_wdata;
+  logic lane_collar_pop;
+  logic [DATA_W-1:0] collar_lane_rdata;
+  logic collar_wrap_test_mode;
+
+  logic [FINISH_WAIT_W-1:0] finish_wait_q;
+  logic finish_now;
+  logic lane_finish_q;
+  logic lane_busy_q;
+  logic lane_fail_q;
+
+  logic [CREDIT_W-1:0] credit_q;
+  logic fail_send;
+  logic fail_valid_q;
+  gmb_fail_t fail_q;
+  logic [STAMP_W-1:0] mark_q;
+  logic mark_inf_q;
+
+  logic link_unused;
+
+  assign run_en = hub_wrap_link.run_en;
+  assign run_clear = hub_wrap_link.run_clear;
+  assign run_abort = hub_wrap_link.run_abort;
+  assign lane_start = hub_wrap_link.run_en & hub_wrap_link.lane_start;
+
+  // run count W
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_count_q <= '0;
+    end else if (run_clear) begin
+      run_count_q <= '0;
+    end else if (run_en) begin
+      run_count_q <= run_count_q + 1'b1;
+    end
+  end
+
+  // program and settings capture
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_open_q <= 1'b0;
+    end else if (run_clear) begin
+      load_open_q <= 1'b1;
+    end else if (lane_start || run_abort) begin
+      load_open_q <= 1'b0;
+    end
+  end
+
+  assign load_en = load_open_q & hub_wrap_link.load_valid;
+  assign load_settings = load_settings_t'(hub_wrap_link.load_data);
+  assign load_range = load_range_t'(hub_wrap_link.load_data);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prog_q <= '0;
+      settings_q <= '0;
+    end else if (load_en) begin
+      if (hub_wrap_link.load_index < LOAD_IDX_SETTINGS) begin
+        prog_q.elems[hub_wrap_link.load_index[ELEM_IDX_W-1:0]] <= gmb_elem_t'(hub_wrap_link.load_data);
+      end
+      if (hub_wrap_link.load_index == LOAD_IDX_SETTINGS) begin
+        prog_q.elem_count <= load_settings.elem_count;
+        settings_q.bg <= load_settings.bg;
+        settings_q.col_fast <= load_settings.col_fast;
+        settings_q.either_down <= load_settings.either_down;
+        settings_q.walk_passes <= load_settings.walk_passes;
+      end
+      if (hub_wrap_link.load_index == LOAD_IDX_RANGE) begin
+        settings_q.row_first <= load_range.row_first;
+        settings_q.row_last  <= load_range.row_last;
+      end
+    end
+  end
+
+  // lane
+  gmb_lane #(
+      .CFG(CFG)
+  ) u_lane (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wrap_lane_run_en(run_en),
+      .wrap_lane_run_clear(run_clear),
+      .wrap_lane_start(lane_start),
+      .wrap_lane_abort(run_abort),
+      .wrap_lane_prog(prog_q),
+      .wrap_lane_settings(settings_q),
+      .wrap_lane_run_count(run_count_q),
+      .lane_wrap_last(lane_wrap_last),
+      .lane_collar_ce(lane_collar_ce),
+      .lane_collar_we(lane_collar_we),
+      .lane_collar_addr(lane_collar_addr),
+      .lane_collar_wdata(lane_collar_wdata),
+      .lane_collar_pop(lane_collar_pop),
+      .collar_lane_rdata(collar_lane_rdata),
+      .lane_wrap_push(lane_wrap_push),
+      .wrap_lane_fail_pop(fail_send),
+      .lane_wrap_fail_head(lane_wrap_fail_head),
+      .lane_wrap_fifo_empty(lane_wrap_fifo_empty),
+      .lane_wrap_fifo_low(lane_wrap_fifo_low)
+  );
+
+  // finish countdown from the last issue cycle
+  assign finish_now = run_en && (finish_wait_q == FINISH_WAIT_W'(1)) && !run_clear && !run_abort;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      finish_wait_q <= '0;
+    end else if (run_clear || run_abort) begin
+      finish_wait_q <= '0;
+    end else if (run_en) begin
+      if (lane_wrap_last) begin
+        finish_wait_q <= FINISH_WAIT_W'(FINISH_WAIT);
+      end else if (finish_wait_q != '0) begin
+        finish_wait_q <= finish_wait_q - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_finish_q <= 1'b0;
+      lane_busy_q   <= 1'b0;
+      lane_fail_q   <= 1'b0;
+    end else begin
+      lane_finish_q <= finish_now;
+      if (run_clear || run_abort || finish_now) begin
+        lane_busy_q <= 1'b0;
+      end else if (lane_start) begin
+        lane_busy_q <= 1'b1;
+      end
+      if (run_clear) begin
+        lane_fail_q <= 1'b0;
+      end else if (lane_wrap_push) begin
+        lane_fail_q <= 1'b1;
+      end
+    end
+  end
+
+  // credits and the fail word
+  assign fail_send = !lane_wrap_fifo_empty && (credit_q != '0) && !run_clear && !run_abort;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      credit_q <= '0;
+    end else if (run_clear) begin
+      credit_q <= CREDIT_W'(FAIL_CREDITS);
+    end else if (fail_send != hub_wrap_link.fail_credit) begin
+      credit_q <= fail_send ? credit_q - 1'b1 : credit_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fail_valid_q <= 1'b0;
+      fail_q <= '0;
+    end else begin
+      fail_valid_q <= fail_send;
+      if (fail_send) begin
+        fail_q <= lane_wrap_fail_head;
+      end
+    end
+  end
+
+  // Mark is taken from the state before this clk's send and push. It lags by one clk,
+  // which keeps it a lower bound on every stamp still to come.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mark_q <= '0;
+      mark_inf_q <= 1'b1;
+    end else if (run_clear) begin
+      mark_q <= '0;
+      mark_inf_q <= 1'b0;
+    end else begin
+      mark_q <= lane_wrap_fifo_empty ? run_count_q : lane_wrap_fail_head.stamp;
+      mark_inf_q <= lane_wrap_fifo_empty && !collar_wrap_test_mode;
+    end
+  end
+
+  // collar
+  gmb_collar #(
+      .CFG(CFG)
+  ) u_collar (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wrap_collar_run_clear(run_clear),
+      .wrap_collar_abort(run_abort),
+      .wrap_collar_finish(finish_now),
+      .collar_wrap_test_mode(collar_wrap_test_mode),
+      .lane_collar_ce(lane_collar_ce),
+      .lane_collar_we(lane_collar_we),
+      .lane_collar_addr(lane_collar_addr),
+      .lane_collar_wdata(lane_collar_wdata),
+      .lane_collar_pop(lane_collar_pop),
+      .collar_lane_rdata(collar_lane_rdata),
+      .func_ce(func_ce),
+      .func_we(func_we),
+      .func_addr(func_addr),
+      .func_wdata(func_wdata),
+      .func_mask(func_mask),
+      .func_rdata(func_rdata),
+      .func_stall(func_stall),
+      .mem_ce(mem_ce),
+      .mem_we(mem_we),
+      .mem_addr(mem_addr),
+      .mem_wdata(mem_wdata),
+      .mem_mask(mem_mask),
+      .mem_rdata(mem_rdata)
+  );
+
+  // up word
+  always_comb begin
+    wrap_hub_link = '0;
+    wrap_hub_link.fail_valid = fail_valid_q;
+    wrap_hub_link.fail = fail_q;
+    wrap_hub_link.mark = mark_q;
+    wrap_hub_link.mark_inf = mark_inf_q;
+    wrap_hub_link.fifo_low = lane_wrap_fifo_low;
+    wrap_hub_link.lane_busy = lane_busy_q;
+    wrap_hub_link.lane_finish = lane_finish_q;
+    wrap_hub_link.finish_low = lane_finish_q ? run_count_q[STAMP_LOW_W-1:0] : '0;
+    wrap_hub_link.lane_fail = lane_fail_q;
+    wrap_hub_link.repair_loaded = 1'b1;
+    wrap_hub_link.repair_so = 1'b0;
+  end
+
+  // repair chain not built yet
+  assign mem_repair = '0;
+  assign link_unused = ^{
+      func_rst_n,
+      hub_wrap_link.repair_shift,
+      hub_wrap_link.repair_capture,
+      hub_wrap_link.repair_update,
+      hub_wrap_link.repair_si,
+      load_settings.reserved_hi,
+      load_settings.reserved_lo,
+      load_range.reserved_hi,
+      load_range.reserved_lo,
+      MACRO_INDEX[0]
+  };
 
 endmodule

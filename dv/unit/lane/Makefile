@@ -1,0 +1,53 @@
+# make test ISSUE=rtl runs the lane on the issue stage and data generator of rtl/,
+# ISSUE=standin on the behavioural ones kept here
+
+ROOT := $(abspath ../../..)
+BUILD ?= $(ROOT)/build/unit/lane
+ISSUE ?= standin
+SEEDS ?= 1 2 3
+VERILATOR ?= verilator
+
+# configuration:link stages
+BUILDS ?= 0:3 1:3 2:1 1:0
+
+ifeq ($(ISSUE),standin)
+ISSUE_SRCS := gmb_data_gen_standin.sv gmb_issue_standin.sv
+else
+ISSUE_SRCS := $(ROOT)/rtl/gmb_data_gen.sv $(ROOT)/rtl/gmb_addr_gen.sv \
+              $(ROOT)/rtl/gmb_sequencer.sv $(ROOT)/rtl/gmb_issue.sv
+endif
+
+SRCS := $(ROOT)/rtl/gmb_pkg.sv tb_lane_pkg.sv $(ROOT)/rtl/gmb_pipe.sv $(ISSUE_SRCS) \
+        $(ROOT)/rtl/gmb_fail_fifo.sv $(ROOT)/rtl/gmb_compare.sv $(ROOT)/rtl/gmb_collar.sv \
+        $(ROOT)/rtl/gmb_lane.sv $(ROOT)/rtl/gmb_mem_wrap.sv \
+        $(ROOT)/rtl/gmb_fail_fifo_chk.sv $(ROOT)/rtl/gmb_lane_chk.sv \
+        $(ROOT)/rtl/gmb_collar_chk.sv $(ROOT)/rtl/gmb_mem_wrap_chk.sv \
+        $(ROOT)/rtl/gmb_mem_wrap_bind.sv tb_lane.sv
+
+VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN \
+          --top-module tb_lane -j 4
+
+.PHONY: test build
+build:
+	@mkdir -p $(BUILD); set -e; for b in $(BUILDS); do \
+	  cfg=$${b%%:*}; link=$${b##*:}; dir=$(BUILD)/$(ISSUE)_c$${cfg}_l$${link}; \
+	  $(VERILATOR) $(VFLAGS) -GCONFIG=$$cfg -GLINK_STAGES=$$link --Mdir $$dir \
+	    -o Vtb_lane $(SRCS) > $$dir.log 2>&1 || { mkdir -p $$dir; cat $$dir.log; exit 1; }; \
+	done
+
+test: build
+	@pass=0; fail=0; \
+	for b in $(BUILDS); do \
+	  cfg=$${b%%:*}; link=$${b##*:}; dir=$(BUILD)/$(ISSUE)_c$${cfg}_l$${link}; \
+	  for seed in $(SEEDS); do for fault in 0 1; do \
+	    name="config $$cfg link $$link seed $$seed fault $$fault"; \
+	    log=$$dir/run_s$${seed}_f$${fault}.log; \
+	    if $$dir/Vtb_lane +verilator+seed+$$seed +fault=$$fault > $$log 2>&1 && \
+	       grep -q "TEST PASSED" $$log; then \
+	      pass=$$((pass + 1)); echo "PASS $$name"; \
+	    else \
+	      fail=$$((fail + 1)); echo "FAIL $$name ($$log)"; \
+	    fi; \
+	  done; done; \
+	done; \
+	echo "$$pass passed, $$fail failed"; test $$fail -eq 0

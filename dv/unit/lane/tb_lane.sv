@@ -1,0 +1,436 @@
+module tb_lane;
+
+  import gmb_pkg::*;
+  import tb_lane_pkg::*;
+
+  parameter int unsigned CONFIG = 0;
+  parameter int unsigned LINK_STAGES = 3;
+
+  localparam gmb_macro_cfg_t CFG = tb_cfg(CONFIG);
+  localparam int unsigned READ_LAT = int'(CFG.read_latency);
+  localparam int unsigned WIDTH = int'(CFG.width);
+  localparam int unsigned DEPTH = int'(CFG.depth);
+  localparam logic [DATA_W-1:0] WIDTH_MASK = DATA_W'({WIDTH{1'b1}});
+  localparam logic [ADDR_W-1:0] ADDR_MASK = ADDR_W'({clog2_min1(DEPTH) {1'b1}});
+  localparam int unsigned TIMEOUT = 200000;
+
+  typedef enum int unsigned {
+    PHASE_IDLE,
+    PHASE_CLEAR,
+    PHASE_LOAD,
+    PHASE_RUN,
+    PHASE_DRAIN,
+    PHASE_DONE
+  } phase_e;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  gmb_link_down_t hub_down_q;
+  gmb_link_down_t wrap_down;
+  gmb_link_up_t wrap_up;
+  gmb_link_up_t hub_up;
+
+  logic func_ce;
+  logic func_we;
+  logic [ADDR_W-1:0] func_addr;
+  logic [DATA_W-1:0] func_wdata;
+  logic [DATA_W-1:0] func_mask;
+  logic [DATA_W-1:0] func_rdata;
+  logic func_stall;
+  logic mem_ce;
+  logic mem_we;
+  logic [ADDR_W-1:0] mem_addr;
+  logic [DATA_W-1:0] mem_wdata;
+  logic [DATA_W-1:0] mem_mask;
+  logic [DATA_W-1:0] mem_rdata;
+  gmb_repair_t mem_repair;
+
+  always #1 clk = ~clk;
+
+  // links
+  gmb_pipe #(
+      .WIDTH ($bits(gmb_link_down_t)),
+      .STAGES(LINK_STAGES)
+  ) u_down_pipe (
+      .clk(clk),
+      .rst_n(rst_n),
+      .pipe_in(hub_down_q),
+      .pipe_out(wrap_down)
+  );
+
+  gmb_pipe #(
+      .WIDTH ($bits(gmb_link_up_t)),
+      .STAGES(LINK_STAGES)
+  ) u_up_pipe (
+      .clk(clk),
+      .rst_n(rst_n),
+      .pipe_in(wrap_up),
+      .pipe_out(hub_up)
+  );
+
+  gmb_mem_wrap #(
+      .CFG(CFG),
+      .MACRO_INDEX(5)
+  ) u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .func_rst_n(rst_n),
+      .hub_wrap_link(wrap_down),
+      .wrap_hub_link(wrap_up),
+      .func_ce(func_ce),
+      .func_we(func_we),
+      .func_addr(func_addr),
+      .func_wdata(func_wdata),
+      .func_mask(func_mask),
+      .func_rdata(func_rdata),
+      .func_stall(func_stall),
+      .mem_ce(mem_ce),
+      .mem_we(mem_we),
+      .mem_addr(mem_addr),
+      .mem_wdata(mem_wdata),
+      .mem_mask(mem_mask),
+      .mem_rdata(mem_rdata),
+      .mem_repair(mem_repair)
+  );
+
+  // test settings
+  int unsigned fault_mode;
+  int unsigned run_pct;
+  int unsigned credit_delay_max;
+  int unsigned errors = 0;
+
+  // behavioural macro with stuck-at faults
+  logic [DATA_W-1:0] store[DEPTH];
+  logic [DATA_W-1:0] shadow[DEPTH];
+  logic [1:0] read_valid_q;
+  logic [1:0][DATA_W-1:0] read_data_q;
+
+  function automatic logic [DATA_W-1:0] faulty(logic [DATA_W-1:0] word, int unsigned addr);
+    logic [DATA_W-1:0] result;
+    result = word;
+    if (fault_mode == 0) begin
+      if (addr == 5) result[WIDTH-1] = 1'b1;
+      if (addr == DEPTH - 3) result[0] = 1'b0;
+    end else begin
+      result[0] = 1'b0;
+      if (addr % 2 == 1) result[WIDTH-1] = 1'b1;
+    end
+    return result & WIDTH_MASK;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    read_valid_q[0] <= 1'b0;
+    if (mem_ce) begin
+      if (int'(mem_addr) >= DEPTH) begin
+        $error("macro address %0d out of range", mem_addr);
+        errors++;
+      end else if (mem_we) begin
+        store[mem_addr] <= (store[mem_addr] & ~mem_mask) | (mem_wdata & mem_mask);
+      end else begin
+        read_valid_q[0] <= 1'b1;
+        read_data_q[0]  <= faulty(store[mem_addr], int'(mem_addr));
+      end
+    end
+    read_valid_q[1] <= read_valid_q[0];
+    read_data_q[1]  <= read_data_q[0];
+  end
+
+  // undefined outside the return cycle
+  assign mem_rdata = read_valid_q[READ_LAT-1] ? read_data_q[READ_LAT-1] : {5{$urandom()}};
+
+  // functional side keeps requesting throughout
+  always_ff @(posedge clk) begin
+    func_ce <= 1'($urandom_range(0, 1));
+    func_we <= 1'($urandom_range(0, 1));
+    func_addr <= ADDR_W'($urandom_range(0, DEPTH - 1)) | (ADDR_W'($urandom()) & ~ADDR_MASK);
+    func_wdata <= {5{$urandom()}};
+    func_mask <= {5{$urandom()}};
+  end
+
+  // hub model
+  phase_e phase;
+  int unsigned clk_count;
+  int unsigned load_index;
+  int unsigned hub_count;
+  int unsigned start_cycle;
+  logic lane_started;
+  logic finish_seen;
+  int unsigned credit_due[$];
+  gmb_prog_t prog;
+  gmb_settings_t settings;
+
+  function automatic logic [LOAD_DATA_W-1:0] load_word(int unsigned index);
+    logic [LOAD_DATA_W-1:0] word;
+    word = '0;
+    if (index < PROG_ELEMS) begin
+      word = prog.elems[index];
+    end else if (index == LOAD_IDX_SETTINGS) begin
+      word[3:0] = prog.elem_count;
+      word[6:4] = settings.bg;
+      word[7] = settings.col_fast;
+      word[8] = settings.either_down;
+      word[23:16] = settings.walk_passes;
+    end else begin
+      word[13:0]  = settings.row_first;
+      word[29:16] = settings.row_last;
+    end
+    return word;
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hub_down_q <= '0;
+      clk_count  <= 0;
+    end else begin
+      clk_count  <= clk_count + 1;
+      hub_down_q <= '0;
+      if (hub_up.fail_valid) begin
+        credit_due.push_back(clk_count + $urandom_range(0, credit_delay_max));
+      end
+      if (credit_due.size() != 0 && credit_due[0] <= clk_count) begin
+        void'(credit_due.pop_front());
+        hub_down_q.fail_credit <= 1'b1;
+      end
+      case (phase)
+        PHASE_CLEAR: begin
+          hub_down_q.run_clear <= 1'b1;
+          phase <= PHASE_LOAD;
+          load_index <= 0;
+        end
+        PHASE_LOAD: begin
+          if ($urandom_range(0, 2) != 0) begin
+            hub_down_q.load_valid <= 1'b1;
+            hub_down_q.load_index <= LOAD_IDX_W'(load_index);
+            hub_down_q.load_data <= load_word(load_index);
+            load_index <= load_index + 1;
+            if (load_index == 9) phase <= PHASE_RUN;
+          end
+        end
+        PHASE_RUN: begin
+          // the scheduler stops on fifo_low as seen at the hub
+          if (!hub_up.fifo_low && $urandom_range(1, 100) <= run_pct) begin
+            hub_down_q.run_en <= 1'b1;
+            hub_count <= hub_count + 1;
+            if (!lane_started && hub_count == start_cycle) begin
+              hub_down_q.lane_start <= 1'b1;
+              lane_started <= 1'b1;
+            end
+          end
+          if (hub_up.lane_finish) finish_seen <= 1'b1;
+          if (finish_seen && hub_up.mark_inf && !hub_up.lane_busy) phase <= PHASE_DRAIN;
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // reference model at the wrapper
+  typedef struct {
+    gmb_fail_t   fail;
+    int unsigned issue;
+  } expect_t;
+
+  expect_t expect_q[$];
+  int unsigned wrap_count;
+  int unsigned finish_expect;
+  logic last_seen;
+  int unsigned finish_count;
+  int unsigned reads;
+  int unsigned entries;
+  logic [STAMP_W-1:0] prev_mark;
+  logic prev_mark_inf;
+  logic [STAMP_W-1:0] last_stamp;
+
+  always_ff @(posedge clk) begin
+    gmb_issue_t op;
+    logic [DATA_W-1:0] expect_word;
+    logic [DATA_W-1:0] read_word;
+    expect_t item;
+    if (wrap_down.run_clear) begin
+      wrap_count <= 0;
+      last_seen  <= 1'b0;
+    end else if (wrap_down.run_en) begin
+      wrap_count <= wrap_count + 1;
+      op = u_dut.u_lane.issue_lane_op;
+      if (op.valid) begin
+        expect_word =
+            tb_background(CFG, int'(op.row), int'(op.col), op.bg, int'(op.walk), op.invert);
+        if (op.write) begin
+          shadow[op.addr] = expect_word;
+        end else begin
+          reads++;
+          read_word = faulty(shadow[op.addr], int'(op.addr));
+          if (read_word != expect_word) begin
+            item.fail = '0;
+            item.fail.stamp = STAMP_W'(wrap_count + READ_LAT + COMPARE_LAT);
+            item.fail.addr = op.addr;
+            item.fail.row = op.row;
+            item.fail.col = op.col;
+            item.fail.elem = op.elem;
+            item.fail.op = op.op;
+            item.fail.bg = op.bg;
+            item.fail.walk = op.walk;
+            item.fail.fail_bits = read_word ^ expect_word;
+            item.issue = wrap_count;
+            expect_q.push_back(item);
+          end
+        end
+      end
+      if (u_dut.u_lane.issue_lane_last) begin
+        if (last_seen) begin
+          $error("second last issue cycle");
+          errors++;
+        end
+        last_seen <= 1'b1;
+        finish_expect <= wrap_count + READ_LAT + 6;
+      end
+    end
+
+    // up word
+    if (wrap_up.fail_valid) begin
+      entries++;
+      if (expect_q.size() == 0) begin
+        $error("unexpected fail entry stamp %0d addr %0d", wrap_up.fail.stamp, wrap_up.fail.addr);
+        errors++;
+      end else begin
+        item = expect_q.pop_front();
+        if (wrap_up.fail != item.fail) begin
+          $error(
+              "fail entry mismatch: got stamp %0d addr %0d bits %h, expected stamp %0d addr %0d bits %h",
+              wrap_up.fail.stamp, wrap_up.fail.addr, wrap_up.fail.fail_bits, item.fail.stamp,
+              item.fail.addr, item.fail.fail_bits);
+          errors++;
+        end
+      end
+      if (wrap_up.fail.stamp < prev_mark || prev_mark_inf) begin
+        $error("entry stamp %0d below the earlier mark %0d (inf %0b)", wrap_up.fail.stamp,
+               prev_mark, prev_mark_inf);
+        errors++;
+      end
+    end
+    if (!wrap_down.run_clear && phase >= PHASE_RUN && wrap_up.mark < prev_mark) begin
+      $error("mark went back from %0d to %0d", prev_mark, wrap_up.mark);
+      errors++;
+    end
+    prev_mark <= wrap_up.mark;
+    prev_mark_inf <= wrap_up.mark_inf;
+
+    if (wrap_up.lane_finish) begin
+      finish_count++;
+      if (!last_seen || wrap_count != finish_expect ||
+          wrap_up.finish_low != STAMP_LOW_W'(finish_expect)) begin
+        $error("lane finish at W %0d low %0d, expected F %0d", wrap_count, wrap_up.finish_low,
+               finish_expect);
+        errors++;
+      end
+    end
+
+    // functional side in and out of test mode
+    if (func_rdata != (mem_rdata & WIDTH_MASK)) begin
+      $error("func_rdata differs from mem_rdata");
+      errors++;
+    end
+    if (!func_stall && (mem_ce != func_ce || mem_addr != (func_addr & ADDR_MASK))) begin
+      $error("functional request not passed to the macro");
+      errors++;
+    end
+  end
+
+  task automatic run_test(input string name, input gmb_prog_t run_prog,
+                          input gmb_settings_t run_settings);
+    int unsigned wait_count;
+    prog = run_prog;
+    settings = run_settings;
+    hub_count = 0;
+    start_cycle = $urandom_range(0, 5);
+    lane_started = 1'b0;
+    finish_seen = 1'b0;
+    finish_count = 0;
+    reads = 0;
+    entries = 0;
+    @(posedge clk);
+    phase <= PHASE_CLEAR;
+    wait_count = 0;
+    while (phase != PHASE_DRAIN && wait_count < TIMEOUT) begin
+      @(posedge clk);
+      wait_count++;
+    end
+    repeat (2 * LINK_STAGES + 40) @(posedge clk);
+    phase <= PHASE_IDLE;
+    repeat (2 * LINK_STAGES + 4) @(posedge clk);
+    if (wait_count >= TIMEOUT) begin
+      $error("%s: time-out", name);
+      errors++;
+    end
+    if (expect_q.size() != 0) begin
+      $error("%s: %0d fail entries never sent", name, expect_q.size());
+      errors++;
+      expect_q.delete();
+    end
+    if (finish_count != 1) begin
+      $error("%s: %0d lane finish pulses", name, finish_count);
+      errors++;
+    end
+    if (func_stall || !wrap_up.mark_inf || wrap_up.lane_busy || wrap_up.lane_fail != (entries != 0)) begin
+      $error("%s: wrapper not idle after the run", name);
+      errors++;
+    end
+    $display("%s: %0d reads, %0d fail entries, %0d clk", name, reads, entries, wait_count);
+  endtask
+
+  initial begin
+    gmb_prog_t custom;
+    gmb_settings_t run_settings;
+    if (!$value$plusargs("fault=%d", fault_mode)) fault_mode = 0;
+    if (!$value$plusargs("run_pct=%d", run_pct)) run_pct = 70;
+    if (!$value$plusargs("credit_delay=%d", credit_delay_max)) credit_delay_max = 12;
+    phase = PHASE_IDLE;
+    for (int unsigned addr = 0; addr < DEPTH; addr++) begin
+      store[addr]  = {5{$urandom()}} & WIDTH_MASK;
+      shadow[addr] = store[addr];
+    end
+    repeat (3) @(posedge clk);
+    rst_n = 1'b1;
+    repeat (3) @(posedge clk);
+
+    run_settings = '0;
+    run_settings.bg = BG_CHECKER;
+    run_settings.row_first = '0;
+    run_settings.row_last = '1;
+    run_test("march_cm_checker", PROG_MARCH_CM, run_settings);
+
+    // pause, column-fast, either down, clipped range, walking one over two passes
+    custom = '0;
+    custom.elem_count = 4'd5;
+    custom.elems[0] = ELEM_UP_W0;
+    custom.elems[1] = '{arg: 24'd3, op_count: 3'd1, reserved: '0, dir: DIR_PAUSE};
+    custom.elems[2] = ELEM_UP_R0_W1;
+    custom.elems[3] = '{arg: 24'h000009, op_count: 3'd2, reserved: '0, dir: DIR_EITHER};
+    custom.elems[4] = '{arg: 24'h000001, op_count: 3'd1, reserved: '0, dir: DIR_DOWN};
+    run_settings = '0;
+    run_settings.bg = BG_WALK1;
+    run_settings.walk_passes = 8'd2;
+    run_settings.col_fast = 1'b1;
+    run_settings.either_down = 1'b1;
+    run_settings.row_first = 14'd1;
+    run_settings.row_last = 14'd40;
+    run_test("custom_walk1", custom, run_settings);
+
+    // nothing to issue: empty range and no pause
+    run_settings = '0;
+    run_settings.row_first = 14'd3000;
+    run_settings.row_last = 14'd3001;
+    run_test("empty_range", PROG_MARCH_X, run_settings);
+
+    run_settings = '0;
+    run_settings.bg = BG_COL_STRIPE;
+    run_settings.row_last = '1;
+    run_test("march_x_col_stripe", PROG_MARCH_X, run_settings);
+
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule

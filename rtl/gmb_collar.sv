@@ -1,0 +1,165 @@
+module gmb_collar
+  import gmb_pkg::*;
+#(
+    parameter gmb_macro_cfg_t CFG = '0
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input  logic wrap_collar_run_clear,
+    input  logic wrap_collar_abort,
+    input  logic wrap_collar_finish,
+    output logic collar_wrap_test_mode,
+
+    input logic lane_collar_ce,
+    input logic lane_collar_we,
+    input logic [ADDR_W-1:0] lane_collar_addr,
+    input logic [DATA_W-1:0] lane_collar_wdata,
+    input logic lane_collar_pop,
+    output logic [DATA_W-1:0] collar_lane_rdata,
+
+    input logic func_ce,
+    input logic func_we,
+    input logic [ADDR_W-1:0] func_addr,
+    input logic [DATA_W-1:0] func_wdata,
+    input logic [DATA_W-1:0] func_mask,
+    output logic [DATA_W-1:0] func_rdata,
+    output logic func_stall,
+
+    output logic mem_ce,
+    output logic mem_we,
+    output logic [ADDR_W-1:0] mem_addr,
+    output logic [DATA_W-1:0] mem_wdata,
+    output logic [DATA_W-1:0] mem_mask,
+    input logic [DATA_W-1:0] mem_rdata
+);
+
+  localparam int unsigned READ_LAT = (CFG.read_latency == 2'd2) ? 2 : 1;
+  localparam int unsigned WIDTH = (CFG.width == '0) ? 1 : int'(CFG.width);
+  localparam int unsigned ADDR_BITS = clog2_min1(int'(CFG.depth));
+  localparam logic [DATA_W-1:0] WIDTH_MASK = DATA_W'({WIDTH{1'b1}});
+  localparam logic [ADDR_W-1:0] ADDR_MASK = ADDR_W'({ADDR_BITS{1'b1}});
+  // one word per read that can be in the macro or waiting for its run cycle
+  localparam int unsigned RETURN_DEPTH = READ_LAT + 1;
+  localparam int unsigned RETURN_PTR_W = clog2_min1(RETURN_DEPTH);
+  localparam int unsigned RETURN_COUNT_W = $clog2(RETURN_DEPTH + 1);
+
+  logic test_mode_q;
+  logic flush;
+
+  logic test_ce_q;
+  logic test_we_q;
+  logic [ADDR_W-1:0] test_addr_q;
+  logic [DATA_W-1:0] test_wdata_q;
+
+  logic [READ_LAT-1:0] read_pend_q;
+  logic return_valid;
+  logic return_bypass;
+  logic return_push;
+  logic return_pop;
+  logic [RETURN_DEPTH-1:0][WIDTH-1:0] return_q;
+  logic [RETURN_PTR_W-1:0] return_wr_ptr_q;
+  logic [RETURN_PTR_W-1:0] return_rd_ptr_q;
+  logic [RETURN_COUNT_W-1:0] return_count_q;
+  logic [WIDTH-1:0] return_word;
+
+  assign flush = wrap_collar_run_clear | wrap_collar_abort;
+
+  // test mode
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      test_mode_q <= 1'b0;
+    end else if (wrap_collar_abort || wrap_collar_finish) begin
+      test_mode_q <= 1'b0;
+    end else if (wrap_collar_run_clear) begin
+      test_mode_q <= 1'b1;
+    end
+  end
+
+  assign collar_wrap_test_mode = test_mode_q;
+  assign func_stall = test_mode_q;
+
+  // test port
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      test_ce_q <= 1'b0;
+      test_we_q <= 1'b0;
+    end else begin
+      test_ce_q <= lane_collar_ce & ~flush;
+      test_we_q <= lane_collar_ce & lane_collar_we & ~flush;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (lane_collar_ce) begin
+      test_addr_q <= lane_collar_addr & ADDR_MASK;
+    end
+    if (lane_collar_ce && lane_collar_we) begin
+      test_wdata_q <= lane_collar_wdata & WIDTH_MASK;
+    end
+  end
+
+  // pin mux
+  assign mem_ce = func_stall ? test_ce_q : func_ce;
+  assign mem_we = func_stall ? test_we_q : func_we;
+  assign mem_addr = func_stall ? test_addr_q : (func_addr & ADDR_MASK);
+  assign mem_wdata = func_stall ? test_wdata_q : (func_wdata & WIDTH_MASK);
+  assign mem_mask = func_stall ? WIDTH_MASK : (func_mask & WIDTH_MASK);
+  assign func_rdata = mem_rdata & WIDTH_MASK;
+
+  // read return, clk time
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_pend_q <= '0;
+    end else if (flush) begin
+      read_pend_q <= '0;
+    end else begin
+      read_pend_q[0] <= test_mode_q & test_ce_q & ~test_we_q;
+      for (int unsigned stage = 1; stage < READ_LAT; stage++) begin
+        read_pend_q[stage] <= read_pend_q[stage-1];
+      end
+    end
+  end
+
+  assign return_valid = read_pend_q[READ_LAT-1];
+  assign return_pop = lane_collar_pop & ~flush;
+  // a word that arrives in the run cycle that takes it goes straight to the lane
+  assign return_bypass = return_pop & (return_count_q == '0);
+  assign return_push = return_valid & ~return_bypass & ~flush;
+
+  always_ff @(posedge clk) begin
+    if (return_push) begin
+      return_q[return_wr_ptr_q] <= mem_rdata[WIDTH-1:0];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      return_wr_ptr_q <= '0;
+      return_rd_ptr_q <= '0;
+      return_count_q  <= '0;
+    end else if (flush) begin
+      return_wr_ptr_q <= '0;
+      return_rd_ptr_q <= '0;
+      return_count_q  <= '0;
+    end else begin
+      if (return_push) begin
+        return_wr_ptr_q <= (return_wr_ptr_q == RETURN_PTR_W'(RETURN_DEPTH - 1)) ?
+            '0 : return_wr_ptr_q + 1'b1;
+      end
+      if (return_pop && !return_bypass) begin
+        return_rd_ptr_q <= (return_rd_ptr_q == RETURN_PTR_W'(RETURN_DEPTH - 1)) ?
+            '0 : return_rd_ptr_q + 1'b1;
+      end
+      if (return_push && !(return_pop && !return_bypass)) begin
+        return_count_q <= return_count_q + 1'b1;
+      end else if (!return_push && return_pop && !return_bypass) begin
+        return_count_q <= return_count_q - 1'b1;
+      end
+    end
+  end
+
+  assign return_word = (return_count_q == '0) ? mem_rdata[WIDTH-1:0] : return_q[return_rd_ptr_q];
+  assign collar_lane_rdata = DATA_W'(return_word);
+
+endmodule

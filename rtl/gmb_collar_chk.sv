@@ -1,0 +1,63 @@
+module gmb_collar_chk
+  import gmb_pkg::*;
+#(
+    parameter gmb_macro_cfg_t CFG = '0
+) (
+    input logic clk,
+    // verilator lint_off SYNCASYNCNET
+    input logic rst_n,
+    // verilator lint_on SYNCASYNCNET
+    input logic flush,
+    input logic test_mode_q,
+    input logic test_ce_q,
+    input logic test_we_q,
+    input logic [ADDR_W-1:0] test_addr_q,
+    input logic [DATA_W-1:0] test_wdata_q,
+    input logic lane_collar_ce,
+    input logic func_stall,
+    input logic mem_ce,
+    input logic mem_we,
+    input logic [ADDR_W-1:0] mem_addr,
+    input logic [DATA_W-1:0] mem_wdata,
+    input logic [DATA_W-1:0] mem_mask,
+    input logic return_valid,
+    input logic return_push,
+    input logic return_pop,
+    input logic return_bypass,
+    input logic [3:0] return_count
+);
+
+  localparam int unsigned READ_LAT = (CFG.read_latency == 2'd2) ? 2 : 1;
+  localparam int unsigned WIDTH = (CFG.width == '0) ? 1 : int'(CFG.width);
+  localparam logic [DATA_W-1:0] WIDTH_MASK = DATA_W'({WIDTH{1'b1}});
+  localparam int unsigned RETURN_DEPTH = READ_LAT + 1;
+
+  // isolation: in test mode the pins carry the test port only
+  assert property (@(posedge clk) disable iff (!rst_n)
+      func_stall |-> mem_ce == test_ce_q && mem_we == test_we_q && mem_addr == test_addr_q &&
+      mem_wdata == test_wdata_q && mem_mask == WIDTH_MASK)
+  else $error("functional input reaches the macro pins in test mode");
+
+  assert property (@(posedge clk) disable iff (!rst_n) lane_collar_ce |-> test_mode_q)
+  else $error("test operation outside test mode");
+
+  // one pin operation per issued operation
+  assert property (@(posedge clk) disable iff (!rst_n) func_stall && mem_ce |-> $past(
+      lane_collar_ce && !flush
+  ))
+  else $error("test chip enable without an issued operation");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lane_collar_ce && !flush |=> mem_ce && func_stall)
+  else $error("issued operation did not reach the pins");
+
+  // read return buffer
+  assert property (@(posedge clk) disable iff (!rst_n)
+      return_pop |-> return_count != '0 || return_valid)
+  else $error("read data taken before it returned");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      return_push |-> return_count < 4'(RETURN_DEPTH) || (return_pop && !return_bypass))
+  else $error("read return buffer overflow");
+
+endmodule

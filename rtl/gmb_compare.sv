@@ -1,0 +1,162 @@
+module gmb_compare
+  import gmb_pkg::*;
+#(
+    parameter gmb_macro_cfg_t CFG = '0
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic wrap_compare_run_en,
+    input logic wrap_compare_flush,
+    input logic [STAMP_W-1:0] wrap_compare_run_count,
+    input gmb_issue_t issue_compare_op,
+
+    output logic compare_collar_pop,
+    input logic [DATA_W-1:0] collar_compare_rdata,
+
+    output logic compare_fifo_push,
+    output gmb_fail_t compare_fifo_entry
+);
+
+  localparam int unsigned READ_LAT = (CFG.read_latency == 2'd2) ? 2 : 1;
+  localparam int unsigned WIDTH = (CFG.width == '0) ? 1 : int'(CFG.width);
+  localparam int unsigned GROUP_W = 12;
+  localparam int unsigned GROUPS = (WIDTH + GROUP_W - 1) / GROUP_W;
+  // the entry register is filled in run cycle i + RL + 3, so its stamp is W + 2
+  localparam int unsigned STAMP_AHEAD = 2;
+
+  logic run_en;
+  logic flush;
+  gmb_issue_t issue_read;
+
+  logic [READ_LAT:0] tag_valid_q;
+  gmb_issue_t [READ_LAT:0] tag_q;
+
+  logic valid_c1_q;
+  gmb_issue_t tag_c1_q;
+  logic [WIDTH-1:0] rdata_c1_q;
+  logic [DATA_W-1:0] expect_c1;
+  logic [WIDTH-1:0] diff_c1;
+  logic [GROUPS-1:0] group_c1;
+
+  logic valid_c2_q;
+  gmb_issue_t tag_c2_q;
+  logic [WIDTH-1:0] diff_c2_q;
+  logic [GROUPS-1:0] group_c2_q;
+  logic fail_c2;
+
+  logic push_c3_q;
+  gmb_fail_t entry_c3_q;
+
+  logic data_unused;
+
+  assign run_en = wrap_compare_run_en;
+  assign flush  = wrap_compare_flush;
+
+  // tag of a read, delayed to its data
+  always_comb begin
+    issue_read = issue_compare_op;
+    issue_read.valid = issue_compare_op.valid & ~issue_compare_op.write;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_valid_q <= '0;
+    end else if (flush) begin
+      tag_valid_q <= '0;
+    end else if (run_en) begin
+      tag_valid_q <= {tag_valid_q[READ_LAT-1:0], issue_read.valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (run_en && issue_read.valid) begin
+      tag_q[0] <= issue_read;
+    end
+    for (int unsigned stage = 1; stage <= READ_LAT; stage++) begin
+      if (run_en && tag_valid_q[stage-1]) begin
+        tag_q[stage] <= tag_q[stage-1];
+      end
+    end
+  end
+
+  // read data pop, run cycle i + RL + 1
+  assign compare_collar_pop = run_en & tag_valid_q[READ_LAT] & ~flush;
+
+  always_ff @(posedge clk) begin
+    if (run_en && tag_valid_q[READ_LAT]) begin
+      tag_c1_q   <= tag_q[READ_LAT];
+      rdata_c1_q <= collar_compare_rdata[WIDTH-1:0];
+    end
+  end
+
+  // expected word, xor and partial reduce
+  gmb_data_gen #(
+      .CFG(CFG)
+  ) u_expect (
+      .data_row(tag_c1_q.row),
+      .data_col(tag_c1_q.col),
+      .data_bg(tag_c1_q.bg),
+      .data_walk(tag_c1_q.walk),
+      .data_invert(tag_c1_q.invert),
+      .data_word(expect_c1)
+  );
+
+  assign diff_c1 = rdata_c1_q ^ expect_c1[WIDTH-1:0];
+
+  always_comb begin
+    group_c1 = '0;
+    for (int unsigned bit_idx = 0; bit_idx < WIDTH; bit_idx++) begin
+      group_c1[bit_idx/GROUP_W] = group_c1[bit_idx/GROUP_W] | diff_c1[bit_idx];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (run_en && valid_c1_q) begin
+      tag_c2_q   <= tag_c1_q;
+      diff_c2_q  <= diff_c1;
+      group_c2_q <= group_c1;
+    end
+  end
+
+  // final reduce and entry
+  assign fail_c2 = valid_c2_q & (|group_c2_q);
+
+  always_ff @(posedge clk) begin
+    if (run_en && fail_c2) begin
+      entry_c3_q.stamp <= wrap_compare_run_count + STAMP_W'(STAMP_AHEAD);
+      entry_c3_q.addr <= tag_c2_q.addr;
+      entry_c3_q.row <= tag_c2_q.row;
+      entry_c3_q.col <= tag_c2_q.col;
+      entry_c3_q.elem <= tag_c2_q.elem;
+      entry_c3_q.op <= tag_c2_q.op;
+      entry_c3_q.bg <= tag_c2_q.bg;
+      entry_c3_q.walk <= tag_c2_q.walk;
+      entry_c3_q.fail_bits <= DATA_W'(diff_c2_q);
+    end
+  end
+
+  // stage valids
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_c1_q <= 1'b0;
+      valid_c2_q <= 1'b0;
+      push_c3_q  <= 1'b0;
+    end else if (flush) begin
+      valid_c1_q <= 1'b0;
+      valid_c2_q <= 1'b0;
+      push_c3_q  <= 1'b0;
+    end else if (run_en) begin
+      valid_c1_q <= tag_valid_q[READ_LAT];
+      valid_c2_q <= valid_c1_q;
+      push_c3_q  <= fail_c2;
+    end
+  end
+
+  // push in run cycle i + RL + 4
+  assign compare_fifo_push = run_en & push_c3_q & ~flush;
+  assign compare_fifo_entry = entry_c3_q;
+
+  assign data_unused = ^{collar_compare_rdata, expect_c1, tag_c2_q.valid, tag_c2_q.write, tag_c2_q.invert};
+
+endmodule

@@ -1,0 +1,123 @@
+module gmb_lane
+  import gmb_pkg::*;
+#(
+    parameter gmb_macro_cfg_t CFG = '0
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic wrap_lane_run_en,
+    input logic wrap_lane_run_clear,
+    input logic wrap_lane_start,
+    input logic wrap_lane_abort,
+    input gmb_prog_t wrap_lane_prog,
+    input gmb_settings_t wrap_lane_settings,
+    input logic [STAMP_W-1:0] wrap_lane_run_count,
+    output logic lane_wrap_last,
+
+    output logic lane_collar_ce,
+    output logic lane_collar_we,
+    output logic [ADDR_W-1:0] lane_collar_addr,
+    output logic [DATA_W-1:0] lane_collar_wdata,
+    output logic lane_collar_pop,
+    input logic [DATA_W-1:0] collar_lane_rdata,
+
+    output logic lane_wrap_push,
+    input logic wrap_lane_fail_pop,
+    output gmb_fail_t lane_wrap_fail_head,
+    output logic lane_wrap_fifo_empty,
+    output logic lane_wrap_fifo_low
+);
+
+  // The stop margin covers every push that can still happen once fifo_low is set: one
+  // clk to leave the wrapper, the link up, the scheduler's register and the link down.
+  // The wrapper does not know the link depth, so the largest one is assumed.
+  localparam int unsigned LINK_STAGES_MAX = 3;
+  localparam int unsigned FIFO_MARGIN = 2 * LINK_STAGES_MAX + 1;
+  localparam int unsigned FIFO_DEPTH = FIFO_MARGIN + 1;
+
+  gmb_issue_t issue_lane_op;
+  logic issue_lane_busy;
+  logic issue_lane_last;
+  logic [DATA_W-1:0] write_data;
+  logic lane_flush;
+  logic compare_fifo_push;
+  gmb_fail_t compare_fifo_entry;
+  logic busy_unused;
+
+  assign lane_flush = wrap_lane_run_clear | wrap_lane_abort;
+
+  // issue
+  gmb_issue #(
+      .CFG(CFG)
+  ) u_issue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .run_en(wrap_lane_run_en),
+      .run_clear(wrap_lane_run_clear),
+      .lane_start(wrap_lane_start),
+      .lane_abort(wrap_lane_abort),
+      .prog(wrap_lane_prog),
+      .settings(wrap_lane_settings),
+      .issue_lane_op(issue_lane_op),
+      .issue_lane_busy(issue_lane_busy),
+      .issue_lane_last(issue_lane_last)
+  );
+
+  assign lane_wrap_last = issue_lane_last;
+  assign busy_unused = issue_lane_busy;
+
+  // write data
+  gmb_data_gen #(
+      .CFG(CFG)
+  ) u_write_data (
+      .data_row(issue_lane_op.row),
+      .data_col(issue_lane_op.col),
+      .data_bg(issue_lane_op.bg),
+      .data_walk(issue_lane_op.walk),
+      .data_invert(issue_lane_op.invert),
+      .data_word(write_data)
+  );
+
+  assign lane_collar_ce = wrap_lane_run_en & issue_lane_op.valid & !wrap_lane_abort;
+  assign lane_collar_we = issue_lane_op.write;
+  assign lane_collar_addr = issue_lane_op.addr;
+  assign lane_collar_wdata = write_data;
+
+  // compare
+  gmb_compare #(
+      .CFG(CFG)
+  ) u_compare (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wrap_compare_run_en(wrap_lane_run_en),
+      .wrap_compare_flush(lane_flush),
+      .wrap_compare_run_count(wrap_lane_run_count),
+      .issue_compare_op(issue_lane_op),
+      .compare_collar_pop(lane_collar_pop),
+      .collar_compare_rdata(collar_lane_rdata),
+      .compare_fifo_push(compare_fifo_push),
+      .compare_fifo_entry(compare_fifo_entry)
+  );
+
+  // fail fifo
+  gmb_fail_fifo #(
+      .CFG(CFG),
+      .DEPTH(FIFO_DEPTH),
+      .LOW_MARGIN(FIFO_MARGIN)
+  ) u_fail_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .lane_fifo_flush(lane_flush),
+      .lane_fifo_run_en(wrap_lane_run_en),
+      .compare_fifo_push(compare_fifo_push),
+      .compare_fifo_entry(compare_fifo_entry),
+      .wrap_fifo_pop(wrap_lane_fail_pop),
+      .fifo_wrap_head(lane_wrap_fail_head),
+      .fifo_wrap_empty(lane_wrap_fifo_empty),
+      .fifo_wrap_low(lane_wrap_fifo_low)
+  );
+
+  assign lane_wrap_push = compare_fifo_push & wrap_lane_run_en;
+
+endmodule

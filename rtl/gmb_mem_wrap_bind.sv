@@ -1,0 +1,61 @@
+bind gmb_mem_wrap gmb_mem_wrap_chk u_mem_wrap_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .hub_wrap_link(hub_wrap_link),
+    .wrap_hub_link(wrap_hub_link),
+    .credit_q(2'(credit_q))
+);
+
+bind gmb_lane gmb_lane_chk #(
+    .CFG(CFG)
+) u_lane_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .wrap_lane_run_en(wrap_lane_run_en),
+    .lane_flush(lane_flush),
+    .wrap_lane_run_count(wrap_lane_run_count),
+    .issue_lane_op(issue_lane_op),
+    .issue_lane_busy(issue_lane_busy),
+    .lane_collar_ce(lane_collar_ce),
+    .compare_fifo_push(lane_wrap_push),
+    .compare_fifo_entry(compare_fifo_entry)
+);
+
+bind gmb_fail_fifo gmb_fail_fifo_chk #(
+    .CFG  (CFG),
+    .DEPTH(DEPTH)
+) u_fail_fifo_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .lane_fifo_run_en(lane_fifo_run_en),
+    .compare_fifo_push(compare_fifo_push),
+    .compare_fifo_entry(compare_fifo_entry),
+    .wrap_fifo_pop(wrap_fifo_pop),
+    .push(push),
+    .count(8'(count_q))
+);
+
+bind gmb_collar gmb_collar_chk #(
+    .CFG(CFG)
+) u_collar_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .flush(flush),
+    .test_mode_q(test_mode_q),
+    .test_ce_q(test_ce_q),
+    .test_we_q(test_we_q),
+    .test_addr_q(test_addr_q),
+    .test_wdata_q(test_wdata_q),
+    .lane_collar_ce(lane_collar_ce),
+    .func_stall(func_stall),
+    .mem_ce(mem_ce),
+    .mem_we(mem_we),
+    .mem_addr(mem_addr),
+    .mem_wdata(mem_wdata),
+    .mem_mask(mem_mask),
+    .return_valid(return_valid),
+    .return_push(return_push),
+    .return_pop(return_pop),
+    .return_bypass(return_bypass),
+    .return_count(4'(return_count_q))
+);
