@@ -231,6 +231,8 @@ class MacroMemory:
 
     def _disturb(self, victim, bit, inverting, value):
         cell = 1 << bit
+        if victim in self.spare_row_of or not self.array_mask & cell:
+            return
         if inverting:
             self.words[victim] ^= cell
         else:

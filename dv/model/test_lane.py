@@ -194,3 +194,17 @@ def test_word_by_word_path_matches_in_order_path(small_table):
         compared += 1
         found += len(fails)
     assert compared >= 24 and found > 0
+
+
+def test_accesses_follow_the_issue_order(small_table):
+    macro = small_table.by_name("a0")
+    plan = LanePlan(macro, parse_program("up(w1) pause(3) down(r1,w0)"), 1, 0, True, False, 2, 3)
+    accesses = list(plan.accesses(start=10))
+    assert len(accesses) == plan.operations == 8 + 16
+    assert [a.cycle for a in accesses[:8]] == list(range(12, 20))
+    assert [a.cycle for a in accesses[8:]] == list(range(23, 39))
+    assert [(a.row, a.col) for a in accesses[:5]] == [(2, 0), (2, 1), (2, 2), (2, 3), (3, 0)]
+    assert (accesses[8].row, accesses[8].col, accesses[8].write) == (3, 3, False)
+    assert all(a.addr == macro.logical(a.row, a.col) for a in accesses)
+    assert accesses[9].data == accesses[8].data ^ macro.width_mask
+    assert plan.last_issue(10) == 38 and plan.finish(10) == 38 + 2 + 6

@@ -160,3 +160,17 @@ def test_fault_limits():
         memory(*[Fault(FaultKind.STUCK_AT, a, 0) for a in range(17)])
     with pytest.raises(ValueError):
         memory(repair=Repair(rows=(0, 1, 2)))
+
+
+def test_replaced_victim_is_not_disturbed():
+    fault = Fault(FaultKind.INVERSION_RISE, 5, 0, 9, 4)
+    mem = memory(fault, repair=Repair(cols=(4,)))
+    mem.write(5, 1)
+    assert mem.words[9] == 0
+    row, _ = MACRO.physical(9)
+    mem = memory(fault, repair=Repair(rows=(row,)))
+    mem.write(5, 1)
+    assert mem.words[9] == 0
+    mem = memory(fault)
+    mem.write(5, 1)
+    assert mem.words[9] == 0x10
