@@ -1,0 +1,7 @@
+`verilator_config
+
+// the package is shared by every unit, the testbench and the C header, so one build reads only part of it
+lint_off -rule UNUSEDPARAM -file "*rtl/gmb_pkg.sv"
+
+// the table lookups take the whole macro configuration and read only the fields they need
+lint_off -rule UNUSEDSIGNAL -file "*rtl/gmb_pkg.sv" -match "Bits of function variable are not used: 'cfg'*"
