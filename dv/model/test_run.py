@@ -95,3 +95,42 @@ def test_largest_march_cm_is_fast(full_table):
     assert len(result.entries()) == 3
     assert result.lanes[index].length == 163840
     assert elapsed < 10.0
+
+
+def test_log_invariants_on_random_faults(small_table):
+    import random
+
+    rng = random.Random(5)
+    kinds = [k for k in FaultKind if k not in (FaultKind.NONE, FaultKind.RETENTION)]
+    for trial in range(12):
+        setups = {}
+        for index, macro in enumerate(small_table):
+            faults = []
+            for _ in range(rng.randint(0, 4)):
+                faults.append(
+                    Fault(
+                        rng.choice(kinds),
+                        rng.randrange(macro.depth),
+                        rng.randrange(macro.width),
+                        rng.randrange(macro.depth),
+                        rng.randrange(macro.width),
+                        rng.randint(0, 1),
+                    )
+                )
+            setups[index] = MacroSetup(faults=faults)
+        settings = RunSettings(algo=rng.randint(0, 1), bg=rng.randint(0, 3), budget=rng.randint(1, 12),
+                               select=frozenset({0, 1, 2}), col_fast=rng.random() < 0.5)
+        result = run(small_table, settings, setups=setups)
+        for ctrl, entries in result.logs.items():
+            keys = [(e.stamp, e.macro) for e in entries]
+            assert keys == sorted(keys) and len(set(keys)) == len(keys)
+            for entry in entries:
+                macro = small_table[entry.macro]
+                lane = result.lanes[entry.macro]
+                assert macro.ctrl == ctrl
+                assert lane.first_issue + macro.read_latency + 5 <= entry.stamp < lane.finish
+                assert (entry.row, entry.col) == macro.physical(entry.addr)
+                assert entry.fail_bits and entry.fail_bits >> macro.width == 0
+        for index in range(3):
+            assert (index in result.macro_fail) == bool(result.fails[index])
+        assert result.ctrl_pass[0] == (not result.logs[0]) and result.ctrl_pass[1] == (not result.logs[1])

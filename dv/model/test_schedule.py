@@ -88,3 +88,56 @@ def test_refused_settings():
     for settings in (RunSettings(algo=3), RunSettings(bg=6), RunSettings(row_first=5, row_last=4)):
         with pytest.raises(ValueError):
             run(table, settings)
+
+
+def brute_force_starts(table, lengths, budget, link_stages):
+    pending = sorted(lengths, key=lambda i: (table[i].rank, i))
+    returns = {}
+    starts = {}
+    cycle = 0
+    while pending:
+        free = budget - sum(min(table[i].weight, budget) for i, ret in returns.items() if ret > cycle)
+        for index in pending:
+            if min(table[index].weight, budget) <= free:
+                starts[index] = cycle
+                finish = cycle + 1 + lengths[index] + table[index].read_latency + 6
+                returns[index] = finish + 2 * link_stages + 2
+                pending.remove(index)
+                break
+        cycle += 1
+    return starts
+
+
+def test_schedule_matches_cycle_by_cycle_rule():
+    import random
+
+    rng = random.Random(11)
+    for trial in range(30):
+        count = rng.randint(1, 12)
+        ranks = rng.sample(range(count), count)
+        entries = [
+            {
+                "ctrl": rng.randint(0, 7),
+                "depth": rng.choice([64, 128, 192]),
+                "width": 8,
+                "weight": rng.randint(1, 40),
+                "read_latency": rng.randint(1, 2),
+                "rank": ranks[i],
+            }
+            for i in range(count)
+        ]
+        table = Table.from_entries(entries)
+        select = frozenset(rng.sample(range(count), rng.randint(1, count)))
+        settings = RunSettings(
+            algo=rng.randint(0, 1), budget=rng.randint(0, 80), select=select, row_last=rng.randint(0, 200)
+        )
+        link_stages = rng.randint(0, 3)
+        result = run(table, settings, link_stages=link_stages)
+        lengths = {i: result.plans[i].length for i in select}
+        starts = brute_force_starts(table, lengths, settings.budget, link_stages)
+        assert {i: lane.start for i, lane in result.lanes.items()} == starts
+
+        for cycle in range(result.run_cycles + 1):
+            active = [lane for lane in result.lanes.values() if lane.start <= cycle < lane.weight_return]
+            assert sum(lane.effective_weight for lane in active) <= settings.budget
+        assert result.run_cycles == max(lane.weight_return for lane in result.lanes.values())
