@@ -1,0 +1,124 @@
+from dataclasses import dataclass
+from enum import IntEnum
+
+from cocotb.triggers import FallingEdge, RisingEdge
+
+FAULT_SLOTS = 16
+
+
+class FaultKind(IntEnum):
+    NONE = 0
+    STUCK = 1
+    TRANS_UP = 2
+    TRANS_DOWN = 3
+    CFIN_RISE = 4
+    CFIN_FALL = 5
+    CFID_RISE = 6
+    CFID_FALL = 7
+    AD_ALIAS = 8
+    AD_MULTI = 9
+    READ_DESTRUCTIVE = 10
+    RETENTION = 11
+
+
+@dataclass
+class Fault:
+    kind: FaultKind
+    addr_a: int = 0
+    bit_a: int = 0
+    addr_v: int = 0
+    bit_v: int = 0
+    value: int = 0
+    cycles: int = 0
+
+    def as_dict(self):
+        return {
+            "kind": int(self.kind),
+            "addr_a": self.addr_a,
+            "bit_a": self.bit_a,
+            "addr_v": self.addr_v,
+            "bit_v": self.bit_v,
+            "value": self.value,
+            "cycles": self.cycles,
+        }
+
+
+class FaultPort:
+    """Writes the SRAM models' fault tables and their backdoor through the testbench ports."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.tables = {}
+        dut.tb_fault_we.value = 0
+        dut.tb_fault_macro.value = 0
+        dut.tb_fault_index.value = 0
+        dut.tb_fault_kind.value = 0
+        dut.tb_fault_addr_a.value = 0
+        dut.tb_fault_bit_a.value = 0
+        dut.tb_fault_addr_v.value = 0
+        dut.tb_fault_bit_v.value = 0
+        dut.tb_fault_value.value = 0
+        dut.tb_fault_cycles.value = 0
+        dut.tb_bd_we.value = 0
+        dut.tb_bd_fill.value = 0
+        dut.tb_bd_macro.value = 0
+        dut.tb_bd_addr.value = 0
+        dut.tb_bd_wdata.value = 0
+
+    async def _slot(self, macro, index, fault):
+        dut = self.dut
+        await FallingEdge(dut.clk)
+        dut.tb_fault_macro.value = macro
+        dut.tb_fault_index.value = index
+        dut.tb_fault_kind.value = int(fault.kind)
+        dut.tb_fault_addr_a.value = fault.addr_a
+        dut.tb_fault_bit_a.value = fault.bit_a
+        dut.tb_fault_addr_v.value = fault.addr_v
+        dut.tb_fault_bit_v.value = fault.bit_v
+        dut.tb_fault_value.value = fault.value
+        dut.tb_fault_cycles.value = fault.cycles
+        dut.tb_fault_we.value = 1
+        await RisingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+        dut.tb_fault_we.value = 0
+
+    async def program(self, macro, faults):
+        if len(faults) > FAULT_SLOTS:
+            raise ValueError(f"macro {macro}: {len(faults)} faults, {FAULT_SLOTS} slots")
+        padded = list(faults) + [Fault(FaultKind.NONE)] * (FAULT_SLOTS - len(faults))
+        for index, fault in enumerate(padded):
+            await self._slot(macro, index, fault)
+        self.tables[macro] = list(faults)
+
+    async def clear(self, macro):
+        await self.program(macro, [])
+
+    async def fill(self, macro, value):
+        dut = self.dut
+        await FallingEdge(dut.clk)
+        dut.tb_bd_macro.value = macro
+        dut.tb_bd_wdata.value = value
+        dut.tb_bd_fill.value = 1
+        await RisingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+        dut.tb_bd_fill.value = 0
+
+    async def poke(self, macro, address, value):
+        dut = self.dut
+        await FallingEdge(dut.clk)
+        dut.tb_bd_macro.value = macro
+        dut.tb_bd_addr.value = address
+        dut.tb_bd_wdata.value = value
+        dut.tb_bd_we.value = 1
+        await RisingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+        dut.tb_bd_we.value = 0
+
+    async def peek(self, macro, address):
+        """Stored word without fault effects; None when any bit is X."""
+        dut = self.dut
+        dut.tb_bd_macro.value = macro
+        dut.tb_bd_addr.value = address
+        await FallingEdge(dut.clk)
+        value = dut.tb_bd_rdata.value
+        return int(value) if value.is_resolvable else None

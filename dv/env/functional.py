@@ -1,0 +1,91 @@
+from cocotb.triggers import FallingEdge, RisingEdge
+
+DATA_W = 144
+ADDR_W = 14
+FULL_MASK = (1 << DATA_W) - 1
+
+
+class FuncDriver:
+    """Functional owner of every macro: holds each request while func_stall is high."""
+
+    def __init__(self, dut, table):
+        self.dut = dut
+        self.table = table
+        self.count = len(table)
+        self.ce = 0
+        self.we = 0
+        self.addr = [0] * self.count
+        self.wdata = [0] * self.count
+        self.mask = [0] * self.count
+        self._drive()
+
+    @staticmethod
+    def _pack(values, width):
+        packed = 0
+        for index, value in enumerate(values):
+            packed |= (value & ((1 << width) - 1)) << (index * width)
+        return packed
+
+    def _drive(self):
+        self.dut.func_ce.value = self.ce
+        self.dut.func_we.value = self.we
+        self.dut.func_addr.value = self._pack(self.addr, ADDR_W)
+        self.dut.func_wdata.value = self._pack(self.wdata, DATA_W)
+        self.dut.func_mask.value = self._pack(self.mask, DATA_W)
+
+    def stall(self, macro):
+        return _bit(self.dut.func_stall.value, macro)
+
+    async def access(self, macro, write, address, data=0, mask=FULL_MASK, max_cycles=100000):
+        """Returns (accept cycle count, read data or None); the request is held until accepted."""
+        await FallingEdge(self.dut.clk)
+        self.ce |= 1 << macro
+        self.we = (self.we & ~(1 << macro)) | (int(write) << macro)
+        self.addr[macro] = address
+        self.wdata[macro] = data
+        self.mask[macro] = mask
+        self._drive()
+        held = 0
+        while _bit(self.dut.func_stall.value, macro) != 0:
+            held += 1
+            if held > max_cycles:
+                raise TimeoutError(f"macro {macro}: functional request stalled {held} cycles")
+            await FallingEdge(self.dut.clk)
+        await RisingEdge(self.dut.clk)
+        await FallingEdge(self.dut.clk)
+        self.ce &= ~(1 << macro)
+        self.we &= ~(1 << macro)
+        self._drive()
+        if write:
+            return held, None
+        latency = self.table[macro]["read_latency"]
+        for _ in range(latency - 1):
+            await FallingEdge(self.dut.clk)
+        value = self.dut.func_rdata.value
+        width = self.table[macro]["width"]
+        word = _field(value, macro, DATA_W)
+        return held, (word & ((1 << width) - 1)) if word is not None else None
+
+    async def write(self, macro, address, data, mask=FULL_MASK):
+        held, _ = await self.access(macro, True, address, data, mask)
+        return held
+
+    async def read(self, macro, address):
+        return await self.access(macro, False, address)
+
+
+def _bit(value, index):
+    text = str(value)
+    char = text[len(text) - 1 - index]
+    if char not in "01":
+        return None
+    return int(char)
+
+
+def _field(value, index, width):
+    text = str(value)
+    total = len(text)
+    chunk = text[total - (index + 1) * width : total - index * width]
+    if any(c not in "01" for c in chunk):
+        return None
+    return int(chunk, 2)

@@ -1,0 +1,46 @@
+from cocotb.triggers import ClockCycles, FallingEdge, Timer
+
+CTRL_NUM = 8
+ALL_CTRL = (1 << CTRL_NUM) - 1
+
+
+class Resets:
+    def __init__(self, dut):
+        self.dut = dut
+
+    def hold_all(self):
+        self.dut.rst_n.value = 0
+        self.dut.func_rst_n.value = 0
+        self.dut.trst_n.value = 0
+
+    async def release_all(self, cycles=8):
+        await ClockCycles(self.dut.clk, cycles)
+        await Timer(400, unit="ps")
+        self.dut.rst_n.value = 1
+        self.dut.func_rst_n.value = ALL_CTRL
+        self.dut.trst_n.value = 1
+
+    async def pulse_rst(self, cycles=4, offset_ps=700):
+        # assert between edges: the reset is asynchronous
+        await FallingEdge(self.dut.clk)
+        await Timer(offset_ps, unit="ps")
+        self.dut.rst_n.value = 0
+        await ClockCycles(self.dut.clk, cycles)
+        await Timer(offset_ps, unit="ps")
+        self.dut.rst_n.value = 1
+
+    async def pulse_func(self, ctrl_mask, cycles=4, offset_ps=700):
+        await FallingEdge(self.dut.clk)
+        await Timer(offset_ps, unit="ps")
+        self.dut.func_rst_n.value = ALL_CTRL & ~ctrl_mask
+        await ClockCycles(self.dut.clk, cycles)
+        await Timer(offset_ps, unit="ps")
+        self.dut.func_rst_n.value = ALL_CTRL
+
+    async def pulse_trst(self, tck_cycles=2, offset_ps=3100):
+        await FallingEdge(self.dut.tck)
+        await Timer(offset_ps, unit="ps")
+        self.dut.trst_n.value = 0
+        await ClockCycles(self.dut.tck, tck_cycles)
+        await Timer(offset_ps, unit="ps")
+        self.dut.trst_n.value = 1
