@@ -152,8 +152,8 @@ class Table:
             col_bits = col_mux.bit_length() - 1
             scramble = dict(entry.get("scramble", {}))
             row_bits = int(scramble.get("row_bits", 0))
-            row_sel = list(scramble.get("row_sel", range(row_bits)))
-            col_sel = list(scramble.get("col_sel", range(col_bits)))
+            row_sel = [int(v) for v in scramble.get("row_sel", range(row_bits))][:row_bits]
+            col_sel = [int(v) for v in scramble.get("col_sel", range(col_bits))][:col_bits]
             entry.setdefault("col_mux", 1)
             entry.setdefault("spare_rows", 0)
             entry.setdefault("spare_cols", 0)

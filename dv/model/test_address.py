@@ -1,3 +1,6 @@
+import json
+from pathlib import Path
+
 import pytest
 
 from model import Backgrounds, Table, background_word
@@ -69,3 +72,15 @@ def test_background_cache_matches_direct():
     for row in range(6):
         for col in range(4):
             assert cache.word(row, col, 0) == background_word(1, row, col, 9, 4, 0)
+
+
+def test_entries_in_either_form(small_table):
+    path = Path(__file__).resolve().parents[1] / "tables" / "small.json"
+    source = json.loads(path.read_text())["macros"]
+    short = [
+        {"ctrl": 1, "depth": 1536, "width": 72, "col_mux": 8, "spare_rows": 2, "spare_cols": 2,
+         "read_latency": 2, "weight": 8,
+         "scramble": {"row_bits": 6, "row_sel": [5, 0, 4, 1, 3, 2], "row_inv": 33, "col_sel": [2, 0, 1], "col_inv": 5}}
+    ]
+    assert Table.from_entries(source).macros == small_table.macros
+    assert Table.from_entries(short)[0].scramble == small_table[2].scramble
