@@ -208,3 +208,25 @@ def test_accesses_follow_the_issue_order(small_table):
     assert all(a.addr == macro.logical(a.row, a.col) for a in accesses)
     assert accesses[9].data == accesses[8].data ^ macro.width_mask
     assert plan.last_issue(10) == 38 and plan.finish(10) == 38 + 2 + 6
+
+
+def test_either_down_reverses_first_and_last_elements(small_table):
+    result = run_a1(small_table, [Fault(FaultKind.STUCK_AT, 5, 7, value=1)], either_down=True)
+    assert result.logs[0] == [
+        entry(2 + 64 + 10 + 6, 5, 1, 0, 0x80),
+        entry(2 + 320 + 116 + 6, 5, 3, 0, 0x80),
+        entry(2 + 576 + 58 + 6, 5, 5, 0, 0x80),
+    ]
+
+
+def test_scrambled_column_fast_fail_position(small_table):
+    # a0 at column-fast order visits (row, col) at position 4 * row + col
+    a0 = small_table.by_name("a0")
+    addr = a0.logical(13, 2)
+    result = run(
+        small_table,
+        RunSettings(algo=ALGO_MARCH_X, col_fast=True, select=frozenset({0})),
+        setups={0: MacroSetup(faults=[Fault(FaultKind.STUCK_AT, addr, 31, value=1)])},
+    )
+    position = 4 * 13 + 2
+    assert result.logs[0] == [LogEntry(0, 2 + 256 + 2 * position + 7, addr, 13, 2, 1, 0, 0, 0, 1 << 31)]
