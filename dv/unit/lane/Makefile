@@ -3,7 +3,7 @@
 
 ROOT := $(abspath ../../..)
 BUILD ?= $(ROOT)/build/unit/lane
-ISSUE ?= standin
+ISSUE ?= rtl
 SEEDS ?= 1 2 3
 VERILATOR ?= verilator
 
@@ -14,7 +14,8 @@ ifeq ($(ISSUE),standin)
 ISSUE_SRCS := gmb_data_gen_standin.sv gmb_issue_standin.sv
 else
 ISSUE_SRCS := $(ROOT)/rtl/gmb_data_gen.sv $(ROOT)/rtl/gmb_addr_gen.sv \
-              $(ROOT)/rtl/gmb_sequencer.sv $(ROOT)/rtl/gmb_issue.sv
+              $(ROOT)/rtl/gmb_sequencer.sv $(ROOT)/rtl/gmb_issue.sv \
+              $(ROOT)/rtl/gmb_issue_chk.sv
 endif
 
 SRCS := $(ROOT)/rtl/gmb_pkg.sv tb_lane_pkg.sv $(ROOT)/rtl/gmb_pipe.sv $(ISSUE_SRCS) \

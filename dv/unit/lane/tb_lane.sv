@@ -156,6 +156,8 @@ module tb_lane;
   int unsigned start_cycle;
   logic lane_started;
   logic finish_seen;
+  int unsigned abort_at;
+  logic aborted;
   int unsigned credit_due[$];
   gmb_prog_t prog;
   gmb_settings_t settings;
@@ -217,6 +219,12 @@ module tb_lane;
               lane_started <= 1'b1;
             end
           end
+          if (abort_at != 0 && hub_count == abort_at) begin
+            hub_down_q.run_en <= 1'b0;
+            hub_down_q.lane_start <= 1'b0;
+            hub_down_q.run_abort <= 1'b1;
+            phase <= PHASE_DRAIN;
+          end
           if (hub_up.lane_finish) finish_seen <= 1'b1;
           if (finish_seen && hub_up.mark_inf && !hub_up.lane_busy) phase <= PHASE_DRAIN;
         end
@@ -240,7 +248,9 @@ module tb_lane;
   int unsigned entries;
   logic [STAMP_W-1:0] prev_mark;
   logic prev_mark_inf;
-  logic [STAMP_W-1:0] last_stamp;
+  int unsigned fifo_level_max = 0;
+  int unsigned fifo_low_clks = 0;
+  int unsigned return_level_max = 0;
 
   always_ff @(posedge clk) begin
     gmb_issue_t op;
@@ -287,8 +297,20 @@ module tb_lane;
       end
     end
 
+    if (u_dut.u_lane.u_fail_fifo.count_q > fifo_level_max) begin
+      fifo_level_max = u_dut.u_lane.u_fail_fifo.count_q;
+    end
+    if (u_dut.u_collar.return_count_q > return_level_max) begin
+      return_level_max = u_dut.u_collar.return_count_q;
+    end
+    if (wrap_up.fifo_low) fifo_low_clks++;
+
     // up word
-    if (wrap_up.fail_valid) begin
+    if (wrap_up.fail_valid && aborted) begin
+      $error("fail entry sent after the abort");
+      errors++;
+    end
+    if (wrap_up.fail_valid && !aborted) begin
       entries++;
       if (expect_q.size() == 0) begin
         $error("unexpected fail entry stamp %0d addr %0d", wrap_up.fail.stamp, wrap_up.fail.addr);
@@ -338,17 +360,21 @@ module tb_lane;
   end
 
   task automatic run_test(input string name, input gmb_prog_t run_prog,
-                          input gmb_settings_t run_settings);
+                          input gmb_settings_t run_settings, input int unsigned run_abort_at = 0);
     int unsigned wait_count;
     prog = run_prog;
     settings = run_settings;
     hub_count = 0;
     start_cycle = $urandom_range(0, 5);
+    abort_at = run_abort_at;
     lane_started = 1'b0;
     finish_seen = 1'b0;
     finish_count = 0;
     reads = 0;
     entries = 0;
+    fifo_level_max = 0;
+    fifo_low_clks = 0;
+    return_level_max = 0;
     @(posedge clk);
     phase <= PHASE_CLEAR;
     wait_count = 0;
@@ -363,20 +389,23 @@ module tb_lane;
       $error("%s: time-out", name);
       errors++;
     end
-    if (expect_q.size() != 0) begin
+    if (expect_q.size() != 0 && run_abort_at == 0) begin
       $error("%s: %0d fail entries never sent", name, expect_q.size());
       errors++;
-      expect_q.delete();
     end
-    if (finish_count != 1) begin
+    expect_q.delete();
+    if (finish_count != ((run_abort_at == 0) ? 1 : 0)) begin
       $error("%s: %0d lane finish pulses", name, finish_count);
       errors++;
     end
-    if (func_stall || !wrap_up.mark_inf || wrap_up.lane_busy || wrap_up.lane_fail != (entries != 0)) begin
+    if (func_stall || !wrap_up.mark_inf || wrap_up.lane_busy ||
+        (run_abort_at == 0 && wrap_up.lane_fail != (entries != 0))) begin
       $error("%s: wrapper not idle after the run", name);
       errors++;
     end
     $display("%s: %0d reads, %0d fail entries, %0d clk", name, reads, entries, wait_count);
+    $display("%s: fail fifo level up to %0d, fifo_low in %0d clk, read buffer level up to %0d",
+             name, fifo_level_max, fifo_low_clks, return_level_max);
   endtask
 
   initial begin
@@ -427,6 +456,13 @@ module tb_lane;
     run_settings.bg = BG_COL_STRIPE;
     run_settings.row_last = '1;
     run_test("march_x_col_stripe", PROG_MARCH_X, run_settings);
+
+    // abort in the middle of a run, then a full run again
+    run_settings = '0;
+    run_settings.bg = BG_ROW_STRIPE;
+    run_settings.row_last = '1;
+    run_test("march_cm_abort", PROG_MARCH_CM, run_settings, $urandom_range(60, 300));
+    run_test("march_cm_after_abort", PROG_MARCH_CM, run_settings);
 
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
