@@ -255,7 +255,9 @@ and no descending element or final read.
      - 5 per word
 
 ``ALGO`` = 2 runs the loadable program of each controller's own store. Walking
-backgrounds repeat the whole program once per pass (see Backgrounds).
+backgrounds repeat the whole program, pause elements included, once per pass (see
+Backgrounds). Reserved bits of an element word are ignored. A selected macro with nothing
+to issue (an empty range and no pause) is started and holds its weight like any other.
 
 Addressing
 ----------
@@ -359,7 +361,8 @@ most 10N + 32 ``clk`` cycles (measured by ``make test``).
 Scheduler
 ---------
 
-The budget is captured from ``BUDGET`` at START. A macro's effective weight is the
+The budget is captured from ``BUDGET`` at START. A budget of 0 sets no limit, because
+every effective weight is then 0. A macro's effective weight is the
 smaller of its weight and the budget, so a macro heavier than the whole budget runs
 alone. The free budget in run cycle r is the budget less the effective weights of every
 started macro whose return cycle is later than r.
@@ -428,7 +431,7 @@ Run results
 
 ``ctrl_done[c]`` and ``ctrl_pass[c]`` are cleared at START. ``ctrl_done[c]`` rises once every
 selected macro of controller c has returned its weight and every fail entry of those
-macros is in the log. A controller with no selected macro raises ``ctrl_done`` within a
+macros is in the log. A controller with no selected macro raises ``ctrl_done`` and ``ctrl_pass`` within a
 few cycles of START. ``ctrl_pass[c]`` rises with ``ctrl_done[c]`` when none of those macros
 logged a fail. ``RUN_STATUS.ACTIVE`` falls once every controller is done.
 ``MACRO_DONE`` and ``MACRO_FAIL`` give go/no-go per macro.
@@ -487,7 +490,7 @@ whole register, and reserved bits read 0.
      - ``RUN_SEL0`` to ``RUN_SEL3``
      - RW
      - 0
-     - macro m is selected by bit m mod 32 of ``RUN_SEL`` m / 32
+     - macro m is selected by bit m mod 32 of ``RUN_SEL`` m / 32, bits of absent macros are ignored and read 0
    * - 0x030
      - ``RUN_STATUS``
      - RO
