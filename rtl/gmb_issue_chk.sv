@@ -50,7 +50,10 @@ module gmb_issue_chk
   end
 
   logic lane_clear;
-  assign lane_clear = run_clear || lane_abort;
+  logic [$bits(gmb_issue_t)+1:0] lane_outputs;
+
+  assign lane_clear   = run_clear || lane_abort;
+  assign lane_outputs = {issue_lane_op, issue_lane_busy, issue_lane_last};
 
   // lane phase and the run cycle before
   logic prepare_q;
@@ -183,7 +186,7 @@ module gmb_issue_chk
     end
   end
 
-  // the disable condition is sampled, as usual for assertions
+  // rst_n also disables the assertions, which Verilator reports as a mixed use
   /* verilator lint_off SYNCASYNCNET */
   default clocking @(posedge clk);
   endclocking
@@ -192,18 +195,12 @@ module gmb_issue_chk
 
   // outputs hold between run cycles
   a_hold :
-  assert property (!run_en |=> $stable(
-      issue_lane_op
-  ) && $stable(
-      issue_lane_busy
-  ) && $stable(
-      issue_lane_last
-  ));
+  assert property (!run_en |=> $stable(lane_outputs));
 
   // start and end of a lane
-  a_prep_busy :
+  a_prepare_busy :
   assert property (run_en && prepare_q |-> issue_lane_busy && !issue_lane_op.valid);
-  a_prep_nothing :
+  a_prepare_nothing :
   assert property (run_en && prepare_q |-> issue_lane_last == nothing);
   a_no_gap :
   assert property (run_en && prev_busy_q && !prev_last_q |-> issue_lane_busy);
