@@ -3,6 +3,7 @@
 
 import argparse
 import json
+import random
 import subprocess
 import sys
 from pathlib import Path
@@ -131,7 +132,56 @@ def expected_trace(macro, case):
     return lines
 
 
-def make_cases():
+def run_cycles(macro, case):
+    col_mux = macro["col_mux"]
+    last = min(case["row_last"], macro["depth"] // col_mux - 1)
+    addresses = max(last - case["row_first"] + 1, 0) * col_mux
+    passes = 1
+    if case["bg"] in (WALK1, WALK0):
+        passes = case["walk_passes"]
+        if passes == 0 or passes > macro["width"]:
+            passes = macro["width"]
+    cycles = 0
+    for word in case["elems"][: case["elem_count"]]:
+        if word & 3 == PAUSE:
+            cycles += max(word >> 8, 1)
+        else:
+            cycles += addresses * (word >> 5 & 7)
+    return passes * cycles
+
+
+def random_cases(macros, seed, count, cycle_limit=40000):
+    rng = random.Random(seed)
+    cases = []
+    while len(cases) < count:
+        elems = []
+        for _ in range(8):
+            direction = rng.choice([UP, DOWN, EITHER, EITHER, PAUSE])
+            if direction == PAUSE:
+                elems.append(element(PAUSE, pause=rng.choice([0, 1, 2, 5])))
+            else:
+                ops = [rng.choice(list(OPS)) for _ in range(rng.randint(1, 6))]
+                elems.append(element(direction, ops))
+        first = rng.choice([0, 1, 7, 30, 62, 63, 120, 191])
+        case = {
+            "macro": rng.randrange(len(macros)),
+            "elem_count": rng.randint(1, 8),
+            "elems": elems,
+            "bg": rng.randrange(6),
+            "walk_passes": rng.choice([0, 1, 2, 3, 9, 255]),
+            "col_fast": rng.randrange(2),
+            "either_down": rng.randrange(2),
+            "row_first": first,
+            "row_last": first + rng.choice([0, 1, 2, 5, 13, 300]),
+            "gap": rng.choice([0, 0, 20, 60]),
+            "abort_at": 0,
+        }
+        if run_cycles(macros[case["macro"]], case) <= cycle_limit:
+            cases.append(case)
+    return cases
+
+
+def make_cases(macros, seed):
     base = {
         "elem_count": 6,
         "elems": MARCH_CM,
@@ -191,7 +241,7 @@ def make_cases():
     add(2, row_first=10, row_last=20, gap=20, abort_at=57)
     add(0, abort_at=1)
     add(0, abort_at=2)
-    return cases
+    return cases + random_cases(macros, seed, 40)
 
 
 def case_line(case):
@@ -231,7 +281,7 @@ def main():
     macros = json.loads(TABLE.read_text())["macros"]
     build = args.build_dir.resolve()
     build.mkdir(parents=True, exist_ok=True)
-    cases = make_cases()
+    cases = make_cases(macros, args.seed)
     (build / "cases.txt").write_text("".join(case_line(case) + "\n" for case in cases))
 
     compile_cmd = [
