@@ -6,6 +6,7 @@ module gmb_collar
     input logic clk,
     input logic rst_n,
 
+    input  logic wrap_collar_run_en,
     input  logic wrap_collar_run_clear,
     input  logic wrap_collar_abort,
     input  logic wrap_collar_finish,
@@ -39,7 +40,7 @@ module gmb_collar
   localparam int unsigned ADDR_BITS = clog2_min1(int'(CFG.depth));
   localparam logic [DATA_W-1:0] WIDTH_MASK = DATA_W'({WIDTH{1'b1}});
   localparam logic [ADDR_W-1:0] ADDR_MASK = ADDR_W'({ADDR_BITS{1'b1}});
-  // one word per read that can be in the macro or waiting for its run cycle
+  // one word per read that can be in the macro or waiting for its run cycle, with one spare
   localparam int unsigned RETURN_DEPTH = READ_LAT + 1;
   localparam int unsigned RETURN_PTR_W = clog2_min1(RETURN_DEPTH);
   localparam int unsigned RETURN_COUNT_W = $clog2(RETURN_DEPTH + 1);
@@ -47,7 +48,8 @@ module gmb_collar
   logic test_mode_q;
   logic flush;
 
-  logic test_ce_q;
+  logic test_valid_q;
+  logic test_ce;
   logic test_we_q;
   logic [ADDR_W-1:0] test_addr_q;
   logic [DATA_W-1:0] test_wdata_q;
@@ -79,19 +81,21 @@ module gmb_collar
   assign collar_wrap_test_mode = test_mode_q;
   assign func_stall = test_mode_q;
 
-  // test port
+  // Test port. An operation issued in run cycle i is held here and reaches the macro in
+  // the next run cycle, so the macro sees test operations only in run cycles.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      test_ce_q <= 1'b0;
-      test_we_q <= 1'b0;
-    end else begin
-      test_ce_q <= lane_collar_ce & ~flush;
-      test_we_q <= lane_collar_ce & lane_collar_we & ~flush;
+      test_valid_q <= 1'b0;
+    end else if (flush) begin
+      test_valid_q <= 1'b0;
+    end else if (wrap_collar_run_en) begin
+      test_valid_q <= lane_collar_ce;
     end
   end
 
   always_ff @(posedge clk) begin
     if (lane_collar_ce) begin
+      test_we_q   <= lane_collar_we;
       test_addr_q <= lane_collar_addr & ADDR_MASK;
     end
     if (lane_collar_ce && lane_collar_we) begin
@@ -99,8 +103,10 @@ module gmb_collar
     end
   end
 
+  assign test_ce = test_valid_q & wrap_collar_run_en;
+
   // pin mux
-  assign mem_ce = func_stall ? test_ce_q : func_ce;
+  assign mem_ce = func_stall ? test_ce : func_ce;
   assign mem_we = func_stall ? test_we_q : func_we;
   assign mem_addr = func_stall ? test_addr_q : (func_addr & ADDR_MASK);
   assign mem_wdata = func_stall ? test_wdata_q : (func_wdata & WIDTH_MASK);
@@ -114,7 +120,7 @@ module gmb_collar
     end else if (flush) begin
       read_pend_q <= '0;
     end else begin
-      read_pend_q[0] <= test_mode_q & test_ce_q & ~test_we_q;
+      read_pend_q[0] <= test_mode_q & test_ce & ~test_we_q;
       for (int unsigned stage = 1; stage < READ_LAT; stage++) begin
         read_pend_q[stage] <= read_pend_q[stage-1];
       end

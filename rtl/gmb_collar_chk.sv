@@ -7,9 +7,10 @@ module gmb_collar_chk
     // verilator lint_off SYNCASYNCNET
     input logic rst_n,
     // verilator lint_on SYNCASYNCNET
+    input logic run_en,
     input logic flush,
     input logic test_mode_q,
-    input logic test_ce_q,
+    input logic test_valid_q,
     input logic test_we_q,
     input logic [ADDR_W-1:0] test_addr_q,
     input logic [DATA_W-1:0] test_wdata_q,
@@ -34,22 +35,32 @@ module gmb_collar_chk
 
   // isolation: in test mode the pins carry the test port only
   assert property (@(posedge clk) disable iff (!rst_n)
-      func_stall |-> mem_ce == test_ce_q && mem_we == test_we_q && mem_addr == test_addr_q &&
+      func_stall |-> mem_ce == (test_valid_q && run_en) && mem_we == test_we_q && mem_addr == test_addr_q &&
       mem_wdata == test_wdata_q && mem_mask == WIDTH_MASK)
   else $error("functional input reaches the macro pins in test mode");
 
   assert property (@(posedge clk) disable iff (!rst_n) lane_collar_ce |-> test_mode_q)
   else $error("test operation outside test mode");
 
-  // one pin operation per issued operation
-  assert property (@(posedge clk) disable iff (!rst_n) func_stall && mem_ce |-> $past(
-      lane_collar_ce && !flush
-  ))
-  else $error("test chip enable without an issued operation");
+  // one pin operation per issued operation, only in run cycles
+  assert property (@(posedge clk) disable iff (!rst_n) func_stall && mem_ce |-> run_en)
+  else $error("test chip enable outside a run cycle");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      lane_collar_ce && !flush |=> mem_ce && func_stall)
-  else $error("issued operation did not reach the pins");
+      lane_collar_ce && !flush |=> test_valid_q && func_stall)
+  else $error("issued operation not taken by the test port");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      test_valid_q && !run_en && !flush |=> test_valid_q && $stable(
+      test_addr_q
+  ) && $stable(
+      test_we_q
+  ))
+  else $error("held test operation lost while the run clock is stopped");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      test_valid_q && run_en && !lane_collar_ce |=> !test_valid_q)
+  else $error("test operation repeated");
 
   // read return buffer
   assert property (@(posedge clk) disable iff (!rst_n)

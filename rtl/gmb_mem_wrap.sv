@@ -256,6 +256,7 @@ module gmb_mem_wrap
   ) u_collar (
       .clk(clk),
       .rst_n(rst_n),
+      .wrap_collar_run_en(run_en),
       .wrap_collar_run_clear(run_clear),
       .wrap_collar_abort(run_abort),
       .wrap_collar_finish(finish_now),

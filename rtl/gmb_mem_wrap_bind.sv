@@ -40,9 +40,10 @@ bind gmb_collar gmb_collar_chk #(
 ) u_collar_chk (
     .clk(clk),
     .rst_n(rst_n),
+    .run_en(wrap_collar_run_en),
     .flush(flush),
     .test_mode_q(test_mode_q),
-    .test_ce_q(test_ce_q),
+    .test_valid_q(test_valid_q),
     .test_we_q(test_we_q),
     .test_addr_q(test_addr_q),
     .test_wdata_q(test_wdata_q),
