@@ -1,0 +1,453 @@
+module gmb_scheduler
+  import gmb_pkg::*;
+#(
+    parameter int unsigned NUM_MACROS = 1,
+    parameter gmb_macro_cfg_t [NUM_MACROS-1:0] MACRO_CFG = '0,
+    parameter int unsigned LINK_STAGES = 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input gmb_run_cmd_t access_sched_cmd,
+    output gmb_run_status_t sched_access_status,
+
+    // only fifo_low, lane_finish, finish_low and lane_fail are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input gmb_link_up_t [NUM_MACROS-1:0] wrap_sched_link,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic [NUM_MACROS-1:0] sched_wrap_run_clear,
+    output logic sched_wrap_run_en,
+    output logic [NUM_MACROS-1:0] sched_wrap_lane_start,
+    output logic sched_wrap_run_abort,
+
+    output logic sched_ctrl_run_clear,
+    output gmb_algo_e sched_ctrl_algo,
+    output gmb_settings_t sched_ctrl_settings,
+    output logic sched_ctrl_abort,
+    input logic [CTRL_NUM-1:0] ctrl_sched_load_done,
+    input logic [CTRL_NUM-1:0] ctrl_sched_drained,
+
+    output logic [CTRL_NUM-1:0] sched_hub_ctrl_done,
+    output logic [CTRL_NUM-1:0] sched_hub_ctrl_pass
+);
+
+  localparam int unsigned RETURN_DELAY = 2 * LINK_STAGES + 2;
+  localparam int unsigned RETURN_W = 4;
+  localparam int unsigned AGE_READY = 2;
+
+  typedef logic [NUM_MACROS-1:0] macro_vec_t;
+  typedef int unsigned macro_order_t[NUM_MACROS];
+  typedef logic [CTRL_NUM-1:0][NUM_MACROS-1:0] ctrl_macros_t;
+
+  // position p holds the macro with the p-th smallest (rank, macro index)
+  function automatic macro_order_t start_order();
+    macro_order_t order;
+    for (int unsigned macro = 0; macro < NUM_MACROS; macro++) begin
+      int unsigned position = 0;
+      for (int unsigned other = 0; other < NUM_MACROS; other++) begin
+        if ((MACRO_CFG[other].rank < MACRO_CFG[macro].rank) ||
+            ((MACRO_CFG[other].rank == MACRO_CFG[macro].rank) && (other < macro))) begin
+          position++;
+        end
+      end
+      order[position] = macro;
+    end
+    return order;
+  endfunction
+
+  function automatic ctrl_macros_t ctrl_macros();
+    ctrl_macros_t macros = '0;
+    for (int unsigned macro = 0; macro < NUM_MACROS; macro++) begin
+      macros[MACRO_CFG[macro].ctrl][macro] = 1'b1;
+    end
+    return macros;
+  endfunction
+
+  // lowest set bit, with a log-depth prefix OR
+  function automatic macro_vec_t first_one(macro_vec_t request);
+    macro_vec_t below = request;
+    for (int unsigned shift = 1; shift < NUM_MACROS; shift = shift * 2) begin
+      below = below | (below << shift);
+    end
+    return request & ~macro_vec_t'({below, 1'b0});
+  endfunction
+
+  localparam macro_order_t START_ORDER = start_order();
+  localparam ctrl_macros_t CTRL_MACROS = ctrl_macros();
+
+  typedef enum logic [2:0] {
+    RUN_IDLE  = 3'd0,
+    RUN_CLEAR = 3'd1,
+    RUN_WAIT  = 3'd2,
+    RUN_LOAD  = 3'd3,
+    RUN_CYCLE = 3'd4,
+    RUN_DRAIN = 3'd5
+  } run_state_e;
+
+  run_state_e state_q;
+  run_state_e state_d;
+
+  // captured at start
+  gmb_algo_e algo_q;
+  gmb_settings_t settings_q;
+  macro_vec_t sel_q;
+  logic [BUDGET_W-1:0] budget_q;
+  logic aborted_q;
+
+  // run progress
+  logic [STAMP_W-1:0] run_cycle_q;
+  logic [BUDGET_W-1:0] free_q;
+  macro_vec_t pending_q;
+  macro_vec_t charged_q;
+  macro_vec_t finished_q;
+  logic [NUM_MACROS-1:0][RETURN_W-1:0] return_wait_q;
+  macro_vec_t macro_done_q;
+  macro_vec_t macro_fail_q;
+  logic [CTRL_NUM-1:0] drained_q;
+  logic [CTRL_NUM-1:0] ctrl_done_q;
+  logic [CTRL_NUM-1:0] ctrl_pass_q;
+  logic stopped_q;
+  logic abort_q;
+
+  // start decision pipeline
+  logic [1:0] decision_age_q;
+  macro_vec_t fit_s1;
+  macro_vec_t winner_s2;
+  logic winner_valid_s2;
+  logic [BUDGET_W-1:0] winner_weight_s2;
+
+  // weight return pipeline
+  logic return_valid_s1;
+  logic [WEIGHT_W-1:0] return_weight_s1;
+
+  logic cmd_start;
+  logic cmd_abort;
+  logic stop_seen;
+  macro_vec_t fifo_low_seen;
+  macro_vec_t finish_seen;
+  logic [NUM_MACROS-1:0][STAMP_LOW_W-1:0] finish_low_seen;
+  macro_vec_t fail_seen;
+  macro_vec_t return_due;
+  macro_vec_t return_pick;
+  logic [WEIGHT_W-1:0] return_pick_weight;
+  logic return_busy;
+  logic decision_current;
+  logic decision_ready;
+  logic run_over;
+  logic run_en;
+  logic start_fire;
+  logic decision_change;
+  macro_vec_t fit_by_rank;
+  macro_vec_t fit_d;
+  macro_vec_t winner_by_rank;
+  macro_vec_t winner_d;
+  logic [WEIGHT_W-1:0] winner_weight;
+  logic [BUDGET_W-1:0] winner_weight_d;
+  logic [BUDGET_W-1:0] return_weight_eff;
+  logic [CTRL_NUM-1:0] ctrl_left;
+  logic [CTRL_NUM-1:0] ctrl_failed;
+  logic results_open;
+  logic fails_open;
+
+  // link inputs
+  always_comb begin
+    for (int unsigned macro = 0; macro < NUM_MACROS; macro++) begin
+      fifo_low_seen[macro] = wrap_sched_link[macro].fifo_low;
+      finish_seen[macro] = wrap_sched_link[macro].lane_finish;
+      finish_low_seen[macro] = wrap_sched_link[macro].finish_low;
+      fail_seen[macro] = wrap_sched_link[macro].lane_fail;
+    end
+  end
+
+  assign stop_seen = |fifo_low_seen;
+  assign cmd_start = access_sched_cmd.start && !access_sched_cmd.run_abort;
+  assign cmd_abort = access_sched_cmd.run_abort;
+
+  // run state
+  always_comb begin
+    state_d = state_q;
+    unique case (state_q)
+      RUN_IDLE: begin
+        if (cmd_start) begin
+          state_d = RUN_CLEAR;
+        end
+      end
+      RUN_CLEAR: state_d = RUN_WAIT;
+      RUN_WAIT:  state_d = RUN_LOAD;
+      RUN_LOAD: begin
+        if (&ctrl_sched_load_done) begin
+          state_d = RUN_CYCLE;
+        end
+      end
+      RUN_CYCLE: begin
+        if (run_over) begin
+          state_d = RUN_DRAIN;
+        end
+      end
+      RUN_DRAIN: begin
+        if (&ctrl_done_q) begin
+          state_d = RUN_IDLE;
+        end
+      end
+      default:   state_d = RUN_IDLE;
+    endcase
+    if (cmd_abort && (state_q != RUN_IDLE)) begin
+      state_d = RUN_DRAIN;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= RUN_IDLE;
+    end else begin
+      state_q <= state_d;
+    end
+  end
+
+  // run command capture
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      algo_q <= ALGO_MARCH_CM;
+      settings_q <= '0;
+      sel_q <= '0;
+      budget_q <= '0;
+    end else if ((state_q == RUN_IDLE) && cmd_start) begin
+      algo_q <= access_sched_cmd.algo;
+      settings_q <= access_sched_cmd.settings;
+      sel_q <= access_sched_cmd.sel[NUM_MACROS-1:0];
+      budget_q <= access_sched_cmd.budget;
+    end
+  end
+
+  // weight returns: a lane's weight comes back RETURN_DELAY run cycles after its finish
+  // cycle F. The hub sees lane_finish at most 2 x LINK_STAGES run cycles after F, so at
+  // least two run cycles remain, and return_wait counts them down.
+  always_comb begin
+    for (int unsigned macro = 0; macro < NUM_MACROS; macro++) begin
+      return_due[macro] = charged_q[macro] && finished_q[macro] && (return_wait_q[macro] == '0);
+    end
+  end
+
+  assign return_pick = first_one(return_due);
+  assign return_busy = (|return_due) || return_valid_s1;
+
+  always_comb begin
+    return_pick_weight = '0;
+    for (int unsigned macro = 0; macro < NUM_MACROS; macro++) begin
+      return_pick_weight = return_pick_weight | (return_pick[macro] ? MACRO_CFG[macro].weight : '0);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      return_valid_s1  <= 1'b0;
+      return_weight_s1 <= '0;
+    end else begin
+      return_valid_s1  <= |return_due;
+      return_weight_s1 <= return_pick_weight;
+    end
+  end
+
+  assign return_weight_eff = (BUDGET_W'(return_weight_s1) > budget_q) ?
+      budget_q : BUDGET_W'(return_weight_s1);
+
+  // run clock enable
+  assign decision_current = (decision_age_q == AGE_READY[1:0]);
+  assign decision_ready = decision_current || !(|pending_q);
+  assign run_over = !(|pending_q) && !(|charged_q) && !return_valid_s1;
+  assign run_en = (state_q == RUN_CYCLE) && !cmd_abort && !stop_seen && !return_busy &&
+      decision_ready && !run_over;
+  assign start_fire = run_en && decision_current && winner_valid_s2;
+
+  // start decision, stage 1: pending macros in rank order whose effective weight fits.
+  // min(weight, budget) fits the free budget when the weight fits or nothing is charged.
+  always_comb begin
+    for (int unsigned position = 0; position < NUM_MACROS; position++) begin
+      fit_by_rank[position] = pending_q[START_ORDER[position]] &&
+          ((BUDGET_W'(MACRO_CFG[START_ORDER[position]].weight) <= free_q) ||
+           (free_q == budget_q));
+    end
+  end
+
+  assign fit_d = fit_by_rank;
+
+  // stage 2: the first fit in rank order
+  assign winner_by_rank = first_one(fit_s1);
+
+  always_comb begin
+    winner_d = '0;
+    winner_weight = '0;
+    for (int unsigned position = 0; position < NUM_MACROS; position++) begin
+      winner_d[START_ORDER[position]] = winner_by_rank[position];
+      winner_weight = winner_weight |
+          (winner_by_rank[position] ? MACRO_CFG[START_ORDER[position]].weight : '0);
+    end
+  end
+
+  assign winner_weight_d = (BUDGET_W'(winner_weight) > budget_q) ?
+      budget_q : BUDGET_W'(winner_weight);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fit_s1 <= '0;
+      winner_s2 <= '0;
+      winner_valid_s2 <= 1'b0;
+      winner_weight_s2 <= '0;
+    end else begin
+      fit_s1 <= fit_d;
+      winner_s2 <= winner_d;
+      winner_valid_s2 <= |fit_s1;
+      winner_weight_s2 <= winner_weight_d;
+    end
+  end
+
+  // the decision is current AGE_READY clk after the last change of pending or free
+  assign decision_change = start_fire || return_valid_s1 || (state_q == RUN_CLEAR);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decision_age_q <= '0;
+    end else if (decision_change) begin
+      decision_age_q <= '0;
+    end else if (decision_age_q != AGE_READY[1:0]) begin
+      decision_age_q <= decision_age_q + 2'd1;
+    end
+  end
+
+  // budget and lane bookkeeping
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_q <= '0;
+      pending_q <= '0;
+      charged_q <= '0;
+      finished_q <= '0;
+      return_wait_q <= '0;
+      macro_done_q <= '0;
+    end else if (cmd_abort) begin
+      pending_q  <= '0;
+      charged_q  <= '0;
+      finished_q <= '0;
+    end else if (state_q == RUN_CLEAR) begin
+      free_q <= budget_q;
+      pending_q <= sel_q;
+      charged_q <= '0;
+      finished_q <= '0;
+      macro_done_q <= '0;
+    end else if (state_q == RUN_CYCLE) begin
+      if (start_fire) begin
+        free_q <= free_q - winner_weight_s2;
+      end else if (return_valid_s1) begin
+        free_q <= free_q + return_weight_eff;
+      end
+      for (int unsigned macro = 0; macro < NUM_MACROS; macro++) begin
+        if (start_fire && winner_s2[macro]) begin
+          pending_q[macro] <= 1'b0;
+          charged_q[macro] <= 1'b1;
+        end
+        if (return_pick[macro]) begin
+          charged_q[macro] <= 1'b0;
+          macro_done_q[macro] <= 1'b1;
+        end
+        if (charged_q[macro] && !finished_q[macro] && finish_seen[macro]) begin
+          finished_q[macro] <= 1'b1;
+          return_wait_q[macro] <= RETURN_W'(RETURN_DELAY) - RETURN_W'(run_en) -
+              (run_cycle_q[RETURN_W-1:0] - finish_low_seen[macro]);
+        end else if (run_en && (return_wait_q[macro] != '0)) begin
+          return_wait_q[macro] <= return_wait_q[macro] - RETURN_W'(1);
+        end
+      end
+    end
+  end
+
+  // run cycle count
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_cycle_q <= '0;
+    end else if (state_q == RUN_CLEAR) begin
+      run_cycle_q <= '0;
+    end else if (run_en) begin
+      run_cycle_q <= run_cycle_q + STAMP_W'(1);
+    end
+  end
+
+  // results; lane_fail is read only from the first run cycle on, because the value of
+  // the last run can still be on the up link while the load words go out
+  assign results_open = (state_q == RUN_CYCLE) || (state_q == RUN_DRAIN) || (state_q == RUN_LOAD);
+  assign fails_open   = (state_q == RUN_CYCLE) || (state_q == RUN_DRAIN);
+
+  always_comb begin
+    for (int unsigned ctrl = 0; ctrl < CTRL_NUM; ctrl++) begin
+      ctrl_left[ctrl]   = |((pending_q | charged_q) & CTRL_MACROS[ctrl]);
+      ctrl_failed[ctrl] = |(macro_fail_q & CTRL_MACROS[ctrl]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drained_q <= '0;
+      macro_fail_q <= '0;
+      ctrl_done_q <= '0;
+      ctrl_pass_q <= '0;
+      aborted_q <= 1'b0;
+      stopped_q <= 1'b0;
+      abort_q <= 1'b0;
+    end else begin
+      drained_q <= ctrl_sched_drained;
+      stopped_q <= (state_q == RUN_CYCLE) && stop_seen;
+      abort_q   <= cmd_abort && (state_q != RUN_IDLE);
+      if (state_q == RUN_CLEAR) begin
+        macro_fail_q <= '0;
+        ctrl_done_q <= '0;
+        ctrl_pass_q <= '0;
+        aborted_q <= 1'b0;
+      end else if (cmd_abort && (state_q != RUN_IDLE)) begin
+        aborted_q   <= 1'b1;
+        ctrl_done_q <= '1;
+        for (int unsigned ctrl = 0; ctrl < CTRL_NUM; ctrl++) begin
+          if (!ctrl_done_q[ctrl]) begin
+            ctrl_pass_q[ctrl] <= !(|(sel_q & CTRL_MACROS[ctrl]));
+          end
+        end
+      end else if (results_open && !aborted_q) begin
+        if (fails_open) begin
+          macro_fail_q <= macro_fail_q | (fail_seen & sel_q);
+        end
+        for (int unsigned ctrl = 0; ctrl < CTRL_NUM; ctrl++) begin
+          if (!ctrl_done_q[ctrl] && !ctrl_left[ctrl] && drained_q[ctrl]) begin
+            ctrl_done_q[ctrl] <= 1'b1;
+            ctrl_pass_q[ctrl] <= !ctrl_failed[ctrl];
+          end
+        end
+      end
+    end
+  end
+
+  // wrapper and controller commands
+  assign sched_wrap_run_clear = (state_q == RUN_CLEAR) ? sel_q : '0;
+  assign sched_wrap_run_en = run_en;
+  assign sched_wrap_lane_start = start_fire ? winner_s2 : '0;
+  assign sched_wrap_run_abort = abort_q;
+
+  assign sched_ctrl_run_clear = (state_q == RUN_CLEAR);
+  assign sched_ctrl_algo = algo_q;
+  assign sched_ctrl_settings = settings_q;
+  assign sched_ctrl_abort = abort_q;
+
+  assign sched_hub_ctrl_done = ctrl_done_q;
+  assign sched_hub_ctrl_pass = ctrl_pass_q;
+
+  // run status
+  always_comb begin
+    sched_access_status = '0;
+    sched_access_status.active = (state_q != RUN_IDLE);
+    sched_access_status.stopped = stopped_q;
+    sched_access_status.aborted = aborted_q;
+    sched_access_status.cycles = run_cycle_q;
+    sched_access_status.ctrl_busy = (state_q != RUN_IDLE) ? ~ctrl_done_q : '0;
+    sched_access_status.ctrl_done = ctrl_done_q;
+    sched_access_status.ctrl_pass = ctrl_pass_q;
+    sched_access_status.macro_done[NUM_MACROS-1:0] = macro_done_q;
+    sched_access_status.macro_fail[NUM_MACROS-1:0] = macro_fail_q;
+  end
+
+endmodule

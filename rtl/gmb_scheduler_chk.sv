@@ -1,0 +1,120 @@
+module gmb_scheduler_chk
+  import gmb_pkg::*;
+#(
+    parameter int unsigned NUM_MACROS  = 1,
+    parameter int unsigned LINK_STAGES = 1
+) (
+    input logic clk,
+    // verilator lint_off SYNCASYNCNET
+    input logic rst_n,
+    // verilator lint_on SYNCASYNCNET
+    input logic run_en,
+    input logic stop_seen,
+    input logic start_fire,
+    input logic [NUM_MACROS-1:0] lane_start,
+    input logic [NUM_MACROS-1:0] run_clear,
+    input logic [NUM_MACROS-1:0] pending,
+    input logic [NUM_MACROS-1:0] charged,
+    input logic [NUM_MACROS-1:0] finished,
+    input logic [NUM_MACROS-1:0] finish_seen,
+    input logic [NUM_MACROS-1:0][STAMP_LOW_W-1:0] finish_low,
+    input logic [STAMP_LOW_W-1:0] run_cycle_low,
+    input logic [BUDGET_W-1:0] free,
+    input logic [BUDGET_W-1:0] budget,
+    input logic [BUDGET_W-1:0] winner_weight,
+    input logic [CTRL_NUM-1:0] ctrl_left,
+    input logic [CTRL_NUM-1:0] drained,
+    input logic [CTRL_NUM-1:0] ctrl_done,
+    input logic active,
+    input logic running,
+    input logic aborted
+);
+
+  // macros started since the last run_clear
+  logic [NUM_MACROS-1:0] started_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      started_q <= '0;
+    end else begin
+      started_q <= (started_q & ~run_clear) | lane_start;
+    end
+  end
+
+  // run clock stop
+  run_en_low_on_stop :
+  assert property (@(posedge clk) disable iff (!rst_n) stop_seen |-> !run_en);
+
+  // starts
+  one_start_per_run_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(lane_start));
+
+  start_only_in_run_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) (|lane_start) |-> run_en);
+
+  for (genvar macro = 0; macro < NUM_MACROS; macro++) begin : g_macro
+    start_once_per_run :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        lane_start[macro] |-> (!started_q[macro] && pending[macro]));
+
+    // F is rebuilt from four bits, and its weight is due two run cycles after the latest
+    // arrival
+    finish_in_time :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (finish_seen[macro] && charged[macro] && !finished[macro]) |->
+        ((run_cycle_low - finish_low[macro]) <= STAMP_LOW_W'(2 * LINK_STAGES)));
+  end
+
+  // budget
+  free_within_budget :
+  assert property (@(posedge clk) disable iff (!rst_n) running |-> (free <= budget));
+
+  start_fits_free :
+  assert property (@(posedge clk) disable iff (!rst_n) start_fire |-> (winner_weight <= free));
+
+  // results
+  for (genvar ctrl = 0; ctrl < CTRL_NUM; ctrl++) begin : g_ctrl
+    done_after_drain :
+    assert property (@(posedge clk) disable iff (!rst_n) ($rose(
+        ctrl_done[ctrl]
+    ) && !aborted) |-> $past(
+        !ctrl_left[ctrl] && drained[ctrl]
+    ));
+  end
+
+  run_ends_after_returns :
+  assert property (@(posedge clk) disable iff (!rst_n) ($fell(
+      active
+  ) && !aborted) |-> $past(
+      (pending == '0) && (charged == '0)
+  ));
+
+endmodule
+
+bind gmb_scheduler gmb_scheduler_chk #(
+    .NUM_MACROS (NUM_MACROS),
+    .LINK_STAGES(LINK_STAGES)
+) u_scheduler_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .run_en(run_en),
+    .stop_seen(stop_seen),
+    .start_fire(start_fire),
+    .lane_start(sched_wrap_lane_start),
+    .run_clear(sched_wrap_run_clear),
+    .pending(pending_q),
+    .charged(charged_q),
+    .finished(finished_q),
+    .finish_seen(finish_seen),
+    .finish_low(finish_low_seen),
+    .run_cycle_low(run_cycle_q[STAMP_LOW_W-1:0]),
+    .free(free_q),
+    .budget(budget_q),
+    .winner_weight(winner_weight_s2),
+    .ctrl_left(ctrl_left),
+    .drained(drained_q),
+    .ctrl_done(ctrl_done_q),
+    .active(sched_access_status.active),
+    .running(state_q == RUN_CYCLE),
+    .aborted(aborted_q)
+);
