@@ -3,6 +3,29 @@ rtl/cfg/gmb_table_full_pkg.sv
 rtl/gmb_pipe.sv
 rtl/gmb_sync.sv
 rtl/gmb_reset_sync.sv
+rtl/gmb_ram_2p.sv
+rtl/gmb_tap.sv
+rtl/gmb_tdr_shift.sv
+rtl/gmb_tdr_reg_access.sv
+rtl/gmb_tdr_log.sv
+rtl/gmb_tck_bridge.sv
+rtl/gmb_regs.sv
+rtl/gmb_access.sv
+rtl/gmb_algo_store.sv
+rtl/gmb_fail_slots.sv
+rtl/gmb_diag_group.sv
+rtl/gmb_log_fifo.sv
+rtl/gmb_diag_log.sv
+rtl/gmb_controller.sv
+rtl/gmb_scheduler.sv
 rtl/gmb_hub.sv
+rtl/gmb_data_gen.sv
+rtl/gmb_addr_gen.sv
+rtl/gmb_sequencer.sv
+rtl/gmb_issue.sv
+rtl/gmb_fail_fifo.sv
+rtl/gmb_compare.sv
+rtl/gmb_collar.sv
+rtl/gmb_lane.sv
 rtl/gmb_mem_wrap.sv
 rtl/gmb_top_prod.sv

@@ -1,0 +1,13 @@
+rtl/gmb_sync_checker.sv
+rtl/gmb_tck_bridge_checker.sv
+rtl/gmb_regs_checker.sv
+rtl/gmb_fail_slots_chk.sv
+rtl/gmb_log_fifo_chk.sv
+rtl/gmb_diag_log_chk.sv
+rtl/gmb_scheduler_chk.sv
+rtl/gmb_issue_chk.sv
+rtl/gmb_fail_fifo_chk.sv
+rtl/gmb_lane_chk.sv
+rtl/gmb_collar_chk.sv
+rtl/gmb_mem_wrap_chk.sv
+rtl/gmb_mem_wrap_bind.sv
