@@ -1,0 +1,64 @@
+module gmb_regs_checker
+  import gmb_pkg::*;
+#(
+    parameter int unsigned HOSTS = 1
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [HOSTS-1:0] host_regs_valid,
+    input logic [HOSTS-1:0] regs_host_ready,
+    input logic [HOSTS-1:0] regs_host_rsp_valid,
+    input logic exec_valid_q,
+    input logic start_q,
+    input logic abort_q,
+    input logic prog_wr_valid_q,
+    input logic [CTRL_NUM-1:0] log_pop_q,
+    input gmb_log_head_t [CTRL_NUM-1:0] ctrl_regs_log_head
+);
+
+  logic effect;
+
+  assign effect = start_q || abort_q || prog_wr_valid_q || (log_pop_q != '0);
+
+  // one side effect per access, from the access executed in the cycle before
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {start_q, abort_q, prog_wr_valid_q, log_pop_q}
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n) effect |-> $past(exec_valid_q));
+  assert property (@(posedge clk) disable iff (!rst_n) effect |=> !effect);
+
+  // a pop only removes a valid head
+  for (genvar ctrl = 0; ctrl < CTRL_NUM; ctrl++) begin : g_pop
+    assert property (@(posedge clk) disable iff (!rst_n) log_pop_q[ctrl] |-> $past(
+        ctrl_regs_log_head[ctrl].valid
+    ));
+  end
+
+  // one grant per cycle and one response per accepted access, two cycles later
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(regs_host_ready & host_regs_valid));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(regs_host_rsp_valid));
+  for (genvar host = 0; host < HOSTS; host++) begin : g_host
+    assert property (@(posedge clk) disable iff (!rst_n)
+        host_regs_valid[host] && regs_host_ready[host] |-> ##2 regs_host_rsp_valid[host]);
+    assert property (@(posedge clk) disable iff (!rst_n) regs_host_rsp_valid[host] |-> $past(
+        host_regs_valid[host] && regs_host_ready[host], 2
+    ));
+  end
+
+endmodule
+
+bind gmb_regs gmb_regs_checker #(
+    .HOSTS(HOSTS)
+) u_regs_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .host_regs_valid(host_regs_valid),
+    .regs_host_ready(regs_host_ready),
+    .regs_host_rsp_valid(regs_host_rsp_valid),
+    .exec_valid_q(exec_valid_q),
+    .start_q(start_q),
+    .abort_q(abort_q),
+    .prog_wr_valid_q(prog_wr_valid_q),
+    .log_pop_q(log_pop_q),
+    .ctrl_regs_log_head(ctrl_regs_log_head)
+);
