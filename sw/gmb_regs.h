@@ -1,0 +1,190 @@
+#ifndef GMB_REGS_H
+#define GMB_REGS_H
+
+#include <stdint.h>
+
+/* register offsets, bytes */
+#define GMB_ID_OFFSET            0x000u
+#define GMB_CONFIG_OFFSET        0x004u
+#define GMB_RUN_CTRL_OFFSET      0x010u
+#define GMB_RUN_CFG_OFFSET       0x014u
+#define GMB_RUN_RANGE_OFFSET     0x018u
+#define GMB_BUDGET_OFFSET        0x01Cu
+#define GMB_RUN_SEL_OFFSET(n)    (0x020u + 4u * (uint32_t)(n))
+#define GMB_RUN_STATUS_OFFSET    0x030u
+#define GMB_RUN_CYCLES_OFFSET    0x034u
+#define GMB_ERR_OFFSET           0x038u
+#define GMB_MACRO_DONE_OFFSET(n) (0x040u + 4u * (uint32_t)(n))
+#define GMB_MACRO_FAIL_OFFSET(n) (0x050u + 4u * (uint32_t)(n))
+#define GMB_PROG_SEL_OFFSET      0x060u
+#define GMB_PROG_DATA_OFFSET     0x064u
+#define GMB_LOG_SEL_OFFSET       0x070u
+#define GMB_LOG_STATUS_OFFSET    0x074u
+#define GMB_LOG_POP_OFFSET       0x078u
+#define GMB_LOG_HEAD_OFFSET(n)   (0x080u + 4u * (uint32_t)(n))
+#define GMB_CTRL_STATUS_OFFSET(c) (0x0A0u + 4u * (uint32_t)(c))
+
+#define GMB_RUN_SEL_COUNT     4u
+#define GMB_MACRO_WORD_COUNT  4u
+#define GMB_LOG_HEAD_COUNT    8u
+#define GMB_CTRL_COUNT        8u
+
+/* reset values */
+#define GMB_ID_RESET        0x474D4231u
+#define GMB_RUN_RANGE_RESET 0x3FFF0000u
+
+/* CONFIG */
+#define GMB_CONFIG_NUM_MACROS_SHIFT  0u
+#define GMB_CONFIG_NUM_MACROS_MASK   0x000000FFu
+#define GMB_CONFIG_NUM_CTRL_SHIFT    8u
+#define GMB_CONFIG_NUM_CTRL_MASK     0x00000F00u
+#define GMB_CONFIG_SAFETY_SHIFT      12u
+#define GMB_CONFIG_SAFETY_MASK       0x00001000u
+#define GMB_CONFIG_LOG_DEPTH_SHIFT   16u
+#define GMB_CONFIG_LOG_DEPTH_MASK    0x00FF0000u
+#define GMB_CONFIG_LINK_STAGES_SHIFT 24u
+#define GMB_CONFIG_LINK_STAGES_MASK  0x0F000000u
+
+/* RUN_CTRL, write 1 to act */
+#define GMB_RUN_CTRL_START_SHIFT 0u
+#define GMB_RUN_CTRL_START_MASK  0x00000001u
+#define GMB_RUN_CTRL_ABORT_SHIFT 1u
+#define GMB_RUN_CTRL_ABORT_MASK  0x00000002u
+
+/* RUN_CFG */
+#define GMB_RUN_CFG_ALGO_SHIFT        0u
+#define GMB_RUN_CFG_ALGO_MASK         0x00000003u
+#define GMB_RUN_CFG_BG_SHIFT          2u
+#define GMB_RUN_CFG_BG_MASK           0x0000001Cu
+#define GMB_RUN_CFG_WALK_PASSES_SHIFT 5u
+#define GMB_RUN_CFG_WALK_PASSES_MASK  0x00001FE0u
+#define GMB_RUN_CFG_COL_FAST_SHIFT    13u
+#define GMB_RUN_CFG_COL_FAST_MASK     0x00002000u
+#define GMB_RUN_CFG_EITHER_DOWN_SHIFT 14u
+#define GMB_RUN_CFG_EITHER_DOWN_MASK  0x00004000u
+
+#define GMB_ALGO_MARCH_CM 0u
+#define GMB_ALGO_MARCH_X  1u
+#define GMB_ALGO_PROG     2u
+
+#define GMB_BG_SOLID      0u
+#define GMB_BG_CHECKER    1u
+#define GMB_BG_ROW_STRIPE 2u
+#define GMB_BG_COL_STRIPE 3u
+#define GMB_BG_WALK1      4u
+#define GMB_BG_WALK0      5u
+
+/* RUN_RANGE */
+#define GMB_RUN_RANGE_ROW_FIRST_SHIFT 0u
+#define GMB_RUN_RANGE_ROW_FIRST_MASK  0x00003FFFu
+#define GMB_RUN_RANGE_ROW_LAST_SHIFT  16u
+#define GMB_RUN_RANGE_ROW_LAST_MASK   0x3FFF0000u
+
+/* BUDGET */
+#define GMB_BUDGET_SHIFT 0u
+#define GMB_BUDGET_MASK  0x0000FFFFu
+
+/* RUN_SEL, MACRO_DONE and MACRO_FAIL: macro m is bit m % 32 of word m / 32 */
+#define GMB_MACRO_WORD(m) ((uint32_t)(m) / 32u)
+#define GMB_MACRO_BIT(m)  (1u << ((uint32_t)(m) % 32u))
+
+/* RUN_STATUS */
+#define GMB_RUN_STATUS_ACTIVE_SHIFT    0u
+#define GMB_RUN_STATUS_ACTIVE_MASK     0x00000001u
+#define GMB_RUN_STATUS_STOPPED_SHIFT   1u
+#define GMB_RUN_STATUS_STOPPED_MASK    0x00000002u
+#define GMB_RUN_STATUS_ABORTED_SHIFT   2u
+#define GMB_RUN_STATUS_ABORTED_MASK    0x00000004u
+#define GMB_RUN_STATUS_CTRL_DONE_SHIFT 8u
+#define GMB_RUN_STATUS_CTRL_DONE_MASK  0x0000FF00u
+#define GMB_RUN_STATUS_CTRL_PASS_SHIFT 16u
+#define GMB_RUN_STATUS_CTRL_PASS_MASK  0x00FF0000u
+#define GMB_RUN_STATUS_CTRL_BUSY_SHIFT 24u
+#define GMB_RUN_STATUS_CTRL_BUSY_MASK  0xFF000000u
+
+/* ERR, write 1 to clear */
+#define GMB_ERR_UNMAPPED_MASK    0x00000001u
+#define GMB_ERR_READ_ONLY_MASK   0x00000002u
+#define GMB_ERR_PROG_LOCKED_MASK 0x00000004u
+#define GMB_ERR_RUN_ACTIVE_MASK  0x00000008u
+#define GMB_ERR_LOG_EMPTY_MASK   0x00000010u
+#define GMB_ERR_BAD_VALUE_MASK   0x00000020u
+#define GMB_ERR_ALL_MASK         0x0000003Fu
+
+/* PROG_SEL */
+#define GMB_PROG_SEL_INDEX_SHIFT 0u
+#define GMB_PROG_SEL_INDEX_MASK  0x0000000Fu
+#define GMB_PROG_SEL_CTRL_SHIFT  4u
+#define GMB_PROG_SEL_CTRL_MASK   0x00000070u
+#define GMB_PROG_INDEX_COUNT     8u
+
+/* PROG_DATA, element word */
+#define GMB_ELEM_DIR_SHIFT      0u
+#define GMB_ELEM_DIR_MASK       0x00000003u
+#define GMB_ELEM_OP_COUNT_SHIFT 5u
+#define GMB_ELEM_OP_COUNT_MASK  0x000000E0u
+#define GMB_ELEM_ARG_SHIFT      8u
+#define GMB_ELEM_ARG_MASK       0xFFFFFF00u
+#define GMB_ELEM_OP_INVERT(k)   (1u << (8u + 2u * (uint32_t)(k)))
+#define GMB_ELEM_OP_WRITE(k)    (1u << (9u + 2u * (uint32_t)(k)))
+#define GMB_PROG_COUNT_MASK     0x0000000Fu
+
+#define GMB_DIR_UP     0u
+#define GMB_DIR_DOWN   1u
+#define GMB_DIR_EITHER 2u
+#define GMB_DIR_PAUSE  3u
+
+/* LOG_SEL */
+#define GMB_LOG_SEL_CTRL_SHIFT 0u
+#define GMB_LOG_SEL_CTRL_MASK  0x00000007u
+
+/* LOG_STATUS */
+#define GMB_LOG_STATUS_LEVEL_SHIFT 0u
+#define GMB_LOG_STATUS_LEVEL_MASK  0x000000FFu
+#define GMB_LOG_STATUS_FULL_SHIFT  8u
+#define GMB_LOG_STATUS_FULL_MASK   0x00000100u
+
+/* LOG_HEAD0 */
+#define GMB_LOG_HEAD0_VALID_SHIFT 0u
+#define GMB_LOG_HEAD0_VALID_MASK  0x00000001u
+#define GMB_LOG_HEAD0_MACRO_SHIFT 1u
+#define GMB_LOG_HEAD0_MACRO_MASK  0x000000FEu
+#define GMB_LOG_HEAD0_ELEM_SHIFT  8u
+#define GMB_LOG_HEAD0_ELEM_MASK   0x00000700u
+#define GMB_LOG_HEAD0_OP_SHIFT    11u
+#define GMB_LOG_HEAD0_OP_MASK     0x00003800u
+#define GMB_LOG_HEAD0_BG_SHIFT    14u
+#define GMB_LOG_HEAD0_BG_MASK     0x0001C000u
+#define GMB_LOG_HEAD0_WALK_SHIFT  24u
+#define GMB_LOG_HEAD0_WALK_MASK   0xFF000000u
+
+/* LOG_HEAD1 */
+#define GMB_LOG_HEAD1_ROW_SHIFT  0u
+#define GMB_LOG_HEAD1_ROW_MASK   0x00003FFFu
+#define GMB_LOG_HEAD1_COL_SHIFT  14u
+#define GMB_LOG_HEAD1_COL_MASK   0x0001C000u
+#define GMB_LOG_HEAD1_ADDR_SHIFT 18u
+#define GMB_LOG_HEAD1_ADDR_MASK  0xFFFC0000u
+
+/* LOG_HEAD2 holds the stamp, LOG_HEAD3 to LOG_HEAD7 the fail bits from bit 0 */
+#define GMB_LOG_HEAD_STAMP        2u
+#define GMB_LOG_HEAD_FAIL_BITS    3u
+#define GMB_LOG_HEAD7_FAIL_MASK   0x0000FFFFu
+
+/* CTRL_STATUS */
+#define GMB_CTRL_STATUS_BUSY_SHIFT      0u
+#define GMB_CTRL_STATUS_BUSY_MASK       0x00000001u
+#define GMB_CTRL_STATUS_DONE_SHIFT      1u
+#define GMB_CTRL_STATUS_DONE_MASK       0x00000002u
+#define GMB_CTRL_STATUS_PASS_SHIFT      2u
+#define GMB_CTRL_STATUS_PASS_MASK       0x00000004u
+#define GMB_CTRL_STATUS_LOG_LEVEL_SHIFT 8u
+#define GMB_CTRL_STATUS_LOG_LEVEL_MASK  0x0000FF00u
+
+/* field access */
+#define GMB_FIELD_GET(reg, field, value) \
+  (((uint32_t)(value) & GMB_##reg##_##field##_MASK) >> GMB_##reg##_##field##_SHIFT)
+#define GMB_FIELD_SET(reg, field, value) \
+  (((uint32_t)(value) << GMB_##reg##_##field##_SHIFT) & GMB_##reg##_##field##_MASK)
+
+#endif
