@@ -23,14 +23,13 @@ module gmb_hub
 
     output logic fuse_rd_req,
     output logic [FUSE_ADDR_W-1:0] fuse_rd_addr,
+    // the fuse controller is not built yet
     // verilator lint_off UNUSEDSIGNAL
     input logic fuse_rd_ack,
     input logic [FUSE_DATA_W-1:0] fuse_rd_data,
-    // verilator lint_on UNUSEDSIGNAL
     output logic fuse_pgm_req,
     output logic [FUSE_ADDR_W-1:0] fuse_pgm_addr,
     output logic [FUSE_BIT_W-1:0] fuse_pgm_bit,
-    // verilator lint_off UNUSEDSIGNAL
     input logic fuse_pgm_ack,
     // verilator lint_on UNUSEDSIGNAL
 

@@ -78,10 +78,9 @@ module gmb_scheduler
   typedef enum logic [2:0] {
     RUN_IDLE  = 3'd0,
     RUN_CLEAR = 3'd1,
-    RUN_WAIT  = 3'd2,
-    RUN_LOAD  = 3'd3,
-    RUN_CYCLE = 3'd4,
-    RUN_DRAIN = 3'd5
+    RUN_LOAD  = 3'd2,
+    RUN_CYCLE = 3'd3,
+    RUN_DRAIN = 3'd4
   } run_state_e;
 
   run_state_e state_q;
@@ -166,14 +165,13 @@ module gmb_scheduler
   // run state
   always_comb begin
     state_d = state_q;
-    unique case (state_q)
+    case (state_q)
       RUN_IDLE: begin
         if (cmd_start) begin
           state_d = RUN_CLEAR;
         end
       end
-      RUN_CLEAR: state_d = RUN_WAIT;
-      RUN_WAIT:  state_d = RUN_LOAD;
+      RUN_CLEAR: state_d = RUN_LOAD;
       RUN_LOAD: begin
         if (&ctrl_sched_load_done) begin
           state_d = RUN_CYCLE;
@@ -353,7 +351,7 @@ module gmb_scheduler
           return_wait_q[macro] <= RETURN_W'(RETURN_DELAY) - RETURN_W'(run_en) -
               (run_cycle_q[RETURN_W-1:0] - finish_low_seen[macro]);
         end else if (run_en && (return_wait_q[macro] != '0)) begin
-          return_wait_q[macro] <= return_wait_q[macro] - RETURN_W'(1);
+          return_wait_q[macro] <= return_wait_q[macro] - 1'b1;
         end
       end
     end
@@ -366,7 +364,7 @@ module gmb_scheduler
     end else if (state_q == RUN_CLEAR) begin
       run_cycle_q <= '0;
     end else if (run_en) begin
-      run_cycle_q <= run_cycle_q + STAMP_W'(1);
+      run_cycle_q <= run_cycle_q + 1'b1;
     end
   end
 
