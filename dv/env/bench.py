@@ -33,7 +33,9 @@ class Bench:
                  tap_pause_rate=0.0):
         self.dut = dut
         self.table = load_table(table)
-        self.seed = cocotb.RANDOM_SEED if seed is None else seed
+        if seed is None:
+            seed = getattr(cocotb, "RANDOM_SEED", None) or int(os.environ.get("COCOTB_RANDOM_SEED", 1))
+        self.seed = seed
         self.rng = random.Random(self.seed)
         self.log = logging.getLogger("gmb.bench")
         self.log.setLevel(logging.INFO)
@@ -64,6 +66,7 @@ class Bench:
         await FallingEdge(self.dut.clk)
         self.dut.tb_check_en.value = 1
         cocotb.start_soon(self._watch_done())
+        await self.clear_all_faults()
         await self.tap.reset()
 
     def cycle(self):
@@ -100,6 +103,18 @@ class Bench:
         for macro, entries in faults.items():
             await self.faults.program(macro, entries)
         self.faulty = {m for m, entries in faults.items() if entries}
+
+    async def prepare(self, settings, faults=None, initial=None):
+        """Fault tables, memory contents and run settings for the next START. The selected
+        macros start from X, as the model's memories start unknown."""
+        await self.set_faults(faults or {})
+        for macro in sorted(settings.select):
+            await self.faults.forget(macro)
+        for macro, words in (initial or {}).items():
+            for address, word in enumerate(words):
+                if word is not None:
+                    await self.faults.poke(macro, address, word)
+        await self.configure(settings)
 
     async def start_run(self, expect=RegStatus.READY):
         await self.reg.write(Reg.RUN_CTRL, 1, expect=expect)
@@ -141,6 +156,23 @@ class Bench:
         self.scoreboard.check_equal("RUN_STATUS.CTRL_PASS", (status >> 16) & 0xFF, result.ctrl_pass_bits())
         self.scoreboard.check_equal("RUN_STATUS.CTRL_BUSY", (status >> 24) & 0xFF, 0)
 
+    @property
+    def mtable(self):
+        from .predict import model_table
+
+        if not hasattr(self, "_mtable"):
+            self._mtable = model_table(self.table)
+        return self._mtable
+
+    def addresses(self, macro, row_first=0, row_last=0x3FFF):
+        """Logical addresses of a macro inside a run range, in row-fast up order."""
+        return [address for _, _, address in self.mtable[macro].order(row_first, row_last, False)]
+
+    async def clear_all_faults(self):
+        for macro in range(len(self.table)):
+            await self.faults.clear(macro)
+        self.faulty = set()
+
     def predict(self, settings, faults=None, initial=None, clk_offset=0):
         from .predict import predict
 
@@ -151,12 +183,7 @@ class Bench:
         MACRO_FAIL, ctrl_done, ctrl_pass, RUN_STATUS and RUN_CYCLES."""
         faults = faults or {}
         result = self.predict(settings, faults, initial)
-        await self.set_faults(faults)
-        for macro, words in (initial or {}).items():
-            for address, word in enumerate(words):
-                if word is not None:
-                    await self.faults.poke(macro, address, word)
-        await self.configure(settings)
+        await self.prepare(settings, faults, initial)
         start = await self.start_run()
         done = await self.wait_done(max_cycles=max_cycles)
         ctrls = sorted({self.table[m]["ctrl"] for m in settings.select})
@@ -169,6 +196,41 @@ class Bench:
             result.run_cycles, done - start,
         )
         return result, seen
+
+    async def run_with_drain(self, settings, faults=None, gap_cycles=(200, 3000), burst=(1, 3),
+                             max_cycles=None):
+        """Runs while draining the logs at random times, a few entries at a time, through the
+        LOG TDR and the LOG_HEAD registers in turn; returns the prediction, what was seen and
+        how often RUN_STATUS.STOPPED was seen set."""
+        faults = faults or {}
+        result = self.predict(settings, faults)
+        await self.prepare(settings, faults)
+        ctrls = sorted({self.table[m]["ctrl"] for m in settings.select})
+        logs = {ctrl: [] for ctrl in ctrls}
+        stopped_seen = 0
+        start = await self.start_run()
+        while True:
+            value = self.dut.ctrl_done.value
+            if value.is_resolvable and int(value) == 0xFF:
+                break
+            if max_cycles is not None and self.cycle() - start > max_cycles:
+                raise TimeoutError(f"run not done {max_cycles} clk after START")
+            await self.clk_cycles(self.rng.randint(*gap_cycles))
+            snapshot = await self.reg.status_tdr()
+            stopped_seen += snapshot.stopped
+            ctrl = self.rng.choice(ctrls)
+            count = self.rng.randint(*burst)
+            if self.rng.random() < 0.5:
+                logs[ctrl] += await self.drain.drain_tdr(ctrl, limit=count)
+            else:
+                logs[ctrl] += await self.drain.drain_regs(ctrl, limit=count)
+        for ctrl in ctrls:
+            logs[ctrl] += await self.drain.drain_tdr(ctrl)
+        seen = await self.read_results()
+        seen["logs"] = logs
+        self.scoreboard.compare_result(result, seen)
+        self.check_status(seen, result)
+        return result, seen, stopped_seen
 
     def finish(self):
         self.watchdog.stop()

@@ -61,6 +61,7 @@ class FaultPort:
         dut.tb_fault_cycles.value = 0
         dut.tb_bd_we.value = 0
         dut.tb_bd_fill.value = 0
+        dut.tb_bd_clear.value = 0
         dut.tb_bd_macro.value = 0
         dut.tb_bd_addr.value = 0
         dut.tb_bd_wdata.value = 0
@@ -103,6 +104,16 @@ class FaultPort:
         await FallingEdge(dut.clk)
         dut.tb_bd_fill.value = 0
 
+    async def forget(self, macro):
+        """Every word and spare of the macro back to X, as the model's unknown start."""
+        dut = self.dut
+        await FallingEdge(dut.clk)
+        dut.tb_bd_macro.value = macro
+        dut.tb_bd_clear.value = 1
+        await RisingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+        dut.tb_bd_clear.value = 0
+
     async def poke(self, macro, address, value):
         dut = self.dut
         await FallingEdge(dut.clk)
@@ -122,3 +133,27 @@ class FaultPort:
         await FallingEdge(dut.clk)
         value = dut.tb_bd_rdata.value
         return int(value) if value.is_resolvable else None
+
+
+STATIC_KINDS = tuple(k for k in FaultKind if k not in (FaultKind.NONE, FaultKind.RETENTION))
+
+
+def random_faults(rng, macro, count, addresses, kinds=STATIC_KINDS):
+    """count faults on the given logical addresses of one macro (a model MacroConfig); decoder
+    faults never share an aggressor address and couplings never act on their own cell."""
+    faults = []
+    decoder_sources = set()
+    while len(faults) < count:
+        kind = rng.choice(kinds)
+        addr_a = rng.choice(addresses)
+        addr_v = rng.choice(addresses)
+        bit_a = rng.randrange(macro.width)
+        bit_v = rng.randrange(macro.width)
+        if kind in (FaultKind.AD_ALIAS, FaultKind.AD_MULTI):
+            if addr_a == addr_v or addr_a in decoder_sources:
+                continue
+            decoder_sources.add(addr_a)
+        if FaultKind.CFIN_RISE <= kind <= FaultKind.CFID_FALL and (addr_a, bit_a) == (addr_v, bit_v):
+            continue
+        faults.append(Fault(kind, addr_a, bit_a, addr_v, bit_v, rng.randint(0, 1), rng.randint(50, 400)))
+    return faults

@@ -122,8 +122,7 @@ class LogDrain:
     async def drain_tdr(self, ctrl, limit=None, busy_limit=64):
         """Shift out and pop entries of one controller until its log reads empty."""
         entries = []
-        if self.selected != ctrl:
-            await self._select(ctrl)
+        await self._select(ctrl)
         busy = 0
         while limit is None or len(entries) < limit:
             status, valid, entry = await self.tdr_scan(ctrl, pop=True)

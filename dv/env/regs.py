@@ -71,9 +71,25 @@ class Reg:
                 return status, data
         raise RegError(f"bridge BUSY after {self.poll_limit} polls", RegStatus.BUSY)
 
+    async def _issue(self, address, write, data):
+        """GO scan that sets GO only when its own capture shows the bridge idle: the status
+        bits leave before GO is shifted in."""
+
+        def hook(index, captured):
+            if index == 45:
+                return int(((captured >> 32) & 3) != RegStatus.BUSY)
+            return None
+
+        for _ in range(self.poll_limit):
+            captured = await self.tap.shift_dr(
+                REG_ACCESS_LEN, self.word(address, write, data, True), hook=hook, ir=IR_REG_ACCESS
+            )
+            if (captured >> 32) & 3 != RegStatus.BUSY:
+                return
+        raise RegError(f"bridge BUSY after {self.poll_limit} polls", RegStatus.BUSY)
+
     async def access(self, address, write=False, data=0):
-        await self.poll()
-        await self.scan(address, write, data, go=True)
+        await self._issue(address, write, data)
         status, rdata = await self.poll()
         self.last_status = status
         return status, rdata

@@ -45,6 +45,7 @@ module gmb_sram_harness
 
     input logic tb_bd_we,
     input logic tb_bd_fill,
+    input logic tb_bd_clear,
     input logic [MACRO_IDX_W-1:0] tb_bd_macro,
     input logic [ADDR_W-1:0] tb_bd_addr,
     input logic [DATA_W-1:0] tb_bd_wdata,
@@ -91,6 +92,7 @@ module gmb_sram_harness
         .fault_data(tb_fault),
         .bd_we(tb_bd_we && tb_bd_macro == m),
         .bd_fill(tb_bd_fill && tb_bd_macro == m),
+        .bd_clear(tb_bd_clear && tb_bd_macro == m),
         .bd_addr(tb_bd_addr),
         .bd_wdata(tb_bd_wdata),
         .bd_rdata(bd_rdata[m])

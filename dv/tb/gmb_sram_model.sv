@@ -37,6 +37,7 @@ module gmb_sram_model
 
     input logic bd_we,
     input logic bd_fill,
+    input logic bd_clear,
     input logic [ADDR_W-1:0] bd_addr,
     input logic [DATA_W-1:0] bd_wdata,
     output logic [DATA_W-1:0] bd_rdata
@@ -253,7 +254,15 @@ module gmb_sram_model
       faults[fault_index] = fault_data;
       retention_time[fault_index] = 0;
     end
-    if (bd_fill) begin
+    if (bd_clear) begin
+      for (int unsigned a = 0; a < DEPTH; a++) mem[a] = 'x;
+      for (int k = 0; k < SPARE_ROW_NUM; k++) begin
+        for (int c = 0; c < COL_MUX; c++) spare_row_mem[k][c] = 'x;
+      end
+      for (int k = 0; k < SPARE_COL_NUM; k++) begin
+        for (int unsigned a = 0; a < DEPTH; a++) spare_col_mem[k][a] = 1'bx;
+      end
+    end else if (bd_fill) begin
       for (int unsigned a = 0; a < DEPTH; a++) mem[a] = bd_wdata[WIDTH-1:0];
     end else if (bd_we && bd_addr < DEPTH) begin
       mem[bd_addr] = bd_wdata[WIDTH-1:0];

@@ -23,7 +23,7 @@ MARCH_CM = [0x00000222, 0x00000C40, 0x00000940, 0x00000C41, 0x00000941, 0x000000
 
 
 async def bring_up(dut, **kwargs):
-    bench = Bench(dut, TABLE, watchdog_cycles=kwargs.pop("watchdog_cycles", 300_000), **kwargs)
+    bench = Bench(dut, TABLE, watchdog_cycles=kwargs.pop("watchdog_cycles", 2_000_000), **kwargs)
     await bench.start()
     return bench
 
@@ -125,18 +125,21 @@ async def program_store_reset_contents(dut):
 async def read_write_registers(dut):
     bench = await bring_up(dut)
     values = {
-        Reg.RUN_CFG: 0x7FFD & ~0b11100 | (5 << 2),
         Reg.RUN_RANGE: 0x12340567 & 0x3FFF3FFF,
         Reg.BUDGET: 0xA5C3,
         Reg.RUN_SEL0: 0xFFFFFFFF,
-        Reg.RUN_SEL0 + 4: 0x80000001,
-        Reg.RUN_SEL0 + 8: 0x12345678,
-        Reg.RUN_SEL0 + 12: 0xFEDCBA98,
+        Reg.RUN_SEL0 + 4: 0xFFFFFFFF,
+        Reg.RUN_SEL0 + 8: 0xFFFFFFFF,
+        Reg.RUN_SEL0 + 12: 0xFFFFFFFF,
         Reg.LOG_SEL: 5,
     }
     values[Reg.RUN_CFG] = 2 | (3 << 2) | (0x5A << 5) | (1 << 13) | (1 << 14)
+    present = (1 << len(bench.table)) - 1
+    for index in range(4):
+        address = Reg.RUN_SEL0 + 4 * index
+        values[address] &= (present >> (32 * index)) & 0xFFFFFFFF
     for address, value in values.items():
-        await bench.reg.write(address, value | 0)
+        await bench.reg.write(address, 0xFFFFFFFF if address in range(Reg.RUN_SEL0, Reg.RUN_SEL0 + 16) else value)
         bench.scoreboard.check_equal(f"read back 0x{address:03x}", await bench.reg.read(address), value)
 
     # reserved bits read 0

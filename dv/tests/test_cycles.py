@@ -1,0 +1,47 @@
+import sys
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+
+import cocotb  # noqa: E402
+
+from env import Bench  # noqa: E402
+from model import RunSettings  # noqa: E402
+
+TABLE = "cycle"
+
+
+async def measure(bench, macro):
+    """clk cycles from START (ctrl_done falling) to ctrl_done rising for one March C- run on
+    one RL 2 macro, against the 10N + 32 target."""
+    ctrl = bench.table[macro]["ctrl"]
+    words = bench.table[macro]["depth"]
+    settings = RunSettings(algo=0, bg=0, select=frozenset({macro}))
+
+    # an empty run first so that ctrl_done is high and its fall marks START
+    await bench.configure(RunSettings())
+    await bench.start_run()
+    await bench.wait_done(max_cycles=2000)
+
+    marker = len(bench.done_events)
+    result, seen = await bench.run_and_check(settings)
+    events = bench.done_events[marker:]
+    fall = next((c for c, v in events if v is not None and not (v >> ctrl) & 1), None)
+    rise = next((c for c, v in events if fall is not None and c > fall and v is not None and (v >> ctrl) & 1), None)
+    assert fall is not None and rise is not None, f"ctrl_done[{ctrl}] events: {events}"
+    measured = rise - fall
+    limit = 10 * words + 32
+    message = f"March C- N={words} RL 2: START to ctrl_done {measured} clk cycles, target {limit}"
+    bench.log.info(message)
+    print(message)
+    bench.scoreboard.check_equal(f"N={words} within 10N + 32", measured <= limit, True)
+    return measured
+
+
+@cocotb.test()
+async def march_cm_cycle_target(dut):
+    bench = Bench(dut, TABLE, watchdog_cycles=600_000)
+    await bench.start()
+    for macro in range(3):
+        await measure(bench, macro)
+    bench.finish()

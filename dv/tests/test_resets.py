@@ -1,0 +1,195 @@
+import sys
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+
+import cocotb  # noqa: E402
+from cocotb.triggers import FallingEdge, RisingEdge, Timer  # noqa: E402
+
+from env import Bench, Reg, RegStatus  # noqa: E402
+from env.faults import Fault, FaultKind  # noqa: E402
+from env.regs import IR_IDCODE  # noqa: E402
+from model import RunSettings  # noqa: E402
+
+TABLE = "small"
+ALL = frozenset({0, 1, 2})
+IDCODE = 0x1B150001
+
+
+async def bring_up(dut):
+    bench = Bench(dut, TABLE, watchdog_cycles=1_500_000)
+    await bench.start()
+    return bench
+
+
+def some_faults(bench):
+    return {m: [Fault(FaultKind.STUCK, bench.addresses(m)[5], 1, value=1)] for m in ALL}
+
+
+async def start_long_run(bench):
+    settings = RunSettings(algo=0, bg=1, select=ALL)
+    await bench.prepare(settings, some_faults(bench))
+    await bench.start_run()
+    return settings
+
+
+async def wait_stall_low(bench, macros, limit=5000):
+    for _ in range(limit):
+        if all(bench.func.stall(m) == 0 for m in macros):
+            return
+        await FallingEdge(bench.dut.clk)
+    raise TimeoutError(f"func_stall of {sorted(macros)} still high after {limit} cycles")
+
+
+@cocotb.test()
+async def rst_n_in_a_run(dut):
+    """rst_n in the middle of a run aborts it and clears logs, results and registers; a
+    functional access in the first cycle after the reset ends is performed, and the next run
+    matches the model."""
+    bench = await bring_up(dut)
+    await start_long_run(bench)
+    await bench.clk_cycles(3000)
+    await bench.reg.write(Reg.BUDGET, 0x1234)
+
+    await FallingEdge(dut.clk)
+    await Timer(500, unit="ps")
+    dut.rst_n.value = 0
+    await bench.clk_cycles(5)
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    # first cycle after the reset: a functional write to a macro that was under test
+    held = await bench.func.write(1, 17, 0xA5)
+    bench.log.info("functional write after rst_n held %d cycles", held)
+    await FallingEdge(dut.clk)
+    bench.scoreboard.check_equal("word written after rst_n", await bench.faults.peek(1, 17), 0xA5)
+    bench.scoreboard.check_equal("ctrl_done after rst_n", int(dut.ctrl_done.value), 0)
+    bench.scoreboard.check_equal("func_stall after rst_n", int(dut.func_stall.value), 0)
+
+    for address, value in ((Reg.RUN_STATUS, 0), (Reg.RUN_CYCLES, 0), (Reg.BUDGET, 0xFFFF), (Reg.ERR, 0),
+                           (Reg.MACRO_DONE0, 0), (Reg.MACRO_FAIL0, 0), (Reg.LOG_STATUS, 0), (Reg.LOG_HEAD0, 0)):
+        bench.scoreboard.check_equal(f"0x{address:03x} after rst_n", await bench.reg.read(address), value)
+    for ctrl in (0, 1):
+        await bench.reg.write(Reg.LOG_SEL, ctrl)
+        bench.scoreboard.check_equal(f"log {ctrl} after rst_n", await bench.reg.read(Reg.LOG_STATUS), 0)
+
+    await bench.run_and_check(RunSettings(algo=1, bg=2, select=ALL), faults=some_faults(bench))
+    bench.finish()
+
+
+@cocotb.test()
+async def rst_n_in_a_transfer(dut):
+    """rst_n while a register write is in flight ends it with ERROR or ABORTED, or it has
+    completed; it never hangs and the register holds its reset value afterwards. A GO scan
+    while the system side is in reset is not performed."""
+    bench = await bring_up(dut)
+    for delay_ps in (0, 2353, 9000, 30000):
+        await bench.reg.poll()
+        await bench.reg.scan(Reg.BUDGET, True, 0x0BAD, go=True)
+        await Timer(delay_ps + 1, unit="ps")
+        dut.rst_n.value = 0
+        await bench.clk_cycles(4)
+        dut.rst_n.value = 1
+        status, _ = await bench.reg.poll()
+        bench.log.info("rst_n %d ps after Update-DR: %s", delay_ps, status.name)
+        if status not in (RegStatus.READY, RegStatus.ERROR, RegStatus.ABORTED):
+            bench.scoreboard.error(f"status after rst_n in a transfer: {status.name}")
+        bench.scoreboard.check_equal("BUDGET after rst_n", await bench.reg.read(Reg.BUDGET), 0xFFFF)
+
+    # system side held in reset over a whole scan with GO
+    dut.rst_n.value = 0
+    await bench.clk_cycles(10)
+    status, _ = await bench.reg.scan()
+    bench.scoreboard.check_equal("bridge status while rst_n is low", status, RegStatus.BUSY)
+    await bench.reg.scan(Reg.BUDGET, True, 0x0BAD, go=True)
+    await bench.clk_cycles(20)
+    dut.rst_n.value = 1
+    await bench.reg.poll()
+    bench.scoreboard.check_equal("BUDGET after a GO during rst_n", await bench.reg.read(Reg.BUDGET), 0xFFFF)
+    bench.finish()
+
+
+@cocotb.test()
+async def func_rst_n_in_a_run(dut):
+    """func_rst_n of one controller during a run: the run goes on as predicted, the stalls of
+    that controller's macros rise until the repair is loaded again, and a functional request
+    made in the first cycle after the reset is held and then performed."""
+    bench = await bring_up(dut)
+    settings = RunSettings(algo=0, bg=1, select=frozenset({2}))
+    result = bench.predict(settings, some_faults(bench))
+    await bench.prepare(settings, some_faults(bench))
+    await bench.start_run()
+    await bench.clk_cycles(2000)
+
+    await FallingEdge(dut.clk)
+    dut.func_rst_n.value = 0xFE
+    await bench.clk_cycles(4)
+    await FallingEdge(dut.clk)
+    dut.func_rst_n.value = 0xFF
+    await RisingEdge(dut.clk)
+    held = await bench.func.write(0, 3, 0x5A5A5A5A)
+    bench.log.info("functional write after func_rst_n[0] held %d cycles", held)
+    await FallingEdge(dut.clk)
+    bench.scoreboard.check_equal("word written after func_rst_n", await bench.faults.peek(0, 3), 0x5A5A5A5A)
+    held, data = await bench.func.read(0, 3)
+    bench.scoreboard.check_equal("word read after func_rst_n", data, 0x5A5A5A5A)
+
+    await bench.wait_done()
+    seen = await bench.read_results([1])
+    bench.scoreboard.compare_result(result, seen)
+    bench.check_status(seen, result)
+    bench.finish()
+
+
+@cocotb.test()
+async def func_rst_n_stall(dut):
+    """After func_rst_n[c] alone the stalls of controller c's macros are high until the repair
+    is loaded, and only those."""
+    bench = await bring_up(dut)
+    await FallingEdge(dut.clk)
+    dut.func_rst_n.value = 0xFD
+    await bench.clk_cycles(3)
+    await FallingEdge(dut.clk)
+    bench.scoreboard.check_equal("stall of macro 2 in func_rst_n[1]", bench.func.stall(2), 1)
+    bench.scoreboard.check_equal("stall of macro 0 in func_rst_n[1]", bench.func.stall(0), 0)
+    dut.func_rst_n.value = 0xFF
+    await wait_stall_low(bench, {0, 1, 2})
+    bench.finish()
+
+
+@cocotb.test()
+async def trst_n_in_a_run(dut):
+    """trst_n during a run resets only the TAP: the run, its log and its results are as predicted,
+    and IDCODE reads in the first scan after the reset."""
+    bench = await bring_up(dut)
+    settings = await start_long_run(bench)
+    result = bench.predict(settings, some_faults(bench))
+    await bench.clk_cycles(2500)
+    await bench.resets.pulse_trst()
+    bench.tap.forget_ir()
+    bench.scoreboard.check_equal("IDCODE right after trst_n", await bench.tap.shift_dr(32, 0), IDCODE)
+    await bench.wait_done()
+    seen = await bench.read_results([0, 1])
+    bench.scoreboard.compare_result(result, seen)
+    bench.check_status(seen, result)
+    bench.finish()
+
+
+@cocotb.test()
+async def trst_n_in_a_transfer(dut):
+    """trst_n right after Update-DR of a register write: the write is performed whole or not at
+    all, and the next access works."""
+    bench = await bring_up(dut)
+    for delay_ps in (0, 5000, 20000):
+        before = await bench.reg.read(Reg.BUDGET)
+        value = (before + 0x111) & 0xFFFF
+        await bench.reg.poll()
+        await bench.reg.scan(Reg.BUDGET, True, value, go=True)
+        await Timer(delay_ps + 1, unit="ps")
+        await bench.resets.pulse_trst(offset_ps=1000)
+        bench.tap.forget_ir()
+        bench.scoreboard.check_equal("IDCODE after trst_n", await bench.tap.shift_dr(32, 0, ir=IR_IDCODE), IDCODE)
+        after = await bench.reg.read(Reg.BUDGET)
+        bench.log.info("trst_n %d ps after Update-DR: BUDGET %#x -> %#x (written %#x)", delay_ps, before, after, value)
+        if after not in (before, value):
+            bench.scoreboard.error(f"BUDGET {after:#x} after a cut write of {value:#x} over {before:#x}")
+    bench.finish()
