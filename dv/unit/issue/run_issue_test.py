@@ -3,6 +3,7 @@
 
 import argparse
 import json
+import os
 import random
 import subprocess
 import sys
@@ -20,6 +21,19 @@ SOURCES = [
     "rtl/gmb_issue_chk.sv",
     "dv/unit/issue/tb_gmb_issue.sv",
 ]
+SIM_TIMEOUT = 600
+# exit code of a run that ran out of wall-clock time, which is no test result
+TIMEOUT_EXIT = 124
+
+
+def source_paths(rtl_root):
+    paths = []
+    for source in SOURCES:
+        if source.startswith("rtl/"):
+            paths.append(rtl_root / source.removeprefix("rtl/"))
+        else:
+            paths.append(ROOT / source)
+    return paths
 
 UP, DOWN, EITHER, PAUSE = range(4)
 SOLID, CHECKER, ROW_STRIPE, COL_STRIPE, WALK1, WALK0 = range(6)
@@ -276,6 +290,12 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build-dir", type=Path, required=True)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--rtl-root", type=Path,
+                        default=Path(os.environ.get("RTL_ROOT", ROOT / "rtl")),
+                        help="folder that stands for rtl/ (default: $RTL_ROOT or rtl/)")
+    stage = parser.add_mutually_exclusive_group()
+    stage.add_argument("--build-only", action="store_true")
+    stage.add_argument("--skip-build", action="store_true", help="run the existing build")
     args = parser.parse_args()
 
     macros = json.loads(TABLE.read_text())["macros"]
@@ -288,11 +308,17 @@ def main():
         "verilator", "--binary", "--timing", "--assert", "-j", "4",
         "-Wno-fatal", "--top-module", "tb_gmb_issue", "--Mdir", str(build / "obj"),
         "-o", "tb_gmb_issue",
-    ] + [str(ROOT / source) for source in SOURCES]
-    result = subprocess.run(compile_cmd, cwd=build, capture_output=True, text=True)
-    if result.returncode != 0:
-        print(result.stdout + result.stderr)
-        sys.exit("run_issue_test: compile failed")
+    ] + [str(path) for path in source_paths(args.rtl_root.resolve())]
+    if not args.skip_build:
+        result = subprocess.run(compile_cmd, cwd=build, capture_output=True, text=True)
+        if result.returncode != 0:
+            print(result.stdout + result.stderr)
+            sys.exit("run_issue_test: compile failed")
+    if args.build_only:
+        print(f"run_issue_test: built in {build / 'obj'}")
+        sys.exit(0)
+    if not (build / "obj/tb_gmb_issue").is_file():
+        sys.exit("run_issue_test: no build to run")
 
     trace = build / "trace.txt"
     run_cmd = [
@@ -301,7 +327,12 @@ def main():
         f"+trace={trace}",
         f"+verilator+seed+{args.seed}",
     ]
-    result = subprocess.run(run_cmd, cwd=build, capture_output=True, text=True, timeout=600)
+    try:
+        result = subprocess.run(run_cmd, cwd=build, capture_output=True, text=True,
+                                timeout=SIM_TIMEOUT)
+    except subprocess.TimeoutExpired:
+        print(f"run_issue_test: wall-clock time-out after {SIM_TIMEOUT} s")
+        sys.exit(TIMEOUT_EXIT)
     output = result.stdout + result.stderr
     (build / "sim.log").write_text(output)
     assertion_lines = [line for line in output.splitlines() if "Assertion failed" in line]

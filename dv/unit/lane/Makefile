@@ -1,8 +1,10 @@
 # make test ISSUE=rtl runs the lane on the issue stage and data generator of rtl/,
-# ISSUE=standin on the behavioural ones kept here
+# ISSUE=standin on the behavioural ones kept here; RTL_ROOT=dir takes the RTL from a copy
 
 ROOT := $(abspath ../../..)
 BUILD ?= $(ROOT)/build/unit/lane
+RTL_ROOT ?= $(ROOT)/rtl
+RTL := $(abspath $(RTL_ROOT))
 ISSUE ?= rtl
 SEEDS ?= 1 2 3
 VERILATOR ?= verilator
@@ -13,17 +15,17 @@ BUILDS ?= 0:3 1:3 2:1 1:0
 ifeq ($(ISSUE),standin)
 ISSUE_SRCS := gmb_data_gen_standin.sv gmb_issue_standin.sv
 else
-ISSUE_SRCS := $(ROOT)/rtl/gmb_data_gen.sv $(ROOT)/rtl/gmb_addr_gen.sv \
-              $(ROOT)/rtl/gmb_sequencer.sv $(ROOT)/rtl/gmb_issue.sv \
-              $(ROOT)/rtl/gmb_issue_chk.sv
+ISSUE_SRCS := $(RTL)/gmb_data_gen.sv $(RTL)/gmb_addr_gen.sv \
+              $(RTL)/gmb_sequencer.sv $(RTL)/gmb_issue.sv \
+              $(RTL)/gmb_issue_chk.sv
 endif
 
-SRCS := $(ROOT)/rtl/gmb_pkg.sv tb_lane_pkg.sv $(ROOT)/rtl/gmb_pipe.sv $(ISSUE_SRCS) \
-        $(ROOT)/rtl/gmb_fail_fifo.sv $(ROOT)/rtl/gmb_compare.sv $(ROOT)/rtl/gmb_collar.sv \
-        $(ROOT)/rtl/gmb_lane.sv $(ROOT)/rtl/gmb_mem_wrap.sv \
-        $(ROOT)/rtl/gmb_fail_fifo_chk.sv $(ROOT)/rtl/gmb_lane_chk.sv \
-        $(ROOT)/rtl/gmb_collar_chk.sv $(ROOT)/rtl/gmb_mem_wrap_chk.sv \
-        $(ROOT)/rtl/gmb_mem_wrap_bind.sv tb_lane.sv
+SRCS := $(RTL)/gmb_pkg.sv tb_lane_pkg.sv $(RTL)/gmb_pipe.sv $(ISSUE_SRCS) \
+        $(RTL)/gmb_fail_fifo.sv $(RTL)/gmb_compare.sv $(RTL)/gmb_collar.sv \
+        $(RTL)/gmb_lane.sv $(RTL)/gmb_mem_wrap.sv \
+        $(RTL)/gmb_fail_fifo_chk.sv $(RTL)/gmb_lane_chk.sv \
+        $(RTL)/gmb_collar_chk.sv $(RTL)/gmb_mem_wrap_chk.sv \
+        $(RTL)/gmb_mem_wrap_bind.sv tb_lane.sv
 
 VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN \
           --top-module tb_lane -j 4
