@@ -1,7 +1,8 @@
 module gmb_lane
   import gmb_pkg::*;
 #(
-    parameter gmb_macro_cfg_t CFG = '0
+    parameter gmb_macro_cfg_t CFG = '0,
+    parameter int unsigned LINK_STAGES = 3
 ) (
     input logic clk,
     input logic rst_n,
@@ -31,10 +32,9 @@ module gmb_lane
 
   // The stop margin covers every push that can still happen once fifo_low is set: one
   // clk to leave the wrapper, the link up, the scheduler's register and the link down.
-  // The wrapper does not know the link depth, so the largest one is assumed.
-  localparam int unsigned LINK_STAGES_MAX = 3;
-  localparam int unsigned FIFO_MARGIN = 2 * LINK_STAGES_MAX + 1;
-  localparam int unsigned FIFO_DEPTH = FIFO_MARGIN + 1;
+  // One more entry lets a single fail wait for its credit without stopping the run.
+  localparam int unsigned FIFO_MARGIN = 2 * LINK_STAGES + 1;
+  localparam int unsigned FIFO_DEPTH = FIFO_MARGIN + 2;
 
   gmb_issue_t issue_lane_op;
   logic issue_lane_busy;

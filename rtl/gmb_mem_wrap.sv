@@ -2,7 +2,8 @@ module gmb_mem_wrap
   import gmb_pkg::*;
 #(
     parameter gmb_macro_cfg_t CFG = '0,
-    parameter int unsigned MACRO_INDEX = 0
+    parameter int unsigned MACRO_INDEX = 0,
+    parameter int unsigned LINK_STAGES = 3
 ) (
     input logic clk,
     input logic rst_n,
@@ -148,7 +149,8 @@ module gmb_mem_wrap
 
   // lane
   gmb_lane #(
-      .CFG(CFG)
+      .CFG(CFG),
+      .LINK_STAGES(LINK_STAGES)
   ) u_lane (
       .clk(clk),
       .rst_n(rst_n),

@@ -116,7 +116,8 @@ module gmb_top_prod
 
     gmb_mem_wrap #(
         .CFG(MACRO_CFG[macro]),
-        .MACRO_INDEX(macro)
+        .MACRO_INDEX(macro),
+        .LINK_STAGES(LINK_STAGES)
     ) u_wrap (
         .clk(clk),
         .rst_n(hub_rst_n),

@@ -71,7 +71,8 @@ module tb_lane;
 
   gmb_mem_wrap #(
       .CFG(CFG),
-      .MACRO_INDEX(5)
+      .MACRO_INDEX(5),
+      .LINK_STAGES(LINK_STAGES)
   ) u_dut (
       .clk(clk),
       .rst_n(rst_n),
