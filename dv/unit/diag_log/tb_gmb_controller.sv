@@ -1,0 +1,499 @@
+module tb_gmb_controller;
+  import gmb_pkg::*;
+
+  parameter int unsigned LOG_DEPTH = 5;
+  parameter int unsigned LINK_STAGES = 1;
+  parameter int unsigned RUNS = 40;
+  parameter int unsigned TIMEOUT = 40000;
+
+  localparam int unsigned NUM_MACROS = 7;
+  localparam int unsigned LANES = 4;
+  localparam int unsigned MAX_FAILS = 40;
+  localparam int unsigned KEY_W = STAMP_W + MACRO_IDX_W;
+
+  // controller 0 serves macros 0, 2, 3 and 5, the rest belong to other controllers
+  localparam logic [NUM_MACROS-1:0][CTRL_IDX_W-1:0] MACRO_CTRL = {
+    3'd1, 3'd0, 3'd2, 3'd0, 3'd0, 3'd1, 3'd0
+  };
+  localparam int LANE_MACRO[LANES] = '{0, 2, 3, 5};
+
+  function automatic gmb_macro_cfg_t [NUM_MACROS-1:0] macro_cfg();
+    gmb_macro_cfg_t [NUM_MACROS-1:0] cfg = '0;
+    for (int macro = 0; macro < NUM_MACROS; macro++) begin
+      cfg[macro].ctrl = MACRO_CTRL[macro];
+      cfg[macro].depth = DEPTH_W'(64);
+      cfg[macro].width = WIDTH_W'(8);
+      cfg[macro].read_latency = RL_W'(1);
+      cfg[macro].weight = WEIGHT_W'(1);
+    end
+    return cfg;
+  endfunction
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic sched_ctrl_run_clear = 1'b0;
+  gmb_algo_e sched_ctrl_algo = ALGO_MARCH_CM;
+  gmb_settings_t sched_ctrl_settings = '0;
+  logic sched_ctrl_abort = 1'b0;
+  logic ctrl_sched_load_done;
+  logic ctrl_wrap_load_valid;
+  logic [LOAD_IDX_W-1:0] ctrl_wrap_load_index;
+  logic [LOAD_DATA_W-1:0] ctrl_wrap_load_data;
+  logic [NUM_MACROS-1:0] ctrl_wrap_fail_credit;
+  gmb_link_up_t [NUM_MACROS-1:0] wrap_ctrl_link;
+  logic ctrl_sched_drained;
+  gmb_prog_wr_t access_ctrl_prog_wr = '0;
+  logic [PROG_IDX_W-1:0] access_ctrl_prog_sel_index = '0;
+  logic [PROG_WORD_W-1:0] ctrl_access_prog_rdata;
+  logic access_ctrl_log_pop = 1'b0;
+  gmb_log_head_t ctrl_access_log_head;
+
+  always #1 clk = !clk;
+
+  gmb_controller #(
+      .CTRL_INDEX(0),
+      .NUM_MACROS(NUM_MACROS),
+      .MACRO_CFG (macro_cfg()),
+      .LOG_DEPTH (LOG_DEPTH)
+  ) u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sched_ctrl_run_clear(sched_ctrl_run_clear),
+      .sched_ctrl_algo(sched_ctrl_algo),
+      .sched_ctrl_settings(sched_ctrl_settings),
+      .sched_ctrl_abort(sched_ctrl_abort),
+      .ctrl_sched_load_done(ctrl_sched_load_done),
+      .ctrl_wrap_load_valid(ctrl_wrap_load_valid),
+      .ctrl_wrap_load_index(ctrl_wrap_load_index),
+      .ctrl_wrap_load_data(ctrl_wrap_load_data),
+      .ctrl_wrap_fail_credit(ctrl_wrap_fail_credit),
+      .wrap_ctrl_link(wrap_ctrl_link),
+      .ctrl_sched_drained(ctrl_sched_drained),
+      .access_ctrl_prog_wr(access_ctrl_prog_wr),
+      .access_ctrl_prog_sel_index(access_ctrl_prog_sel_index),
+      .ctrl_access_prog_rdata(ctrl_access_prog_rdata),
+      .access_ctrl_log_pop(access_ctrl_log_pop),
+      .ctrl_access_log_head(ctrl_access_log_head)
+  );
+
+  // link stages in both directions
+  gmb_link_up_t [NUM_MACROS-1:0] wrap_word_q;
+  gmb_link_up_t [LINK_STAGES:0][NUM_MACROS-1:0] up_pipe;
+  logic [LINK_STAGES:0][NUM_MACROS-1:0] credit_pipe;
+  logic [LINK_STAGES:0] clear_pipe;
+
+  assign up_pipe[0] = wrap_word_q;
+  assign credit_pipe[0] = ctrl_wrap_fail_credit;
+  assign clear_pipe[0] = sched_ctrl_run_clear;
+  assign wrap_ctrl_link = up_pipe[LINK_STAGES];
+
+  for (genvar stage = 1; stage <= LINK_STAGES; stage++) begin : g_link
+    always_ff @(posedge clk) begin
+      up_pipe[stage] <= up_pipe[stage-1];
+      credit_pipe[stage] <= credit_pipe[stage-1];
+      clear_pipe[stage] <= clear_pipe[stage-1];
+    end
+  end
+
+  // lane models
+  int unsigned fail_stamp[LANES][MAX_FAILS];
+  int fail_count[LANES];
+  bit lane_selected[LANES];
+  int unsigned send_percent;
+  int unsigned mark_slack;
+  int unsigned pop_percent;
+  int unsigned finish_delay;
+
+  int sent_count[LANES];
+  int credits[LANES];
+  bit lane_active[LANES];
+  bit lane_idle[LANES];
+  int idle_wait[LANES];
+  int unsigned last_mark[LANES];
+  int unsigned junk_stamp;
+
+  gmb_log_t sent_entry[bit [KEY_W-1:0]];
+  gmb_log_t popped[$];
+  int errors = 0;
+
+  function automatic bit [KEY_W-1:0] log_key(gmb_log_t entry);
+    return {entry.fail.stamp, entry.macro};
+  endfunction
+
+  function automatic gmb_fail_t make_fail(int lane, int index);
+    gmb_fail_t fail;
+    fail = '0;
+    fail.stamp = fail_stamp[lane][index];
+    fail.addr = ADDR_W'($urandom);
+    fail.row = ROW_W'($urandom);
+    fail.col = COL_W'(lane);
+    fail.elem = ELEM_IDX_W'($urandom);
+    fail.op = OP_IDX_W'($urandom);
+    fail.bg = gmb_bg_e'($urandom_range(5, 0));
+    fail.walk = WALK_W'(index);
+    fail.fail_bits = {$urandom, $urandom, $urandom, $urandom, $urandom};
+    return fail;
+  endfunction
+
+  always @(posedge clk) begin
+    for (int macro = 0; macro < NUM_MACROS; macro++) begin
+      // foreign macros send noise that controller 0 must ignore
+      if (MACRO_CTRL[macro] != 0) begin
+        wrap_word_q[macro] <= '0;
+        wrap_word_q[macro].fail_valid <= ($urandom_range(99, 0) < 20);
+        wrap_word_q[macro].fail.stamp <= junk_stamp;
+        wrap_word_q[macro].mark <= STAMP_W'($urandom_range(3, 0));
+        wrap_word_q[macro].mark_inf <= 1'b0;
+      end
+    end
+
+    for (int lane = 0; lane < LANES; lane++) begin
+      automatic int macro = LANE_MACRO[lane];
+      automatic int sent = sent_count[lane];
+      automatic int credit = credits[lane] + int'(credit_pipe[LINK_STAGES][macro]);
+      automatic gmb_link_up_t word = '0;
+      automatic int unsigned next_stamp;
+      automatic int unsigned mark;
+
+      if (clear_pipe[LINK_STAGES]) begin
+        credit = FAIL_CREDITS;
+      end
+
+      if (lane_active[lane] && (sent < fail_count[lane]) && (credit > 0) && ($urandom_range(
+              99, 0
+          ) < send_percent)) begin
+        automatic gmb_log_t entry;
+        word.fail_valid = 1'b1;
+        word.fail = make_fail(lane, sent);
+        entry.macro = MACRO_IDX_W'(macro);
+        entry.fail = word.fail;
+        sent_entry[log_key(entry)] = entry;
+        sent++;
+        credit--;
+      end
+
+      // the mark bounds whatever is still to come, below it by a random slack
+      if (!lane_active[lane] || lane_idle[lane]) begin
+        word.mark_inf = 1'b1;
+        word.mark = STAMP_W'($urandom);
+      end else if (sent < fail_count[lane]) begin
+        next_stamp = fail_stamp[lane][sent];
+        mark = next_stamp -
+            ((next_stamp < mark_slack) ? next_stamp : $urandom_range(mark_slack, 0));
+        word.mark = mark;
+        last_mark[lane] <= mark;
+      end else begin
+        word.mark = last_mark[lane] + $urandom_range(mark_slack, 0);
+        last_mark[lane] <= word.mark;
+      end
+
+      if (lane_active[lane] && !lane_idle[lane] && (sent >= fail_count[lane])) begin
+        if (idle_wait[lane] == 0) begin
+          lane_idle[lane] <= 1'b1;
+        end else begin
+          idle_wait[lane] <= idle_wait[lane] - 1;
+        end
+      end
+
+      word.lane_busy = lane_active[lane] && !lane_idle[lane];
+      wrap_word_q[macro] <= word;
+      sent_count[lane] <= sent;
+      credits[lane] <= credit;
+
+      if (credit > FAIL_CREDITS) begin
+        $display("error: lane %0d holds %0d credits", lane, credit);
+        errors++;
+      end
+    end
+  end
+
+  // random pops of the log head
+  bit pop_enable = 1'b1;
+
+  always @(posedge clk) begin
+    access_ctrl_log_pop <= 1'b0;
+    if (pop_enable && ctrl_access_log_head.valid && !access_ctrl_log_pop && ($urandom_range(
+            99, 0
+        ) < pop_percent)) begin
+      access_ctrl_log_pop <= 1'b1;
+      popped.push_back(ctrl_access_log_head.entry);
+    end
+    if (ctrl_access_log_head.level > LOG_DEPTH) begin
+      $display("error: log level %0d over depth", ctrl_access_log_head.level);
+      errors++;
+    end
+  end
+
+  // program store and load words
+  gmb_elem_t [PROG_ELEMS-1:0] store_model;
+  logic [ELEM_CNT_W-1:0] store_count_model;
+
+  task automatic prog_write(input int unsigned ctrl, input int unsigned index,
+                            input logic [PROG_WORD_W-1:0] data);
+    @(negedge clk);
+    access_ctrl_prog_wr = '{
+        valid: 1'b1,
+        ctrl: CTRL_IDX_W'(ctrl),
+        index: PROG_IDX_W'(index),
+        data: data
+    };
+    @(negedge clk);
+    access_ctrl_prog_wr = '0;
+    if (ctrl == 0) begin
+      if (index < PROG_ELEMS) store_model[index] = data;
+      else if (index == PROG_ELEMS) store_count_model = data[ELEM_CNT_W-1:0];
+    end
+  endtask
+
+  task automatic check_store();
+    for (int index = 0; index < 10; index++) begin
+      logic [PROG_WORD_W-1:0] expect_word;
+      expect_word = '0;
+      if (index < PROG_ELEMS) expect_word = store_model[index];
+      else if (index == PROG_ELEMS) expect_word = PROG_WORD_W'(store_count_model);
+      @(negedge clk);
+      access_ctrl_prog_sel_index = PROG_IDX_W'(index);
+      #0.5;
+      if (ctrl_access_prog_rdata !== expect_word) begin
+        $display("error: store index %0d reads %h, expected %h", index, ctrl_access_prog_rdata,
+                 expect_word);
+        errors++;
+      end
+    end
+  endtask
+
+  function automatic logic [LOAD_DATA_W-1:0] load_word(int index);
+    gmb_prog_t prog;
+    logic [LOAD_DATA_W-1:0] word = '0;
+    case (sched_ctrl_algo)
+      ALGO_MARCH_X: prog = PROG_MARCH_X;
+      ALGO_PROG: begin
+        prog.elems = store_model;
+        prog.elem_count = store_count_model;
+      end
+      default: prog = PROG_MARCH_CM;
+    endcase
+    if (index < PROG_ELEMS) begin
+      word = prog.elems[index];
+    end else if (index == 8) begin
+      word[3:0] = prog.elem_count;
+      word[6:4] = sched_ctrl_settings.bg;
+      word[7] = sched_ctrl_settings.col_fast;
+      word[8] = sched_ctrl_settings.either_down;
+      word[23:16] = sched_ctrl_settings.walk_passes;
+    end else begin
+      word[13:0]  = sched_ctrl_settings.row_first;
+      word[29:16] = sched_ctrl_settings.row_last;
+    end
+    return word;
+  endfunction
+
+  // run_clear, then the ten load words on consecutive cycles and load_done after them
+  task automatic start_run();
+    sched_ctrl_algo <= gmb_algo_e'($urandom_range(2, 0));
+    sched_ctrl_settings <= gmb_settings_t'({$urandom, $urandom});
+    @(posedge clk);
+    sched_ctrl_run_clear <= 1'b1;
+    @(posedge clk);
+    sched_ctrl_run_clear <= 1'b0;
+    for (int index = 0; index < 10; index++) begin
+      @(negedge clk);
+      if (!ctrl_wrap_load_valid || (ctrl_wrap_load_index != LOAD_IDX_W'(index)) ||
+          (ctrl_wrap_load_data != load_word(
+              index
+          )) || ctrl_sched_load_done) begin
+        $display("error: load word %0d: valid %b index %0d data %h done %b, expected data %h",
+                 index, ctrl_wrap_load_valid, ctrl_wrap_load_index, ctrl_wrap_load_data,
+                 ctrl_sched_load_done, load_word(index));
+        errors++;
+      end
+      @(posedge clk);
+    end
+    @(negedge clk);
+    if (ctrl_wrap_load_valid || !ctrl_sched_load_done) begin
+      $display("error: load words did not end with load_done");
+      errors++;
+    end
+  endtask
+
+  task automatic plan_run();
+    int unsigned active;
+    do begin
+      active = 0;
+      for (int lane = 0; lane < LANES; lane++) begin
+        lane_selected[lane] = ($urandom_range(99, 0) < 75);
+        active += lane_selected[lane];
+      end
+    end while (active < 2);
+
+    send_percent = $urandom_range(100, 20);
+    mark_slack   = $urandom_range(4, 0);
+    pop_percent  = (($urandom_range(2, 0) == 0) ? 5 : $urandom_range(100, 20));
+    finish_delay = $urandom_range(6, 0);
+    for (int lane = 0; lane < LANES; lane++) begin
+      automatic int unsigned stamp = $urandom_range(6, 0);
+      fail_count[lane] = lane_selected[lane] ? $urandom_range(MAX_FAILS, 0) : 0;
+      for (int index = 0; index < fail_count[lane]; index++) begin
+        fail_stamp[lane][index] = stamp;
+        stamp += 1 + $urandom_range(3, 0);
+      end
+    end
+  endtask
+
+  // every sent entry exactly once, in (stamp, macro) order
+  task automatic check_log(input int run, input bit complete);
+    bit [KEY_W-1:0] key;
+    int index = 0;
+    bit [KEY_W-1:0] last_key = '0;
+    if (complete) begin
+      if (popped.size() != sent_entry.size()) begin
+        $display("error: run %0d: %0d entries logged, %0d sent", run, popped.size(),
+                 sent_entry.size());
+        errors++;
+      end
+      if (sent_entry.first(key)) begin
+        do begin
+          if ((index < popped.size()) && (popped[index] !== sent_entry[key])) begin
+            $display(
+                "error: run %0d: log entry %0d is macro %0d stamp %0d, expected macro %0d stamp %0d",
+                run, index, popped[index].macro, popped[index].fail.stamp, sent_entry[key].macro,
+                sent_entry[key].fail.stamp);
+            errors++;
+          end
+          index++;
+        end while (sent_entry.next(
+            key
+        ));
+      end
+    end else begin
+      foreach (popped[entry]) begin
+        if (!sent_entry.exists(
+                log_key(popped[entry])
+            ) || (popped[entry] !== sent_entry[log_key(
+                popped[entry]
+            )]) || ((entry > 0) && (log_key(
+                popped[entry]
+            ) <= last_key))) begin
+          $display("error: aborted run %0d: log entry %0d out of order or unknown", run, entry);
+          errors++;
+        end
+        last_key = log_key(popped[entry]);
+      end
+    end
+  endtask
+
+  task automatic wait_drained(input int run);
+    int cycles = 0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      while (!lane_idle[lane]) @(negedge clk);
+    end
+    while (!(ctrl_sched_drained && !ctrl_access_log_head.valid &&
+             (ctrl_access_log_head.level == 0))) begin
+      @(negedge clk);
+      cycles++;
+      if (cycles > TIMEOUT) begin
+        $display("error: run %0d: no drain after %0d cycles, %0d of %0d logged", run, cycles,
+                 popped.size(), sent_entry.size());
+        errors++;
+        $finish;
+      end
+    end
+  endtask
+
+  int total_entries = 0;
+
+  initial begin
+    #(RUNS * TIMEOUT * 2);
+    $display("error: watchdog expired");
+    $display("0 passed, 1 failed");
+    $finish;
+  end
+
+  initial begin
+    int unsigned seed;
+    if ($value$plusargs("seed=%d", seed)) begin
+      process::self().srandom(seed);
+    end
+    for (int lane = 0; lane < LANES; lane++) begin
+      sent_count[lane] = 0;
+      credits[lane] = FAIL_CREDITS;
+      lane_active[lane] = 1'b0;
+      lane_idle[lane] = 1'b1;
+      idle_wait[lane] = 0;
+      last_mark[lane] = 0;
+    end
+    junk_stamp = 0;
+    send_percent = 50;
+    mark_slack = 0;
+    pop_percent = 50;
+    store_model = PROG_MARCH_CM.elems;
+    store_count_model = PROG_MARCH_CM.elem_count;
+
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+
+    // reset contents, a write to another controller, then a loaded program
+    check_store();
+    prog_write(1, 3, 32'hDEAD_BEEF);
+    check_store();
+    for (int index = 0; index < PROG_ELEMS; index++) begin
+      prog_write(0, index, $urandom);
+    end
+    prog_write(0, PROG_ELEMS, $urandom_range(8, 1));
+    prog_write(0, 12, 32'h1234_5678);
+    check_store();
+
+    for (int run = 0; run < RUNS; run++) begin
+      bit abort_run = (run % 7 == 6);
+      @(negedge clk);
+      for (int lane = 0; lane < LANES; lane++) lane_active[lane] = 1'b0;
+      plan_run();
+      sent_entry.delete();
+      popped.delete();
+      start_run();
+
+      // the lanes see run_clear after the link stages and start at random times
+      for (int lane = 0; lane < LANES; lane++) begin
+        sent_count[lane]  = 0;
+        lane_active[lane] = lane_selected[lane];
+        lane_idle[lane]   = !lane_selected[lane];
+        idle_wait[lane]   = finish_delay;
+        last_mark[lane]   = 0;
+      end
+
+      if (abort_run) begin
+        repeat ($urandom_range(60, 1)) @(posedge clk);
+        sched_ctrl_abort <= 1'b1;
+        for (int lane = 0; lane < LANES; lane++) begin
+          lane_active[lane] = 1'b0;
+          lane_idle[lane]   = 1'b1;
+        end
+        @(posedge clk);
+        sched_ctrl_abort <= 1'b0;
+      end
+
+      wait_drained(run);
+      repeat (4) @(posedge clk);
+      check_log(run, !abort_run);
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (!abort_run && (credits[lane] != FAIL_CREDITS)) begin
+          $display("error: run %0d: lane %0d ends with %0d credits", run, lane, credits[lane]);
+          errors++;
+        end
+      end
+      total_entries += popped.size();
+      junk_stamp += 1000;
+    end
+
+    $display("runs %0d, entries %0d, log depth %0d, link stages %0d", RUNS, total_entries,
+             LOG_DEPTH, LINK_STAGES);
+    if (errors == 0) begin
+      $display("1 passed, 0 failed");
+    end else begin
+      $display("0 passed, 1 failed");
+    end
+    $finish;
+  end
+
+endmodule

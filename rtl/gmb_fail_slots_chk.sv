@@ -1,0 +1,38 @@
+module gmb_fail_slots_chk
+  import gmb_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic sched_slots_clear,
+    input logic push,
+    input logic merge_slots_pop,
+    input logic [$clog2(FAIL_CREDITS+1)-1:0] count_q,
+    input logic [$clog2(FAIL_CREDITS+1)-1:0] count_after_pop
+);
+
+  localparam int unsigned COUNT_W = $clog2(FAIL_CREDITS + 1);
+  localparam logic [COUNT_W-1:0] COUNT_FULL = COUNT_W'(FAIL_CREDITS);
+
+  slots_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> (count_after_pop < COUNT_FULL));
+
+  slots_count_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) count_q <= COUNT_FULL);
+
+  slots_pop_when_filled :
+  assert property (@(posedge clk) disable iff (!rst_n) merge_slots_pop |-> (count_q != 0));
+
+  slots_no_pop_on_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) sched_slots_clear |-> !merge_slots_pop);
+
+endmodule
+
+bind gmb_fail_slots gmb_fail_slots_chk u_fail_slots_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .sched_slots_clear(sched_slots_clear),
+    .push(push),
+    .merge_slots_pop(merge_slots_pop),
+    .count_q(count_q),
+    .count_after_pop(count_after_pop)
+);
