@@ -122,7 +122,7 @@ module gmb_regs
   logic [1:0] word2;
   logic [2:0] word3;
 
-  // arbitration: fixed priority, lowest index first
+  // fixed priority, lowest index first
   always_comb begin
     grant = '0;
     grant_index = '0;
@@ -134,8 +134,8 @@ module gmb_regs
     end
   end
 
-  // Hold new accesses for two cycles after a side effect, so the next access sees the
-  // program store, the log head and the run state that the effect left.
+  // hold new accesses for two cycles after a side effect, so the next access sees the
+  // program store, the log head and the run state that the effect left
   assign exec_effect = exec_valid_q && (do_start || do_abort || do_prog_write || do_log_pop);
   assign accept_block = exec_effect || start_q || abort_q || prog_wr_valid_q || (log_pop_q != '0);
   assign regs_host_ready = accept_block ? '0 : grant;
@@ -442,8 +442,8 @@ module gmb_regs
     end
   end
 
-  // The scheduler raises ACTIVE a few cycles after START, so START and program writes are
-  // refused as RUN_ACTIVE and PROG_LOCKED until then.
+  // the scheduler raises ACTIVE a few cycles after START, so START and program writes are
+  // refused as RUN_ACTIVE and PROG_LOCKED until then
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       start_guard_q <= '0;

@@ -47,8 +47,7 @@ module gmb_tck_bridge
     input logic [SNAPSHOT_W-1:0] access_bridge_snapshot
 );
 
-  // what the system side does with a request; every value differs from XFER_NONE in
-  // one bit only
+  // transfer kinds, each one bit away from XFER_NONE
   typedef enum logic [1:0] {
     XFER_NONE = 2'b00,
     XFER_REG  = 2'b01,
@@ -104,7 +103,7 @@ module gmb_tck_bridge
   logic sys_tck_ack_q;
   gmb_bridge_rsp_t sys_tck_rsp_q;
 
-  // ---------------------------------------------------------------- tck side
+  // tck side
 
   logic tck_sys_rst_n;
   logic tck_ack_sync;
@@ -166,7 +165,11 @@ module gmb_tck_bridge
   end
 
   always_ff @(posedge tck) begin
-    if (tdr_bridge_reg_go) begin
+    if (!tck_sys_rst_n) begin
+      tck_reg_write_q <= 1'b0;
+      tck_reg_addr_q  <= '0;
+      tck_reg_wdata_q <= '0;
+    end else if (tdr_bridge_reg_go) begin
       tck_reg_write_q <= tdr_bridge_reg_write;
       tck_reg_addr_q  <= tdr_bridge_reg_addr;
       tck_reg_wdata_q <= tdr_bridge_reg_wdata;
@@ -260,9 +263,10 @@ module gmb_tck_bridge
     end
   end
 
-  // Only the kind is reset. The other request bits keep their value through trst_n, so a
+  // only the kind is reset by trst_n. the other request bits keep their value, so a
   // request cut by trst_n that the system side still takes is either performed as it was
-  // or seen as XFER_NONE, and the flush after the reset changes no other bit.
+  // or seen as XFER_NONE, and the flush after the reset changes no other bit. they are
+  // cleared instead while the system side is in reset and no request is high.
   always_ff @(posedge tck or negedge trst_n) begin
     if (!trst_n) begin
       tck_req_kind_q <= XFER_NONE;
@@ -272,7 +276,12 @@ module gmb_tck_bridge
   end
 
   always_ff @(posedge tck) begin
-    if (tck_issue) begin
+    if (!tck_sys_rst_n && !tck_sys_req_q) begin
+      tck_req_write_q <= 1'b0;
+      tck_req_addr_q  <= '0;
+      tck_req_wdata_q <= '0;
+      tck_req_ctrl_q  <= '0;
+    end else if (tck_issue) begin
       tck_req_write_q <= tck_req_next.write;
       tck_req_addr_q  <= tck_req_next.addr;
       tck_req_wdata_q <= tck_req_next.wdata;
@@ -321,7 +330,7 @@ module gmb_tck_bridge
   assign bridge_tdr_head = tck_head_q;
   assign bridge_tdr_head_ctrl = tck_head_ctrl_q;
 
-  // ---------------------------------------------------------------- clk side
+  // clk side
 
   logic sys_req_sync;
   gmb_sys_state_e sys_state_q;
@@ -347,8 +356,8 @@ module gmb_tck_bridge
   assign sys_sample = (sys_wait_q == '0)
       && ((sys_state_q == SYS_SETTLE && sys_req_sync) || sys_state_q == SYS_SAMPLE);
 
-  // Settle for the synchronizer depth after reset, then a request that is high was raised
-  // while this side was in reset: acknowledge it as aborted.
+  // after reset, wait for the request synchronizer to fill. a request that is high then
+  // was raised while this side was in reset, so it is acknowledged as aborted.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sys_state_q <= SYS_SETTLE;

@@ -67,8 +67,8 @@ module gmb_tck_bridge_checker #(
       tck_sys_req_data
   ));
 
-  // Four-phase order, clk side. A taken request is acknowledged even if the tck side has
-  // dropped it meanwhile after trst_n; the request is then low when the ack rises.
+  // four-phase order, clk side. a taken request is acknowledged even when trst_n has
+  // dropped it on the tck side meanwhile, and the request is then low at the rising ack.
   assert property (@(posedge clk) disable iff (!rst_n) sys_take |-> !sys_tck_ack_q && !sys_taken_q);
   assert property (@(posedge clk) disable iff (!rst_n) sys_live_q && $rose(
       sys_tck_ack_q

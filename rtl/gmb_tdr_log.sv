@@ -74,7 +74,7 @@ module gmb_tdr_log
     capture_value.entry  = head_valid ? bridge_tdr_head : '0;
   end
 
-  // The pop applies only to the entry this scan shifted out. A scan that neither pops nor
+  // the pop applies only to the entry this scan shifted out. a scan that neither pops nor
   // changes the selection starts no transfer, so polling scans see the log path go idle.
   assign tdr_bridge_log_pop = update_value.pop && captured_valid_q && (update_value.ctrl == sel_q);
   assign tdr_bridge_log_go = tdr_select && tap_tdr_update && bridge_tdr_sys_up

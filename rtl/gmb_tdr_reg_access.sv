@@ -67,7 +67,7 @@ module gmb_tdr_reg_access
   assign tdr_bridge_reg_addr = shift_value.addr;
   assign tdr_bridge_reg_wdata = shift_value.data;
 
-  // A transfer cut by rst_n ends here with ERROR. The bridge may still finish it, and its
+  // a transfer cut by rst_n ends here with ERROR. the bridge may still finish it, and its
   // done pulse then finds no waiting access and is dropped, as after trst_n.
   always_ff @(posedge tck or negedge trst_n) begin
     if (!trst_n) begin
