@@ -621,20 +621,58 @@ Requests that meet
    * - two lanes fail in the same run cycle
      - both are logged, in macro index order
 
+Test access
+-----------
+
+The test access (``gmb_access``) joins the embedded TAP on ``tck`` to the register
+block on ``clk``. It contains the TAP controller (``gmb_tap``), the test data registers,
+one handshake bridge (``gmb_tck_bridge``) and the register block (``gmb_regs``). Every
+register access, every log pop through the TAP and every status snapshot crosses the
+same bridge, one transfer at a time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Clock
+     - Contents
+   * - ``gmb_tap``
+     - ``tck``
+     - the sixteen-state controller, the 4-bit instruction register, ``tdo`` and ``tdo_en``
+   * - ``gmb_tdr_shift``
+     - ``tck``
+     - a capture and shift register, used for IDCODE, BYPASS and STATUS and inside the two TDRs below
+   * - ``gmb_tdr_reg_access``
+     - ``tck``
+     - the REG_ACCESS TDR and the result of the last register access
+   * - ``gmb_tdr_log``
+     - ``tck``
+     - the LOG TDR, the selected controller and the result of the last log transfer
+   * - ``gmb_tck_bridge``
+     - both
+     - the four-phase handshake, the pending requests and the held response
+   * - ``gmb_regs``
+     - ``clk``
+     - the register map, the error checks and the side effects
+
 TAP
----
+~~~
 
 The TAP is an embedded TAP with no boundary register, so the chip-level TAP keeps
-EXTEST and SAMPLE/PRELOAD. It implements all sixteen controller states. ``trst_n`` and
-five ``tck`` cycles with ``tms`` high reach Test-Logic-Reset, which selects IDCODE. The
-instruction register is 4 bits and captures 0b0001. TDR bits are shifted LSB first.
+EXTEST and SAMPLE/PRELOAD. The controller implements all sixteen states of IEEE 1149.1. ``trst_n`` resets it
+asynchronously to Test-Logic-Reset, and five ``tck`` cycles with ``tms`` high reach the
+same state. Test-Logic-Reset selects IDCODE. The instruction register captures 0b0001.
+TDRs capture on the rising edge of ``tck`` that leaves Capture-DR, shift on each rising
+edge in Shift-DR and update on the rising edge that leaves Update-DR. ``tdo`` and
+``tdo_en`` are registered on the falling edge of ``tck``, and ``tdo_en`` is 1 only in
+Shift-IR and Shift-DR. TDR bits are shifted LSB first.
 
 .. list-table::
    :header-rows: 1
 
    * - IR
      - Instruction
-     - TDR length
+     - Length
    * - 0x1
      - ``IDCODE``
      - 32
@@ -649,43 +687,238 @@ instruction register is 4 bits and captures 0b0001. TDR bits are shifted LSB fir
      - 234
    * - 0xF and every other code
      - ``BYPASS``
-     - 1
+     - 1, captures 0
 
-``REG_ACCESS`` shifts in [31:0] write data, [43:32] byte address, [44] write and [45]
-``GO``. Update-DR with ``GO`` = 1 starts a register access if the bridge is not busy, and
-drops it otherwise. Capture-DR loads [31:0] the read data of the last completed read (0
-after a write) and [33:32] the bridge status. Software polls with ``GO`` = 0 until the
-status is not BUSY before it starts the next access.
+Test data registers
+~~~~~~~~~~~~~~~~~~~
+
+REG_ACCESS
+^^^^^^^^^^
 
 .. list-table::
    :header-rows: 1
 
-   * - Status
+   * - Bits
+     - Shifted in
+     - Captured
+   * - 31:0
+     - write data
+     - read data of the last completed access, 0 after a write or an error
+   * - 33:32
+     - byte address [1:0]
+     - access status
+   * - 43:34
+     - byte address [11:2]
+     - 0
+   * - 44
+     - write
+     - 0
+   * - 45
+     - ``GO``
+     - 0
+
+Update-DR with ``GO`` = 1 queues one register access when the access status is not
+BUSY. When it is BUSY, the access is dropped and nothing changes. Update-DR with ``GO``
+= 0 does nothing, so a scan with ``GO`` = 0 is the polling scan.
+
+STATUS
+^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Captured
+   * - 7:0
+     - ``CTRL_DONE``
+   * - 15:8
+     - ``CTRL_PASS``
+   * - 23:16
+     - ``CTRL_BUSY``
+   * - 24
+     - ``ACTIVE``
+   * - 25
+     - ``STOPPED``
+   * - 26
+     - ``ABORTED``
+   * - 29:28
+     - access status, as in REG_ACCESS
+   * - 31
+     - snapshot valid
+
+Bits 27 and 30 read 0. The snapshot is the one taken by the last completed bridge
+transfer. Snapshot valid is 0 after ``trst_n``, while the system side is in reset and
+until a transfer completes after it. Update-DR of STATUS has no effect.
+
+LOG
+^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Shifted in
+     - Captured
+   * - 1:0
+     - [1:0] controller
+     - log status
+   * - 2
+     - [2] controller
+     - ``VALID``
+   * - 3
+     - ``POP``
+     - ``gmb_log_t`` bit 0
+   * - 233:4
+     - ignored
+     - ``gmb_log_t`` bits 230:1
+
+The entry is the packed ``gmb_log_t`` of ``gmb_pkg``, ``fail_bits`` in its lowest bits
+and ``macro`` in its highest. ``VALID`` is 1 when the log status is not BUSY, the held
+head belongs to the selected controller and the log was not empty when the head was
+fetched. The entry reads all zeros when ``VALID`` is 0.
+
+Update-DR selects the shifted controller. It pops when ``POP`` is 1, the same scan
+captured ``VALID`` = 1 and the shifted controller is the selected one. A scan that pops
+or changes the controller queues one log transfer, and the log status is BUSY until it
+has completed. Any other LOG scan starts no transfer. The selected controller is 0
+after ``trst_n`` and Test-Logic-Reset.
+
+Bridge
+~~~~~~
+
+The bridge is a four-phase handshake. The ``tck`` side raises a request level with the
+request data, the ``clk`` side performs the transfer, holds its response and raises the
+acknowledge level, the ``tck`` side takes the response and drops the request, and the
+``clk`` side drops the acknowledge. Both levels cross through ``gmb_sync`` with two
+stages. The request data (transfer kind, write, address, write data, controller) is
+held from the rising request until the acknowledge has been seen, and the response
+(status, read data, snapshot, head and its controller) is held from the rising
+acknowledge until the next request is taken. Both buses must reach their destination
+flops within one period of the faster clock (a maximum delay constraint, not a false
+path).
+
+Transfers
+^^^^^^^^^
+
+When the ``tck`` side is free it starts the first of:
+
+#. a queued register access, which the ``clk`` side passes to ``gmb_regs``;
+#. a queued log transfer, which pops the head of its controller through ``gmb_regs``
+   when it carries a pop, and otherwise only reads the head;
+#. a refresh, which reads the status snapshot and the head of the selected log.
+
+Every transfer returns the snapshot and the head of its controller. The ``clk`` side
+samples both three ``clk`` cycles after the register response, so the head after a pop
+is the new one. The refresh runs whenever nothing is queued, as long as ``tck`` runs. A
+register access that is queued behind a refresh waits for that refresh to complete.
+
+Status
+^^^^^^
+
+The access status (REG_ACCESS and STATUS) and the log status (LOG) use the codes of
+``gmb_acc_status_e``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
      - Name
-     - Meaning
+     - Reported when
    * - 0
      - READY
-     - the last access completed with an OK response, or none has been made
+     - the last access or log transfer completed with an OK response, or none has been made since ``trst_n``
    * - 1
      - BUSY
-     - an access is in flight, or the system side is in reset
+     - an access (or log transfer) is queued or in flight, or the system side is in reset
    * - 2
      - ERROR
-     - the last access completed with an error response, or was cut by ``rst_n``
+     - the last one completed with an error response, or was cut by ``rst_n``
    * - 3
      - ABORTED
-     - the last access was abandoned by the system side after its reset and not performed
+     - the last one was issued while the system side was still in reset and was not performed
 
-``STATUS`` captures a snapshot of [7:0] ``CTRL_DONE``, [15:8] ``CTRL_PASS``, [23:16]
-``CTRL_BUSY``, [24] ``ACTIVE``, [25] ``STOPPED``, [26] ``ABORTED``, [29:28] bridge status and
-[31] snapshot valid. The bridge refreshes the snapshot whenever it is idle.
+Polling
+^^^^^^^
 
-``LOG`` shifts in [2:0] controller and [3] ``POP``. Capture-DR loads [1:0] bridge status,
-[2] ``VALID`` and [233:3] the head entry of the selected log as the packed ``gmb_log_t``
-(``fail_bits`` in the lowest bits, then ``walk``, ``bg``, ``op``, ``elem``, ``col``, ``row``,
-``addr``, ``stamp`` and ``macro``). Update-DR selects the controller and, when ``POP`` is
-1 and the scan captured a valid entry of that controller, removes that entry. The
-bridge then fetches the new head. One scan thus shifts out an entry and pops it.
+A register access is made as follows:
+
+#. Shift REG_ACCESS with ``GO`` = 1, the write bit, the address and the write data.
+#. Shift REG_ACCESS with ``GO`` = 0 until the captured status is not BUSY.
+#. The last capture holds the status and, for a read with status READY, the read data.
+
+A status of BUSY in the capture of step 1 means the access was dropped, and step 1
+must be repeated once a polling scan reads a status other than BUSY. No fixed number of
+polling scans is specified, because it depends on the ratio of ``tck`` to ``clk`` and on
+a refresh that may be in flight.
+
+The log is read by shifting LOG with the controller and ``POP`` = 0 once to select it,
+then with ``POP`` = 1 repeatedly. Each scan that captures status READY and ``VALID`` = 1
+delivers one entry and removes it. Scans that capture BUSY deliver nothing and remove
+nothing. The log is empty when a scan captures READY and ``VALID`` = 0.
+
+Register block
+~~~~~~~~~~~~~~
+
+``gmb_regs`` takes requests on a generic port of ``HOSTS`` requesters. Each requester
+presents valid, write, address, write data and a log pop with its controller, and holds
+them until ready. When several are valid in one cycle, the lowest index is taken first.
+The production build has one requester (the bridge). The safety build places the APB
+port at index 0 and the bridge at index 1, which gives the order of "Requests that
+meet".
+
+An accepted access is executed in the next cycle and its response (error and read
+data) is returned in the cycle after that. One access is accepted per cycle. After an
+access that starts or aborts a run, writes the program store or pops a log, no access
+is accepted for two cycles, so the next access sees the store, the log head and the
+run state that the effect left.
+
+The scheduler raises ``RUN_STATUS.ACTIVE`` after START. For four cycles after a START
+pulse the register block treats the run as active, so a second START is refused with
+``RUN_ACTIVE`` and a ``PROG_DATA`` write with ``PROG_LOCKED``. ``ABORT`` is passed to the
+scheduler only while the run is active in this sense.
+
+A failed access sets exactly one ``ERR`` bit, checked in this order: ``UNMAPPED``,
+``READ_ONLY``, ``RUN_ACTIVE`` or ``PROG_LOCKED``, ``BAD_VALUE``, ``LOG_EMPTY``. Its read data
+is 0. A log pop of the LOG TDR that finds the log empty sets ``LOG_EMPTY``, like a
+``LOG_POP`` write.
+
+The following rules complete the register map of the interface specification.
+
+* An address that is not a multiple of 4 is unmapped.
+* ``RUN_SEL`` bits of macros at or above ``NUM_MACROS`` read 0 and ignore writes.
+* While ``PROG_SEL.INDEX`` is 9 to 15, ``PROG_DATA`` reads 0 and a write is refused with
+  ``BAD_VALUE``. A write of the element count stores [3:0] only.
+* ``LOG_STATUS.FULL`` is 1 when the level equals ``LOG_DEPTH``.
+
+Resets of the access path
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ``tck`` side of the bridge and the TDRs are reset by ``trst_n``. The ``clk`` side and
+the register block are reset by the synchronized ``rst_n``. The ``tck`` side also sees
+``rst_n`` through a reset synchronizer (asynchronous assertion), so it reports BUSY at
+once, even while ``tck`` is stopped.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Access path
+   * - ``rst_n`` with an access or log transfer queued or in flight
+     - the queued request is dropped, the TDR reports BUSY while the system side is in reset and then ERROR for that access. A request still high when the system side leaves reset is acknowledged ABORTED and not performed. The next access completes normally.
+   * - a request issued after the ``tck`` side has seen the reset end, while the system side is still in reset
+     - ABORTED
+   * - ``trst_n``
+     - the TDRs and their results return to reset (status READY). A transfer already taken by the system side completes there, one not yet taken never starts, and its response is dropped. The ``tck`` side first waits for the acknowledge to be low, then completes one empty transfer that carries the previous request data unchanged, then resumes.
+   * - Test-Logic-Reset by ``tms``
+     - the TDRs and their results return to reset. The bridge is not reset, so a queued or in-flight transfer completes in the system domain and its response is dropped. The status reads BUSY until it has completed.
+
+After its own reset the ``clk`` side waits two cycles for the request synchronizer to
+fill, then acknowledges a request that is already high with ABORTED. After ``trst_n``
+the request data register keeps its value and only the transfer kind is reset, to an
+empty transfer. The kinds are encoded so that an empty transfer differs from a register
+access or a pop in one bit. A request cut by ``trst_n`` that the ``clk`` side still takes
+is therefore performed as it was shifted or not at all. The request data register is
+cleared instead while the system side is in reset and no request is high.
 
 Resets
 ------

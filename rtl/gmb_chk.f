@@ -1,4 +1,5 @@
 rtl/gmb_sync_checker.sv
+rtl/gmb_reset_sync_checker.sv
 rtl/gmb_tck_bridge_checker.sv
 rtl/gmb_regs_checker.sv
 rtl/gmb_fail_slots_chk.sv
