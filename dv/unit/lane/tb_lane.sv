@@ -354,8 +354,15 @@ module tb_lane;
       $error("func_rdata differs from mem_rdata");
       errors++;
     end
-    if (!func_stall && (mem_ce != func_ce || mem_addr != (func_addr & ADDR_MASK))) begin
+    if (!func_stall && (mem_ce != func_ce || mem_we != func_we ||
+                        mem_addr != (func_addr & ADDR_MASK) ||
+                        mem_wdata != (func_wdata & WIDTH_MASK) ||
+                        mem_mask != (func_mask & WIDTH_MASK))) begin
       $error("functional request not passed to the macro");
+      errors++;
+    end
+    if (func_stall && mem_ce && mem_we && mem_mask != WIDTH_MASK) begin
+      $error("test write with a partial mask %h", mem_mask);
       errors++;
     end
   end
