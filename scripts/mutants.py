@@ -40,42 +40,34 @@ TABLE_HEAD = (
 @dataclass(frozen=True)
 class Unit:
     files: tuple
-    checkers: tuple
     test: str
 
 
 UNITS = {
     "issue": Unit(
         ("gmb_issue", "gmb_sequencer", "gmb_addr_gen", "gmb_data_gen"),
-        ("gmb_issue_chk",),
         "unit:issue",
     ),
     "lane": Unit(
         ("gmb_lane", "gmb_compare", "gmb_fail_fifo", "gmb_collar", "gmb_mem_wrap"),
-        ("gmb_lane_chk", "gmb_fail_fifo_chk", "gmb_collar_chk", "gmb_mem_wrap_chk",
-         "gmb_mem_wrap_bind"),
         "unit:lane",
     ),
     "diag_log": Unit(
         ("gmb_diag_log", "gmb_fail_slots", "gmb_diag_group", "gmb_log_fifo", "gmb_controller",
          "gmb_algo_store", "gmb_ram_2p"),
-        ("gmb_diag_log_chk", "gmb_fail_slots_chk", "gmb_log_fifo_chk"),
         "unit:diag_log",
     ),
     "access": Unit(
         ("gmb_tap", "gmb_tck_bridge", "gmb_regs", "gmb_tdr_shift", "gmb_tdr_reg_access",
          "gmb_tdr_log", "gmb_access"),
-        ("gmb_tck_bridge_checker", "gmb_regs_checker"),
         "unit:access",
     ),
     "scheduler": Unit(
         ("gmb_scheduler", "gmb_hub"),
-        ("gmb_scheduler_chk",),
         "suite:sched",
     ),
     "infra": Unit(
         ("gmb_pkg", "gmb_pipe", "gmb_sync", "gmb_reset_sync", "gmb_top_prod"),
-        ("gmb_sync_checker", "gmb_reset_sync_checker"),
         "suite:run_control",
     ),
 }
@@ -91,9 +83,18 @@ def committed(path):
     return result.stdout
 
 
+def tracked_rtl():
+    result = subprocess.run(["git", "ls-tree", "--name-only", "HEAD", "rtl/"], cwd=ROOT,
+                            capture_output=True, text=True, check=True)
+    return [Path(name).stem for name in result.stdout.split()]
+
+
 def unit_size(unit):
-    return sum(len(committed(ROOT / "rtl" / f"{name}.sv").splitlines())
-               for name in unit.files + unit.checkers)
+    """Committed lines of the unit's files and of their checkers and binds."""
+    names = [name for name in tracked_rtl()
+             if re.fullmatch(r"(gmb_\w+?)(_chk|_checker|_bind)?", name)
+             and re.fullmatch(r"(gmb_\w+?)(_chk|_checker|_bind)?", name).group(1) in unit.files]
+    return sum(len(committed(ROOT / "rtl" / f"{name}.sv").splitlines()) for name in names)
 
 
 # tests: a build step, then a run step; {rtl} and {build} are filled in per mutant
@@ -111,13 +112,12 @@ TESTS = {
     ),
 }
 
-# the top-level runner takes --rtl-root and --build-only once it has them
-SUITE_COMMANDS = (
-    ["python3", "tools/run_tests.py", "--suite", "{suite}", "--rtl-root", "{rtl}",
-     "--build-dir", "{build}", "--build-only"],
-    ["python3", "tools/run_tests.py", "--suite", "{suite}", "--rtl-root", "{rtl}",
-     "--build-dir", "{build}"],
-)
+# a top-level suite runs in a copy of the tree whose rtl/ holds the mutant, because the
+# suite runner reads rtl/ from its own tree
+TREE = ("dv", "tools")
+SUITE_COMMAND = ["python3", "tools/run_tests.py", "--jobs", "1", "--suite", "{suite}"]
+SUITE_BUILD_ERROR = re.compile(r"^FAIL .*\(suite\): (set-up|compile exit code)", re.MULTILINE)
+SUITE_TIMEOUT = re.compile(r"^FAIL .*\(suite\): (compile )?timed out", re.MULTILINE)
 
 # a test runner's own wall-clock limit
 TIMEOUT_EXIT = 124
@@ -128,8 +128,7 @@ def test_commands(test):
         return TESTS[test]
     if test.startswith("suite:"):
         suite = test.split(":", 1)[1]
-        return tuple([word.replace("{suite}", suite) for word in command]
-                     for command in SUITE_COMMANDS)
+        return None, [word.replace("{suite}", suite) for word in SUITE_COMMAND]
     return None
 
 
@@ -504,12 +503,12 @@ def apply(row, dest):
     return True
 
 
-def execute(command, log, timeout):
+def execute(command, log, timeout, cwd=ROOT):
     """Exit code of command, or None when wall-clock time ran out."""
     with log.open("a") as handle:
         handle.write("$ " + " ".join(command) + "\n")
         handle.flush()
-        process = subprocess.Popen(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
+        process = subprocess.Popen(command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
                                    stdin=subprocess.DEVNULL, start_new_session=True)
         try:
             code = process.wait(timeout=timeout)
@@ -521,6 +520,12 @@ def execute(command, log, timeout):
     return None if code == TIMEOUT_EXIT else code
 
 
+def substitute(word, fill):
+    for key, value in fill.items():
+        word = word.replace(key, value)
+    return word
+
+
 def run_one(row, test, dest, timeout):
     """Verdict of one mutant, or of the unmutated copy when row is None."""
     commands = test_commands(test)
@@ -528,11 +533,13 @@ def run_one(row, test, dest, timeout):
         return "no test", 0.0
     if not apply(row, dest):
         return "line gone", 0.0
-    fill = {"{rtl}": str(dest / "rtl"), "{build}": str(dest / "build")}
-    build_cmd, run_cmd = ([fill.get(word, word) for word in command] for command in commands)
     log = dest / "test.log"
     log.unlink(missing_ok=True)
+    if commands[0] is None:
+        return run_suite(commands[1], dest, log, timeout)
 
+    fill = {"{rtl}": str(dest / "rtl"), "{build}": str(dest / "build")}
+    build_cmd, run_cmd = ([substitute(word, fill) for word in command] for command in commands)
     code = execute(build_cmd, log, timeout)
     if code is None:
         return "time-out", 0.0
@@ -546,6 +553,28 @@ def run_one(row, test, dest, timeout):
     return ("survived" if code == 0 else "killed"), seconds
 
 
+def run_suite(command, dest, log, timeout):
+    tree = dest / "tree"
+    tree.mkdir()
+    shutil.move(dest / "rtl", tree / "rtl")
+    for folder in TREE:
+        shutil.copytree(ROOT / folder, tree / folder,
+                        ignore=shutil.ignore_patterns("__pycache__", "sim_build", "*.pyc"))
+    start = time.monotonic()
+    code = execute(command, log, timeout, cwd=tree)
+    seconds = time.monotonic() - start
+    if code is None:
+        return "time-out", seconds
+    if code == 0:
+        return "survived", seconds
+    output = log.read_text()
+    if SUITE_BUILD_ERROR.search(output):
+        return "build error", seconds
+    if SUITE_TIMEOUT.search(output):
+        return "time-out", seconds
+    return "killed", seconds
+
+
 def accounted(row):
     note = row.get("note", "")
     return note.startswith("equivalent") or note.startswith("waived")
@@ -555,6 +584,9 @@ def run(args):
     rows = read_table()
     if not rows:
         sys.exit(f"mutants: {TABLE.relative_to(ROOT)} has no rows")
+    waived = sum(row["note"].startswith("waived") for row in rows)
+    if waived > 2:
+        sys.exit(f"mutants: {waived} rows waived, two at most")
     if args.units:
         unknown = sorted(set(args.units) - set(UNITS))
         if unknown:
@@ -578,8 +610,9 @@ def run(args):
         state, seconds = baseline[row["test"]]
         if state != "survived":
             return row, f"not run, {row['test']} does not pass on rtl/"
-        # a mutant gets five times the clean run, and never less than two minutes
-        limit = max(120, int(5 * seconds) + 60)
+        # other jobs share the machine, so a mutant gets ten times the clean run, at least
+        # five minutes, before a time-out is called
+        limit = max(300, int(10 * seconds))
         verdict, _ = run_one(row, row["test"], BUILD / f"m{row['id']}", limit)
         return row, verdict
 
@@ -595,6 +628,46 @@ def run(args):
 
     print(f"{sum(results)} passed, {len(results) - sum(results)} failed")
     return 0 if all(results) else 1
+
+
+def design_files(rtl):
+    """Design sources of the production file list, taken from the copy at rtl."""
+    files = []
+    for line in (rtl / "gmb_top_prod.f").read_text().splitlines():
+        name = line.split("//", 1)[0].split("#", 1)[0].strip()
+        if name:
+            files.append(str(rtl / name.removeprefix("rtl/")))
+    return files
+
+
+def prove(args):
+    """Equivalence of one mutant with rtl/ by eqy, at the module that holds its line."""
+    rows = {row["id"]: row for row in read_table()}
+    if args.id not in rows:
+        sys.exit(f"mutants: no row {args.id}")
+    row = rows[args.id]
+    top = args.top or Path(row["file"]).stem
+    folder = BUILD / f"eqy{row['id']}"
+    if not apply(None, folder / "gold") or not apply(row, folder / "gate"):
+        sys.exit(f"mutants: row {row['id']}: line gone")
+    config = folder / "mutant.eqy"
+    sections = []
+    for side in ("gold", "gate"):
+        files = " ".join(design_files(folder / side / "rtl"))
+        sections.append(f"[{side}]\nread_slang --top {top} {files}\nprep -top {top}\n")
+    sections.append("[strategy sat]\nuse sat\ndepth 10\n")
+    config.write_text("\n".join(sections))
+    command = ["eqy", "-f", "-j", str(args.jobs), "-d", str(folder / "work"), str(config)]
+    code = execute(["yosys", "-m", "slang", "-p", "help read_slang"], folder / "eqy.log", 60)
+    if code != 0:
+        sys.exit("mutants: yosys cannot load the slang front end")
+    code = execute(command, folder / "eqy.log", args.timeout)
+    if code is None:
+        print(f"mutant {row['id']}: eqy time-out, see {folder / 'eqy.log'}")
+        return 1
+    verdict = "equivalent" if code == 0 else "not proved"
+    print(f"mutant {row['id']}: {verdict} at {top} (eqy exit {code}, see {folder / 'eqy.log'})")
+    return 0 if code == 0 else 1
 
 
 def check(args):
@@ -647,9 +720,15 @@ def main():
     run_cmd.add_argument("--jobs", type=int, default=2)
     run_cmd.add_argument("--timeout", type=int, default=1800,
                          help="wall-clock seconds for the unmutated build and run")
+    prove_cmd = sub.add_parser("prove", help="prove one mutant equivalent with eqy")
+    prove_cmd.add_argument("id")
+    prove_cmd.add_argument("--top", help="module to compare (default: the row's file)")
+    prove_cmd.add_argument("--jobs", type=int, default=4)
+    prove_cmd.add_argument("--timeout", type=int, default=3600)
     sub.add_parser("check", help="check the table against rtl/")
     args = parser.parse_args()
-    return {"draw": draw, "run": run, "check": check}[args.command](args)
+    commands = {"draw": draw, "run": run, "prove": prove, "check": check}
+    return commands[args.command](args)
 
 
 if __name__ == "__main__":
