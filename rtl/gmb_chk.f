@@ -1,7 +1,7 @@
-rtl/gmb_sync_checker.sv
-rtl/gmb_reset_sync_checker.sv
-rtl/gmb_tck_bridge_checker.sv
-rtl/gmb_regs_checker.sv
+rtl/gmb_sync_chk.sv
+rtl/gmb_reset_sync_chk.sv
+rtl/gmb_tck_bridge_chk.sv
+rtl/gmb_regs_chk.sv
 rtl/gmb_fail_slots_chk.sv
 rtl/gmb_log_fifo_chk.sv
 rtl/gmb_diag_log_chk.sv

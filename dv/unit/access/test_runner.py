@@ -21,10 +21,10 @@ SOURCES = [
         "gmb_tck_bridge.sv",
         "gmb_regs.sv",
         "gmb_access.sv",
-        "gmb_sync_checker.sv",
-        "gmb_reset_sync_checker.sv",
-        "gmb_tck_bridge_checker.sv",
-        "gmb_regs_checker.sv",
+        "gmb_sync_chk.sv",
+        "gmb_reset_sync_chk.sv",
+        "gmb_tck_bridge_chk.sv",
+        "gmb_regs_chk.sv",
     )
 ] + [HERE / "tb_access.sv"]
 
@@ -70,7 +70,7 @@ def test_regs_two_requesters():
     build = BUILD / "regs"
     sim = get_runner("verilator")
     sim.build(
-        sources=[SOURCES[0], SOURCES[8], ROOT / "rtl" / "gmb_regs_checker.sv", HERE / "tb_regs.sv"],
+        sources=[SOURCES[0], SOURCES[8], ROOT / "rtl" / "gmb_regs_chk.sv", HERE / "tb_regs.sv"],
         hdl_toplevel="tb_regs",
         build_dir=build,
         build_args=["--timing", "--assert", "-Wno-fatal", "-Wno-UNUSEDPARAM"],

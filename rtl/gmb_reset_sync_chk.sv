@@ -1,4 +1,4 @@
-module gmb_reset_sync_checker (
+module gmb_reset_sync_chk (
     input logic clk,
     input logic rst_n,
     input logic sync_rst_n
@@ -9,7 +9,7 @@ module gmb_reset_sync_checker (
 
 endmodule
 
-bind gmb_reset_sync gmb_reset_sync_checker u_reset_sync_checker (
+bind gmb_reset_sync gmb_reset_sync_chk u_reset_sync_chk (
     .clk(clk),
     .rst_n(rst_n),
     .sync_rst_n(sync_rst_n)

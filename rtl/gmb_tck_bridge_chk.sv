@@ -1,4 +1,4 @@
-module gmb_tck_bridge_checker #(
+module gmb_tck_bridge_chk #(
     parameter int unsigned REQ_W  = 1,
     parameter int unsigned RSP_W  = 1,
     parameter int unsigned HOST_W = 1
@@ -94,11 +94,11 @@ module gmb_tck_bridge_checker #(
 
 endmodule
 
-bind gmb_tck_bridge gmb_tck_bridge_checker #(
+bind gmb_tck_bridge gmb_tck_bridge_chk #(
     .REQ_W ($bits(tck_sys_req_data)),
     .RSP_W ($bits(sys_tck_rsp_q)),
     .HOST_W(1 + REG_ADDR_W + REG_DATA_W + 1 + CTRL_IDX_W)
-) u_bridge_checker (
+) u_bridge_chk (
     .tck(tck),
     .trst_n(trst_n),
     .clk(clk),

@@ -1,4 +1,4 @@
-module gmb_regs_checker
+module gmb_regs_chk
   import gmb_pkg::*;
 #(
     parameter int unsigned HOSTS = 1
@@ -47,9 +47,9 @@ module gmb_regs_checker
 
 endmodule
 
-bind gmb_regs gmb_regs_checker #(
+bind gmb_regs gmb_regs_chk #(
     .HOSTS(HOSTS)
-) u_regs_checker (
+) u_regs_chk (
     .clk(clk),
     .rst_n(rst_n),
     .host_regs_valid(host_regs_valid),

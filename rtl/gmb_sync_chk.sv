@@ -1,4 +1,4 @@
-module gmb_sync_checker #(
+module gmb_sync_chk #(
     parameter int unsigned WIDTH  = 1,
     parameter int unsigned STAGES = 2
 ) (
@@ -36,10 +36,10 @@ module gmb_sync_checker #(
 endmodule
 
 
-bind gmb_sync gmb_sync_checker #(
+bind gmb_sync gmb_sync_chk #(
     .WIDTH (WIDTH),
     .STAGES(STAGES)
-) u_sync_checker (
+) u_sync_chk (
     .clk(clk),
     .rst_n(rst_n),
     .sync_in(sync_in),
