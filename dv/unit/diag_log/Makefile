@@ -1,23 +1,25 @@
 # Self-checking testbench of the controller, its fail merge and log.
 # make            all configurations and seeds below
 # make one LOG_DEPTH=4 LINK_STAGES=1 SEED=3
+# make RTL_ROOT=dir  takes the RTL from a copy of rtl/
 
 ROOT := $(abspath ../../..)
 BUILD ?= $(ROOT)/build/unit_diag_log
-SEEDS ?= 1 2 3
+RTL_ROOT ?= $(ROOT)/rtl
+SEEDS ?= 1 2 3 4 5 6
 CONFIGS ?= 4_0 4_1 5_3 7_2 64_1
 
-RTL := $(ROOT)/rtl/gmb_pkg.sv \
-	$(ROOT)/rtl/gmb_ram_2p.sv \
-	$(ROOT)/rtl/gmb_log_fifo.sv \
-	$(ROOT)/rtl/gmb_fail_slots.sv \
-	$(ROOT)/rtl/gmb_diag_group.sv \
-	$(ROOT)/rtl/gmb_diag_log.sv \
-	$(ROOT)/rtl/gmb_algo_store.sv \
-	$(ROOT)/rtl/gmb_controller.sv \
-	$(ROOT)/rtl/gmb_fail_slots_chk.sv \
-	$(ROOT)/rtl/gmb_log_fifo_chk.sv \
-	$(ROOT)/rtl/gmb_diag_log_chk.sv
+RTL := $(RTL_ROOT)/gmb_pkg.sv \
+	$(RTL_ROOT)/gmb_ram_2p.sv \
+	$(RTL_ROOT)/gmb_log_fifo.sv \
+	$(RTL_ROOT)/gmb_fail_slots.sv \
+	$(RTL_ROOT)/gmb_diag_group.sv \
+	$(RTL_ROOT)/gmb_diag_log.sv \
+	$(RTL_ROOT)/gmb_algo_store.sv \
+	$(RTL_ROOT)/gmb_controller.sv \
+	$(RTL_ROOT)/gmb_fail_slots_chk.sv \
+	$(RTL_ROOT)/gmb_log_fifo_chk.sv \
+	$(RTL_ROOT)/gmb_diag_log_chk.sv
 TB := $(CURDIR)/tb_gmb_controller.sv
 
 VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O1 -j 4 \
@@ -40,6 +42,7 @@ all:
 	done; exit $$fail
 
 build:
+	@mkdir -p $(BUILD)
 	verilator $(VERILATOR_FLAGS) -GLOG_DEPTH=$(LOG_DEPTH) -GLINK_STAGES=$(LINK_STAGES) \
 	  -Mdir $(BUILD)/d$(LOG_DEPTH)_l$(LINK_STAGES) $(RTL) $(TB) > $(BUILD)/build_d$(LOG_DEPTH)_l$(LINK_STAGES).log 2>&1 \
 	  || (cat $(BUILD)/build_d$(LOG_DEPTH)_l$(LINK_STAGES).log; exit 1)

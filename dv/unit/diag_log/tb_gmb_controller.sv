@@ -387,6 +387,8 @@ module tb_gmb_controller;
     for (int lane = 0; lane < LANES; lane++) begin
       while (!lane_idle[lane]) @(negedge clk);
     end
+    // words sent before the lanes went idle are still on the link
+    repeat (LINK_STAGES + 3) @(negedge clk);
     while (!(ctrl_sched_drained && !ctrl_access_log_head.valid &&
              (ctrl_access_log_head.level == 0))) begin
       @(negedge clk);
@@ -445,7 +447,7 @@ module tb_gmb_controller;
     check_store();
 
     for (int run = 0; run < RUNS; run++) begin
-      bit abort_run = (run % 7 == 6);
+      automatic bit abort_run = (run % 7 == 6);
       @(negedge clk);
       for (int lane = 0; lane < LANES; lane++) lane_active[lane] = 1'b0;
       plan_run();
