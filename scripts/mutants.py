@@ -110,6 +110,12 @@ TESTS = {
         ["make", "-s", "-C", "dv/unit/lane", "build", "RTL_ROOT={rtl}", "BUILD={build}"],
         ["make", "-s", "-C", "dv/unit/lane", "test", "RTL_ROOT={rtl}", "BUILD={build}"],
     ),
+    # with no seed the loop of make all builds every configuration and runs none
+    "unit:diag_log": (
+        ["make", "-s", "-C", "dv/unit/diag_log", "all", "RTL_ROOT={rtl}", "BUILD={build}",
+         "SEEDS="],
+        ["make", "-s", "-C", "dv/unit/diag_log", "all", "RTL_ROOT={rtl}", "BUILD={build}"],
+    ),
 }
 
 # a top-level suite runs in a copy of the tree whose rtl/ holds the mutant, because the
@@ -650,6 +656,12 @@ def prove(args):
     folder = BUILD / f"eqy{row['id']}"
     if not apply(None, folder / "gold") or not apply(row, folder / "gate"):
         sys.exit(f"mutants: row {row['id']}: line gone")
+    if args.table:
+        # a smaller macro table stands in for the full one under the full table's name
+        source = ROOT / "dv" / "tables" / f"gmb_table_{args.table}_pkg.sv"
+        text = source.read_text().replace(f"gmb_table_{args.table}_pkg", "gmb_table_full_pkg")
+        for side in ("gold", "gate"):
+            (folder / side / "rtl" / "cfg" / "gmb_table_full_pkg.sv").write_text(text)
     config = folder / "mutant.eqy"
     sections = []
     for side in ("gold", "gate"):
@@ -666,7 +678,9 @@ def prove(args):
         print(f"mutant {row['id']}: eqy time-out, see {folder / 'eqy.log'}")
         return 1
     verdict = "equivalent" if code == 0 else "not proved"
-    print(f"mutant {row['id']}: {verdict} at {top} (eqy exit {code}, see {folder / 'eqy.log'})")
+    table = f", table {args.table}" if args.table else ""
+    print(f"mutant {row['id']}: {verdict} at {top}{table} (eqy exit {code}, "
+          f"see {folder / 'eqy.log'})")
     return 0 if code == 0 else 1
 
 
@@ -723,6 +737,7 @@ def main():
     prove_cmd = sub.add_parser("prove", help="prove one mutant equivalent with eqy")
     prove_cmd.add_argument("id")
     prove_cmd.add_argument("--top", help="module to compare (default: the row's file)")
+    prove_cmd.add_argument("--table", help="dv/tables table in place of the full one")
     prove_cmd.add_argument("--jobs", type=int, default=4)
     prove_cmd.add_argument("--timeout", type=int, default=3600)
     sub.add_parser("check", help="check the table against rtl/")

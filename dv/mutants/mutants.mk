@@ -1,0 +1,13 @@
+# mutant runs, included by the Makefile
+
+# units whose own tests pass; a unit joins when its unit test first passes
+MUTANT_UNITS ?= issue lane diag_log
+MUTANT_JOBS ?= 2
+
+.PHONY: mutants mutants-check
+
+mutants:
+	$(PYTHON) scripts/mutants.py run $(addprefix --unit ,$(MUTANT_UNITS)) --jobs $(MUTANT_JOBS)
+
+mutants-check:
+	$(PYTHON) scripts/mutants.py check
