@@ -34,7 +34,7 @@ class Bench:
         self.dut = dut
         self.table = load_table(table)
         if seed is None:
-            seed = getattr(cocotb, "RANDOM_SEED", None) or int(os.environ.get("COCOTB_RANDOM_SEED", 1))
+            seed = int(os.environ.get("COCOTB_RANDOM_SEED", 1))
         self.seed = seed
         self.rng = random.Random(self.seed)
         self.log = logging.getLogger("gmb.bench")
@@ -59,6 +59,10 @@ class Bench:
         width = len(self.dut.func_ce)
         if width != len(self.table):
             raise RuntimeError(f"testbench has {width} macros, table {self.table.name} has {len(self.table)}")
+        self.log.info(
+            "table %s, LINK_STAGES %d, LOG_DEPTH %d, seed %d", self.table.name, self.link_stages, self.log_depth,
+            self.seed,
+        )
         self.dut.tb_check_en.value = 0
         self.resets.hold_all()
         await start_clocks(self.dut, self.tck_period_ps)

@@ -19,6 +19,7 @@ class Tap:
         self.rng = rng or random.Random(0)
         self.pause_rate = pause_rate
         self.ir = None
+        self.in_reset = False
         self.dut.tms.value = 1
         self.dut.tdi.value = 0
 
@@ -36,12 +37,22 @@ class Tap:
             await self._clock(0)
             self.ir = 0x1
 
+    async def _leave_reset(self):
+        # trst_n is released through a synchronizer, so hold tms high over its delay
+        for _ in range(5):
+            await self._clock(1)
+        await self._clock(0)
+        self.in_reset = False
+
     def forget_ir(self):
-        # after trst_n the IR holds IDCODE
+        """After trst_n: the TAP is in Test-Logic-Reset with IDCODE selected."""
         self.ir = 0x1
+        self.in_reset = True
 
     async def idle(self, cycles):
         async with self.lock:
+            if self.in_reset:
+                await self._leave_reset()
             for _ in range(cycles):
                 await self._clock(0)
 
@@ -73,6 +84,8 @@ class Tap:
         await self._clock(0)
 
     async def _scan(self, ir_scan, length, data, hook):
+        if self.in_reset:
+            await self._leave_reset()
         await self._clock(1)
         if ir_scan:
             await self._clock(1)

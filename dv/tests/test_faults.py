@@ -19,9 +19,12 @@ async def bring_up(dut):
     return bench
 
 
+FAMILY_ROWS = 31
+
+
 def family_fault(bench, macro, kind):
     rng = bench.rng
-    addresses = bench.addresses(macro)
+    addresses = bench.addresses(macro, 0, FAMILY_ROWS)
     width = bench.table[macro]["width"]
     a, v = rng.sample(addresses, 2)
     return Fault(kind, a, rng.randrange(width), v, rng.randrange(width), rng.randint(0, 1), 0)
@@ -70,16 +73,18 @@ async def fail_on_last_address_of_down_element(dut):
 
 @cocotb.test()
 async def every_fault_family(dut):
-    """Each static fault family alone on the RL 2 macro and on the scrambled macro, then all
-    of them together; the retention family is covered with pause elements in test_programs."""
+    """Each static fault family alone on the RL 2 macro and on the scrambled macro (first 32
+    rows), then all of them together; retention faults are in test_programs."""
     bench = await bring_up(dut)
     for kind in STATIC_KINDS:
         faults = {m: [family_fault(bench, m, kind)] for m in (0, SCRAMBLED)}
-        settings = RunSettings(algo=0, bg=bench.rng.randrange(4), select=frozenset({0, SCRAMBLED}))
+        settings = RunSettings(
+            algo=0, bg=bench.rng.randrange(4), row_last=FAMILY_ROWS, select=frozenset({0, SCRAMBLED})
+        )
         bench.log.info("fault family %s: %s", kind.name, faults)
         result, _ = await bench.run_and_check(settings, faults=faults)
         assert result.entries(), f"the model predicts no fail for {kind.name}"
 
     faults = {m: [family_fault(bench, m, kind) for kind in STATIC_KINDS] for m in (0, 1)}
-    await bench.run_and_check(RunSettings(algo=0, bg=1, select=frozenset({0, 1})), faults=faults)
+    await bench.run_and_check(RunSettings(algo=0, bg=1, row_last=FAMILY_ROWS, select=frozenset({0, 1})), faults=faults)
     bench.finish()

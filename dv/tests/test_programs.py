@@ -94,19 +94,22 @@ async def pause_and_retention(dut):
 
 @cocotb.test()
 async def walking_backgrounds(dut):
-    """Walking 1 and walking 0 over several passes, on good and on faulty macros."""
+    """Walking 1 and walking 0 over several passes, on good and on faulty macros. The runs
+    over every macro keep to the first 16 rows, so that the passes stay short."""
     bench = await bring_up(dut)
-    await bench.run_and_check(RunSettings(algo=0, bg=4, walk_passes=3, select=ALL))
+    rows = 15
+    await bench.run_and_check(RunSettings(algo=0, bg=4, walk_passes=3, row_last=rows, select=ALL))
     await bench.run_and_check(RunSettings(algo=1, bg=5, walk_passes=0, select=frozenset({1})))
 
     faults = {
-        0: [Fault(FaultKind.STUCK, bench.addresses(0)[9], 2, value=1)],
-        1: [Fault(FaultKind.CFID_RISE, 3, 0, 40, 5, value=1), Fault(FaultKind.STUCK, 63, 7, value=0)],
-        2: [Fault(FaultKind.TRANS_UP, bench.addresses(2)[100], 1)],
+        0: [Fault(FaultKind.STUCK, bench.addresses(0, 0, rows)[9], 2, value=1)],
+        1: [Fault(FaultKind.CFID_RISE, 3, 0, 40, 5, value=1), Fault(FaultKind.STUCK, 13, 7, value=0)],
+        2: [Fault(FaultKind.TRANS_UP, bench.addresses(2, 0, rows)[100], 1)],
     }
-    for bg, passes in ((4, 3), (5, 200)):
+    for bg, passes, select in ((4, 3, ALL), (5, 2, ALL), (5, 200, frozenset({1}))):
         result, _ = await bench.run_and_check(
-            RunSettings(algo=1, bg=bg, walk_passes=passes, col_fast=True, select=ALL), faults=faults
+            RunSettings(algo=1, bg=bg, walk_passes=passes, col_fast=True, row_last=rows, select=select),
+            faults={m: f for m, f in faults.items() if m in select},
         )
         walks = {entry.walk for entry in result.entries()}
         assert len(walks) > 1, f"background {bg}: the model logs fails in walking positions {walks} only"

@@ -17,7 +17,7 @@ MARCH_CM_ELEM_1 = 0x00000C40
 
 
 async def bring_up(dut):
-    bench = Bench(dut, TABLE, watchdog_cycles=1_500_000)
+    bench = Bench(dut, TABLE, watchdog_cycles=1_500_000, tck_period_ps=30030)
     await bench.start()
     return bench
 
@@ -28,11 +28,17 @@ async def refused_while_running(dut):
     nothing; a program write to an idle controller is taken."""
     bench = await bring_up(dut)
     faults = {2: [Fault(FaultKind.STUCK, bench.addresses(2)[300], 5, value=1)]}
-    settings = RunSettings(algo=2, bg=1, select=frozenset({2}))
+    # three walking passes keep controller 1 busy through every access below
+    settings = RunSettings(algo=2, bg=4, walk_passes=3, select=frozenset({2}))
     result = bench.predict(settings, faults)
     await bench.prepare(settings, faults)
     await bench.start_run()
-    await bench.clk_cycles(500)
+
+    status = await bench.reg.read(Reg.RUN_STATUS)
+    bench.scoreboard.check_equal("RUN_STATUS.ACTIVE during the run", status & 1, 1)
+    bench.scoreboard.check_equal("RUN_STATUS.CTRL_BUSY during the run", (status >> 24) & 0xFF, 0x02)
+    ctrl_status = await bench.reg.read(Reg.CTRL_STATUS0 + 4)
+    bench.scoreboard.check_equal("CTRL_STATUS1.BUSY during the run", ctrl_status & 1, 1)
 
     status, _ = await bench.reg.access(Reg.RUN_CTRL, True, 1)
     bench.scoreboard.check_equal("START during a run", status, RegStatus.ERROR)
@@ -48,12 +54,8 @@ async def refused_while_running(dut):
 
     words = program("up(w1) up(r1)")
     await bench.load_program(5, words)
-
-    status = await bench.reg.read(Reg.RUN_STATUS)
-    bench.scoreboard.check_equal("RUN_STATUS.ACTIVE during the run", status & 1, 1)
-    bench.scoreboard.check_equal("RUN_STATUS.CTRL_BUSY during the run", (status >> 24) & 0xFF, 0x02)
-    ctrl_status = await bench.reg.read(Reg.CTRL_STATUS0 + 4)
-    bench.scoreboard.check_equal("CTRL_STATUS1.BUSY during the run", ctrl_status & 1, 1)
+    bench.scoreboard.check_equal("RUN_STATUS.ACTIVE after the refused accesses",
+                                 (await bench.reg.read(Reg.RUN_STATUS)) & 1, 1)
 
     await bench.wait_done()
     seen = await bench.read_results([1])
@@ -70,10 +72,10 @@ async def abort(dut):
     """ABORT ends the run: every ctrl_done rises, ctrl_pass stays low where a macro was
     selected, ABORTED reads 1 until the next START, and the collars leave test mode."""
     bench = await bring_up(dut)
-    await bench.set_faults({})
-    await bench.configure(RunSettings(algo=0, bg=0, select=frozenset({0, 2})))
+    # walking passes keep both lanes running well past the ABORT
+    await bench.prepare(RunSettings(algo=0, bg=4, walk_passes=4, select=frozenset({0, 2})))
     await bench.start_run()
-    await bench.clk_cycles(800)
+    await bench.clk_cycles(300)
     await bench.reg.write(Reg.RUN_CTRL, 3)
     await bench.wait_done(max_cycles=5000)
     await bench.clk_cycles(20)

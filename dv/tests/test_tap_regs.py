@@ -61,7 +61,7 @@ async def idcode_and_ir_capture(dut):
 
 @cocotb.test()
 async def bypass(dut):
-    bench = await bring_up(dut)
+    bench = await bring_up(dut, tap_pause_rate=0.2, tck_period_ps=100000)
     pattern = 0b1011_0010_1110_0101
     for code in (0xF, 0x0, 0x5, 0x7, 0x9, 0xE):
         await bench.tap.shift_ir(code)
