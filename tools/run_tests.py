@@ -343,6 +343,8 @@ class Runner:
         build += ["-Mdir", str(objects), "--top-module", suite.toplevel]
         build += ["--timing", "--assert", "--timescale", "1ns/1ps"]
         build += ["--x-assign", "unique", "--x-initial", "unique"]
+        # the SRAM model's loops over its 16 fault slots unroll into a 100 MB source at the default
+        build += ["--unroll-count", "8"]
         build += ["--vpi", "--public-flat-rw", "--prefix", "Vtop", "-o", "Vtop"]
         build += ["-LDFLAGS", f"-Wl,-rpath,{lib_dir} -L{lib_dir} -lcocotbvpi_verilator"]
         # lint has its own target; here warnings must not stop the build
@@ -351,7 +353,8 @@ class Runner:
         for name, value in suite.parameters.items():
             build.append(f"-G{name}={value}")
         run = [str(objects / "Vtop"), f"+verilator+seed+{self.seed(suite)}"]
-        run += ["+verilator+rand+reset+2"] + suite.plusargs
+        # go on after a failed assertion, as the simulator does, so that later tests still run
+        run += ["+verilator+rand+reset+2", "+verilator+error+limit+1000000"] + suite.plusargs
         return build, run
 
     def run_suite(self, suite):
@@ -402,7 +405,7 @@ class Runner:
         stray = []
         for test, line in simulator_errors(log, self.simulator):
             if test in outcomes:
-                if not outcomes[test].detail.startswith("simulator: "):
+                if outcomes[test].status != "fail":
                     outcomes[test].status = "fail"
                     outcomes[test].detail = f"simulator: {line}"
             else:
