@@ -53,6 +53,7 @@ class Bench:
         self.done_events = []
         self.programs = {}
         self.faulty = set()
+        self.settings_written = {}
 
     # bring-up
     async def start(self):
@@ -87,11 +88,22 @@ class Bench:
 
     # run set-up
     async def configure(self, settings):
-        await self.reg.write(Reg.RUN_CFG, settings.run_cfg())
-        await self.reg.write(Reg.RUN_RANGE, settings.run_range())
-        await self.reg.write(Reg.BUDGET, settings.budget)
+        """Writes the run settings, skipping registers known to hold the value already. Any
+        reset of the system side must call forget_settings."""
+        words = {
+            Reg.RUN_CFG: settings.run_cfg(),
+            Reg.RUN_RANGE: settings.run_range(),
+            Reg.BUDGET: settings.budget,
+        }
         for index, word in enumerate(settings.run_sel()):
-            await self.reg.write(Reg.RUN_SEL0 + 4 * index, word)
+            words[Reg.RUN_SEL0 + 4 * index] = word
+        for address, word in words.items():
+            if self.settings_written.get(address) != word:
+                await self.reg.write(address, word)
+                self.settings_written[address] = word
+
+    def forget_settings(self):
+        self.settings_written = {}
 
     async def load_program(self, ctrl, words):
         for index, word in enumerate(words):
@@ -143,8 +155,10 @@ class Bench:
                 seen["logs"][ctrl] = await self.drain.drain_tdr(ctrl)
             else:
                 seen["logs"][ctrl] = await self.drain.drain_regs(ctrl)
-        seen["macro_done"] = [await self.reg.read(Reg.MACRO_DONE0 + 4 * i) for i in range(4)]
-        seen["macro_fail"] = [await self.reg.read(Reg.MACRO_FAIL0 + 4 * i) for i in range(4)]
+        # words beyond the table hold absent macros only and are read by test_tap_regs
+        words = (len(self.table) + 31) // 32
+        seen["macro_done"] = [await self.reg.read(Reg.MACRO_DONE0 + 4 * i) for i in range(words)] + [0] * (4 - words)
+        seen["macro_fail"] = [await self.reg.read(Reg.MACRO_FAIL0 + 4 * i) for i in range(words)] + [0] * (4 - words)
         seen["run_cycles"] = await self.reg.read(Reg.RUN_CYCLES)
         seen["run_status"] = await self.reg.read(Reg.RUN_STATUS)
         seen["ctrl_done"] = int(self.dut.ctrl_done.value)

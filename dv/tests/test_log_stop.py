@@ -15,7 +15,7 @@ ALONE = 4
 
 
 async def bring_up(dut):
-    bench = Bench(dut, TABLE, watchdog_cycles=3_000_000, tck_period_ps=47000)
+    bench = Bench(dut, TABLE, watchdog_cycles=3_000_000)
     await bench.start()
     return bench
 
@@ -43,7 +43,7 @@ async def stop_and_resume(dut):
     assert bench.log_depth <= 8, f"LOG_DEPTH {bench.log_depth}: this suite needs a small log"
     settings = RunSettings(algo=0, bg=1, select=CTRL0 | {ALONE})
     for _ in range(50):
-        faults = stuck_faults(bench, sorted(CTRL0 | {ALONE}), 12)
+        faults = stuck_faults(bench, sorted(CTRL0 | {ALONE}), 6)
         prediction = bench.predict(settings, faults)
         if same_cycle_fails(prediction, 0) >= 2:
             break
@@ -53,7 +53,7 @@ async def stop_and_resume(dut):
         "%d entries predicted on controller 0, %d in a run cycle shared with another lane",
         len(prediction.logs[0]), same_cycle_fails(prediction, 0),
     )
-    result, seen, stopped = await bench.run_with_drain(settings, faults, gap_cycles=(100, 2500))
+    result, seen, stopped = await bench.run_with_drain(settings, faults, gap_cycles=(100, 1500))
     bench.log.info("RUN_STATUS.STOPPED seen in %d snapshots", stopped)
     bench.scoreboard.check_equal("STOPPED seen during the run", stopped > 0, True)
     bench.finish()

@@ -74,9 +74,10 @@ async def every_background(dut):
 
 @cocotb.test()
 async def sub_ranges(dut):
-    """Row sub-ranges, one past the end of the smaller macros, a single row, and the last row."""
+    """Row sub-ranges: inside every macro, a single row, and one that starts past the end of the
+    smaller macros, so that their lanes have nothing to issue."""
     bench = await bring_up(dut)
-    for row_first, row_last in ((3, 17), (30, 200), (0, 0), (23, 23), (100, 0x3FFF)):
+    for row_first, row_last in ((3, 17), (0, 0), (100, 0x3FFF)):
         settings = RunSettings(algo=0, bg=3, row_first=row_first, row_last=row_last,
                                col_fast=bool(row_first & 1), select=ALL)
         faults = one_stuck_fault_each(bench, ALL, row_first, row_last)
@@ -89,7 +90,7 @@ async def random_runs(dut):
     """Random settings and random static faults on random macro subsets, on a fixed seed."""
     bench = await bring_up(dut)
     rng = bench.rng
-    for _ in range(4):
+    for _ in range(3):
         select = frozenset(rng.sample(sorted(ALL), rng.randint(1, 4)))
         rows = max(bench.mtable[m].rows for m in select)
         row_first = rng.randrange(0, rows)

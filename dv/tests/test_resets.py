@@ -57,6 +57,7 @@ async def rst_n_in_a_run(dut):
     await bench.clk_cycles(5)
     await FallingEdge(dut.clk)
     dut.rst_n.value = 1
+    bench.forget_settings()
     # first cycle after the reset: a functional write to a macro that was under test
     held = await bench.func.write(1, 17, 0xA5)
     bench.log.info("functional write after rst_n held %d cycles", held)
