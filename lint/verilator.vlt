@@ -5,3 +5,6 @@ lint_off -rule UNUSEDPARAM -file "*rtl/gmb_pkg.sv"
 
 // the table lookups take the whole macro configuration and read only the fields they need
 lint_off -rule UNUSEDSIGNAL -file "*rtl/gmb_pkg.sv" -match "Bits of function variable are not used: 'cfg'*"
+
+// the last stage of the reset synchronizer is the asynchronous reset of the registers it serves
+lint_off -rule SYNCASYNCNET -file "*rtl/gmb_reset_sync.sv" -match "*release_q*"
