@@ -110,6 +110,12 @@ TESTS = {
         ["make", "-s", "-C", "dv/unit/lane", "build", "RTL_ROOT={rtl}", "BUILD={build}"],
         ["make", "-s", "-C", "dv/unit/lane", "test", "RTL_ROOT={rtl}", "BUILD={build}"],
     ),
+    "unit:access": (
+        ["env", "RTL_ROOT={rtl}", "GMB_BUILD_DIR={build}", "python3",
+         "dv/unit/access/test_runner.py"],
+        ["env", "RTL_ROOT={rtl}", "GMB_BUILD_DIR={build}", "python3", "-m", "pytest", "-q",
+         "-p", "no:cacheprovider", "dv/unit/access/test_runner.py"],
+    ),
     # with no seed the loop of make all builds every configuration and runs none
     "unit:diag_log": (
         ["make", "-s", "-C", "dv/unit/diag_log", "all", "RTL_ROOT={rtl}", "BUILD={build}",
@@ -532,7 +538,7 @@ def substitute(word, fill):
     return word
 
 
-def run_one(row, test, dest, timeout):
+def run_one(row, test, dest, timeout, build_timeout=None):
     """Verdict of one mutant, or of the unmutated copy when row is None."""
     commands = test_commands(test)
     if commands is None:
@@ -546,7 +552,7 @@ def run_one(row, test, dest, timeout):
 
     fill = {"{rtl}": str(dest / "rtl"), "{build}": str(dest / "build")}
     build_cmd, run_cmd = ([substitute(word, fill) for word in command] for command in commands)
-    code = execute(build_cmd, log, timeout)
+    code = execute(build_cmd, log, build_timeout or timeout)
     if code is None:
         return "time-out", 0.0
     if code != 0:
@@ -619,7 +625,7 @@ def run(args):
         # other jobs share the machine, so a mutant gets ten times the clean run, at least
         # five minutes, before a time-out is called
         limit = max(300, int(10 * seconds))
-        verdict, _ = run_one(row, row["test"], BUILD / f"m{row['id']}", limit)
+        verdict, _ = run_one(row, row["test"], BUILD / f"m{row['id']}", limit, args.timeout)
         return row, verdict
 
     results = []
@@ -733,7 +739,7 @@ def main():
     run_cmd.add_argument("--unit", dest="units", action="append")
     run_cmd.add_argument("--jobs", type=int, default=2)
     run_cmd.add_argument("--timeout", type=int, default=1800,
-                         help="wall-clock seconds for the unmutated build and run")
+                         help="wall-clock seconds for any build and for the unmutated run")
     prove_cmd = sub.add_parser("prove", help="prove one mutant equivalent with eqy")
     prove_cmd.add_argument("id")
     prove_cmd.add_argument("--top", help="module to compare (default: the row's file)")

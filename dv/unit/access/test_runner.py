@@ -7,9 +7,11 @@ from cocotb_tools.runner import get_results, get_runner
 HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[2]
 BUILD = Path(os.environ.get("GMB_BUILD_DIR", ROOT / "build" / "unit" / "access"))
+RTL = Path(os.environ.get("RTL_ROOT", ROOT / "rtl")).resolve()
+BUILD_ARGS = ["--timing", "--assert", "-Wno-fatal", "-Wno-UNUSEDPARAM"]
 
 SOURCES = [
-    ROOT / "rtl" / name
+    RTL / name
     for name in (
         "gmb_pkg.sv",
         "gmb_sync.sv",
@@ -36,18 +38,25 @@ RATIOS = {
 }
 
 
-@pytest.fixture(scope="module")
-def runner():
+REGS_SOURCES = [SOURCES[0], SOURCES[8], RTL / "gmb_regs_chk.sv", HERE / "tb_regs.sv"]
+
+
+def build(toplevel, sources, build_dir):
     sim = get_runner("verilator")
     sim.build(
-        sources=SOURCES,
-        hdl_toplevel="tb_access",
-        build_dir=BUILD,
-        build_args=["--timing", "--assert", "-Wno-fatal", "-Wno-UNUSEDPARAM"],
+        sources=sources,
+        hdl_toplevel=toplevel,
+        build_dir=build_dir,
+        build_args=BUILD_ARGS,
         timescale=("1ps", "1ps"),
         always=True,
     )
     return sim
+
+
+@pytest.fixture(scope="module")
+def runner():
+    return build("tb_access", SOURCES, BUILD)
 
 
 @pytest.mark.parametrize("ratio", sorted(RATIOS))
@@ -67,23 +76,20 @@ def test_access(runner, ratio):
 
 
 def test_regs_two_requesters():
-    build = BUILD / "regs"
-    sim = get_runner("verilator")
-    sim.build(
-        sources=[SOURCES[0], SOURCES[8], ROOT / "rtl" / "gmb_regs_chk.sv", HERE / "tb_regs.sv"],
-        hdl_toplevel="tb_regs",
-        build_dir=build,
-        build_args=["--timing", "--assert", "-Wno-fatal", "-Wno-UNUSEDPARAM"],
-        timescale=("1ps", "1ps"),
-        always=True,
-    )
+    sim = build("tb_regs", REGS_SOURCES, BUILD / "regs")
     results = sim.test(
         hdl_toplevel="tb_regs",
         test_module="test_regs",
         test_dir=HERE,
-        build_dir=build,
-        results_xml=build / "results.xml",
+        build_dir=BUILD / "regs",
+        results_xml=BUILD / "regs" / "results.xml",
     )
     total, failed = get_results(results)
     assert total > 0
     assert failed == 0, f"{failed} of {total} tests failed"
+
+
+# run as a script, it only builds both benches
+if __name__ == "__main__":
+    build("tb_access", SOURCES, BUILD)
+    build("tb_regs", REGS_SOURCES, BUILD / "regs")
