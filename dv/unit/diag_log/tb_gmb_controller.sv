@@ -6,21 +6,21 @@ module tb_gmb_controller;
   parameter int unsigned RUNS = 40;
   parameter int unsigned TIMEOUT = 40000;
 
-  localparam int unsigned NUM_MACROS = 7;
+  localparam int unsigned NUM_MACROS = 18;
   localparam int unsigned LANES = 4;
   localparam int unsigned MAX_FAILS = 40;
   localparam int unsigned KEY_W = STAMP_W + MACRO_IDX_W;
 
-  // controller 0 serves macros 0, 2, 3 and 5, the rest belong to other controllers
-  localparam logic [NUM_MACROS-1:0][CTRL_IDX_W-1:0] MACRO_CTRL = {
-    3'd1, 3'd0, 3'd2, 3'd0, 3'd0, 3'd1, 3'd0
-  };
-  localparam int LANE_MACRO[LANES] = '{0, 2, 3, 5};
+  // Macros 3 and 11 belong to controller 1, so controller 0 has all sixteen lanes. The
+  // modelled lanes sit at lane positions 1, 2, 9 and 15, two in one merge group and two
+  // in others, and the remaining lanes stay idle.
+  localparam logic [NUM_MACROS-1:0] FOREIGN = NUM_MACROS'((1 << 3) | (1 << 11));
+  localparam int LANE_MACRO[LANES] = '{1, 2, 10, 17};
 
   function automatic gmb_macro_cfg_t [NUM_MACROS-1:0] macro_cfg();
     gmb_macro_cfg_t [NUM_MACROS-1:0] cfg = '0;
     for (int macro = 0; macro < NUM_MACROS; macro++) begin
-      cfg[macro].ctrl = MACRO_CTRL[macro];
+      cfg[macro].ctrl = FOREIGN[macro] ? CTRL_IDX_W'(1) : '0;
       cfg[macro].depth = DEPTH_W'(64);
       cfg[macro].width = WIDTH_W'(8);
       cfg[macro].read_latency = RL_W'(1);
@@ -137,9 +137,10 @@ module tb_gmb_controller;
 
   always @(posedge clk) begin
     for (int macro = 0; macro < NUM_MACROS; macro++) begin
-      // foreign macros send noise that controller 0 must ignore
-      if (MACRO_CTRL[macro] != 0) begin
-        wrap_word_q[macro] <= '0;
+      // unmodelled lanes stay idle, foreign macros send noise that controller 0 must ignore
+      wrap_word_q[macro] <= '0;
+      wrap_word_q[macro].mark_inf <= 1'b1;
+      if (FOREIGN[macro]) begin
         wrap_word_q[macro].fail_valid <= ($urandom_range(99, 0) < 20);
         wrap_word_q[macro].fail.stamp <= junk_stamp;
         wrap_word_q[macro].mark <= STAMP_W'($urandom_range(3, 0));
