@@ -168,4 +168,14 @@ module tb_access
     assign log_levels[ctrl*8+:8] = 8'(level_q);
   end
 
+  // the tck request word crosses without a synchronizer, so the clk side may load it only
+  // in the take under the synchronized request
+  property bridge_word_held_p;
+    @(posedge clk) disable iff (!sys_rst_n) !u_access.u_bridge.sys_take |=> $stable(
+        u_access.u_bridge.sys_req_q
+    );
+  endproperty
+  a_bridge_word_held :
+  assert property (bridge_word_held_p);
+
 endmodule
