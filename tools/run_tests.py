@@ -22,6 +22,11 @@ BUILD = REPO / "build"
 
 SIMULATORS = ("poppy", "verilator")
 DEFAULT_RTL_LIST = "rtl/gmb_top_prod.f"
+DEFAULT_CHK_LIST = "rtl/gmb_chk.f"
+UNIT_LIST = REPO / "dv" / "unit" / "units.yaml"
+UNIT_TIMEOUT = 900
+SUMMARY_RE = re.compile(r"\b(\d+) passed\b(?:, (\d+) failed)?")
+FAILED_RE = re.compile(r"\b(\d+) failed\b")
 DEFAULT_TB_LIST = "dv/tb/tb_prod.f"
 DEFAULT_TIMEOUT = 900
 COMPILE_TIMEOUT = 1800
@@ -36,6 +41,7 @@ SUITE_KEYS = {
     "defines",
     "filelist",
     "rtl_filelist",
+    "chk_filelist",
     "seed",
     "plusargs",
     "timeout",
@@ -72,6 +78,7 @@ class Suite:
     defines: dict = field(default_factory=dict)
     filelist: str = DEFAULT_TB_LIST
     rtl_filelist: str = DEFAULT_RTL_LIST
+    chk_filelist: str = DEFAULT_CHK_LIST
     plusargs: list = field(default_factory=list)
     timeout: int = DEFAULT_TIMEOUT
     known_issue: str = ""
@@ -126,6 +133,7 @@ def load_suites(path):
             defines=dict(entry.get("defines") or {}),
             filelist=str(entry.get("filelist") or DEFAULT_TB_LIST),
             rtl_filelist=str(entry.get("rtl_filelist") or DEFAULT_RTL_LIST),
+            chk_filelist=str(entry.get("chk_filelist", DEFAULT_CHK_LIST) or ""),
             plusargs=[str(arg) for arg in entry.get("plusargs") or []],
             timeout=int(entry.get("timeout") or DEFAULT_TIMEOUT),
             known_issue=str(entry.get("known_issue") or "").strip(),
@@ -286,6 +294,8 @@ class Runner:
     def compile_tokens(self, suite):
         tokens, sources = [], set()
         read_filelist(REPO / suite.rtl_filelist, tokens, sources, frozenset())
+        if suite.chk_filelist:
+            read_filelist(REPO / suite.chk_filelist, tokens, sources, frozenset())
         package = table_package(suite.table)
         if not package.is_file():
             raise ConfigError(f"table {suite.table}: {package.relative_to(REPO)} is missing")
@@ -446,10 +456,42 @@ class Runner:
             outcomes.append(Outcome("model", "(pytest)", "fail", f"pytest exit code {code}"))
         return outcomes
 
+    # unit benches of dv/unit/units.yaml, each a command that prints its own counts
+
+    def run_unit(self, unit):
+        name = unit["name"]
+        out = BUILD / "test" / name
+        out.mkdir(parents=True, exist_ok=True)
+        env = dict(os.environ, PYTHONDONTWRITEBYTECODE="1", REPO=str(REPO))
+        timeout = int(unit.get("timeout", UNIT_TIMEOUT))
+        log = out / "unit.log"
+        code, timed_out = run_command(["bash", "-c", unit["command"]], REPO, env, log, timeout)
+        if timed_out:
+            return [Outcome(name, "(unit bench)", "fail", f"timed out after {timeout} s")]
+        text = log.read_text(errors="replace") if log.exists() else ""
+        passed = failed = None
+        for line in text.splitlines():
+            match = SUMMARY_RE.search(line)
+            if match:
+                passed = int(match.group(1))
+                extra = FAILED_RE.search(line)
+                failed = int(extra.group(1)) if extra else 0
+        if passed is None:
+            return [Outcome(name, "(unit bench)", "fail", f"no count line, exit code {code}")]
+        outcomes = [Outcome(name, f"case {index + 1}", "pass") for index in range(passed)]
+        outcomes += [Outcome(name, f"failed case {index + 1}", "fail", f"see {rel(log)}")
+                     for index in range(failed)]
+        if code != 0 and failed == 0:
+            outcomes.append(Outcome(name, "(unit bench)", "fail", f"exit code {code}"))
+        if not outcomes:
+            outcomes.append(Outcome(name, "(unit bench)", "fail", "no case ran"))
+        return outcomes
+
     # all of it
 
-    def run(self, suites, with_model):
+    def run(self, suites, with_model, units=()):
         tasks = [("model", None)] if with_model else []
+        tasks += [("unit", unit) for unit in units]
         tasks += [("suite", suite) for suite in suites]
         workers = max(1, min(self.jobs, len(tasks)))
         self.threads = max(1, self.jobs // workers)
@@ -459,7 +501,13 @@ class Runner:
         def task(item):
             kind, suite = item
             begin = time.monotonic()
-            result = self.run_model_tests() if kind == "model" else self.run_suite(suite)
+            if kind == "model":
+                result = self.run_model_tests()
+            elif kind == "unit":
+                result = self.run_unit(suite)
+                suite = None
+            else:
+                result = self.run_suite(suite)
             report(result, time.monotonic() - begin, suite)
             return result
 
@@ -522,6 +570,7 @@ def main():
     parser.add_argument("--seed", type=int, help="seed for every suite in place of its own")
     parser.add_argument("--jobs", type=int, help="parallel runs (default: nproc)")
     parser.add_argument("--model", action="store_true", help="also run pytest on dv/model")
+    parser.add_argument("--units", action="store_true", help="also run the unit benches of dv/unit")
     parser.add_argument("--summary", type=Path, help="write the closing lines here too")
     args = parser.parse_args()
 
@@ -552,7 +601,10 @@ def main():
 
     if not suites:
         print(f"run_tests: {rel(args.suites)} lists no suite")
-    outcomes, seconds = Runner(args).run(suites, args.model)
+    units = []
+    if args.units:
+        units = yaml.safe_load(UNIT_LIST.read_text()).get("units") or []
+    outcomes, seconds = Runner(args).run(suites, args.model, units)
     lines, ran, failed = summarise(outcomes, seconds)
     if ran == 0:
         print("run_tests: no test ran, which fails the run")
