@@ -37,6 +37,7 @@ help:
 	@echo "make format-check  fail where formatting would change a file"
 
 include tools/flow.mk
+include dv/mutants/mutants.mk
 
 # lint
 
@@ -59,7 +60,7 @@ elab: $(BUILDS:%=elab-%)
 # simulation
 
 test:
-	$(SIM_RUN) --model --jobs $(JOBS) --summary $(BUILD_DIR)/test/summary.txt
+	$(SIM_RUN) --model --units --jobs $(JOBS) --summary $(BUILD_DIR)/test/summary.txt
 
 sim:
 	@test -n "$(SUITE)" || { echo "make sim needs SUITE=<name>"; exit 2; }

@@ -28,18 +28,18 @@ VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O
 .PHONY: all one clean
 
 all:
-	@fail=0; for config in $(CONFIGS); do \
+	@pass=0; fail=0; for config in $(CONFIGS); do \
 	  depth=$${config%_*}; link=$${config#*_}; \
 	  $(MAKE) --no-print-directory build LOG_DEPTH=$$depth LINK_STAGES=$$link || exit 1; \
 	  for seed in $(SEEDS); do \
 	    $(BUILD)/d$${depth}_l$${link}/Vtb_gmb_controller +seed=$$seed > $(BUILD)/d$${depth}_l$${link}_s$$seed.log 2>&1; \
 	    if grep -q "^1 passed, 0 failed" $(BUILD)/d$${depth}_l$${link}_s$$seed.log; then \
-	      echo "pass depth $$depth link $$link seed $$seed"; \
+	      echo "pass depth $$depth link $$link seed $$seed"; pass=$$((pass + 1)); \
 	    else \
-	      echo "FAIL depth $$depth link $$link seed $$seed ($(BUILD)/d$${depth}_l$${link}_s$$seed.log)"; fail=1; \
+	      echo "FAIL depth $$depth link $$link seed $$seed ($(BUILD)/d$${depth}_l$${link}_s$$seed.log)"; fail=$$((fail + 1)); \
 	    fi; \
 	  done; \
-	done; exit $$fail
+	done; echo "$$pass passed, $$fail failed"; test $$fail -eq 0
 
 build:
 	@mkdir -p $(BUILD)
