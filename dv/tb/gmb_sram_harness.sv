@@ -67,12 +67,12 @@ module gmb_sram_harness
 
   for (genvar m = 0; m < NUM_MACROS; m++) begin : g_macro
     gmb_sram_model #(
-        .DEPTH(MACRO_CFG[m].depth),
-        .WIDTH(MACRO_CFG[m].width),
-        .READ_LATENCY(MACRO_CFG[m].read_latency),
-        .COL_MUX_LOG2(MACRO_CFG[m].col_mux_log2),
-        .SPARE_ROWS(MACRO_CFG[m].spare_rows),
-        .SPARE_COLS(MACRO_CFG[m].spare_cols),
+        .DEPTH(int'(MACRO_CFG[m].depth)),
+        .WIDTH(int'(MACRO_CFG[m].width)),
+        .READ_LATENCY(int'(MACRO_CFG[m].read_latency)),
+        .COL_MUX_LOG2(int'(MACRO_CFG[m].col_mux_log2)),
+        .SPARE_ROWS(int'(MACRO_CFG[m].spare_rows)),
+        .SPARE_COLS(int'(MACRO_CFG[m].spare_cols)),
         .SCRAMBLE(MACRO_CFG[m].scramble)
     ) u_sram (
         .clk(clk),

@@ -142,6 +142,25 @@ async def func_rst_n_in_a_run(dut):
 
 
 @cocotb.test()
+async def func_rst_n_in_a_transfer(dut):
+    """func_rst_n of every controller while a register write is in flight leaves the write
+    alone: it completes READY and the register holds the value."""
+    bench = await bring_up(dut)
+    for delay_ps in (0, 7000):
+        value = 0x0100 + delay_ps // 1000
+        await bench.reg.poll()
+        await bench.reg.scan(Reg.BUDGET, True, value, go=True)
+        await Timer(delay_ps + 1, unit="ps")
+        dut.func_rst_n.value = 0
+        await bench.clk_cycles(4)
+        dut.func_rst_n.value = 0xFF
+        status, _ = await bench.reg.poll()
+        bench.scoreboard.check_equal("status of a write cut by func_rst_n", status, RegStatus.READY)
+        bench.scoreboard.check_equal("BUDGET after func_rst_n", await bench.reg.read(Reg.BUDGET), value)
+    bench.finish()
+
+
+@cocotb.test()
 async def func_rst_n_stall(dut):
     """After func_rst_n[c] alone the stalls of controller c's macros are high until the repair
     is loaded, and only those."""
