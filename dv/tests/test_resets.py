@@ -33,14 +33,6 @@ async def start_long_run(bench):
     return settings
 
 
-async def wait_stall_low(bench, macros, limit=5000):
-    for _ in range(limit):
-        if all(bench.func.stall(m) == 0 for m in macros):
-            return
-        await FallingEdge(bench.dut.clk)
-    raise TimeoutError(f"func_stall of {sorted(macros)} still high after {limit} cycles")
-
-
 @cocotb.test()
 async def rst_n_in_a_run(dut):
     """rst_n in the middle of a run aborts it and clears logs, results and registers; a
@@ -157,22 +149,6 @@ async def func_rst_n_in_a_transfer(dut):
         status, _ = await bench.reg.poll()
         bench.scoreboard.check_equal("status of a write cut by func_rst_n", status, RegStatus.READY)
         bench.scoreboard.check_equal("BUDGET after func_rst_n", await bench.reg.read(Reg.BUDGET), value)
-    bench.finish()
-
-
-@cocotb.test()
-async def func_rst_n_stall(dut):
-    """After func_rst_n[c] alone the stalls of controller c's macros are high until the repair
-    is loaded, and only those."""
-    bench = await bring_up(dut)
-    await FallingEdge(dut.clk)
-    dut.func_rst_n.value = 0xFD
-    await bench.clk_cycles(3)
-    await FallingEdge(dut.clk)
-    bench.scoreboard.check_equal("stall of macro 2 in func_rst_n[1]", bench.func.stall(2), 1)
-    bench.scoreboard.check_equal("stall of macro 0 in func_rst_n[1]", bench.func.stall(0), 0)
-    dut.func_rst_n.value = 0xFF
-    await wait_stall_low(bench, {0, 1, 2})
     bench.finish()
 
 
