@@ -134,6 +134,9 @@ SUITE_TIMEOUT = re.compile(r"^FAIL .*\(suite\): (compile )?timed out", re.MULTIL
 # a test runner's own wall-clock limit
 TIMEOUT_EXIT = 124
 
+# simulator for top-level suites when not the runner's default, set by run --sim
+SUITE_SIMULATOR = []
+
 
 def test_commands(test):
     if test in TESTS:
@@ -548,7 +551,8 @@ def run_one(row, test, dest, timeout, build_timeout=None):
     log = dest / "test.log"
     log.unlink(missing_ok=True)
     if commands[0] is None:
-        return run_suite(commands[1], dest, log, timeout)
+        command = commands[1] + (["--sim", SUITE_SIMULATOR[0]] if SUITE_SIMULATOR else [])
+        return run_suite(command, dest, log, timeout)
 
     fill = {"{rtl}": str(dest / "rtl"), "{build}": str(dest / "build")}
     build_cmd, run_cmd = ([substitute(word, fill) for word in command] for command in commands)
@@ -608,11 +612,13 @@ def run(args):
         rows = [row for row in rows if row["id"] in args.ids]
     if not rows:
         sys.exit("mutants: no row selected")
+    if args.sim:
+        SUITE_SIMULATOR.append(args.sim)
 
     # each test first runs on the unmutated copy, which must pass
     baseline = {}
     for test in sorted({row["test"] for row in rows}):
-        dest = BUILD / "base" / re.sub(r"\W", "_", test)
+        dest = BUILD / "base" / re.sub(r"\W", "_", test + (f"_{args.sim}" if args.sim else ""))
         verdict, seconds = run_one(None, test, dest, args.timeout)
         baseline[test] = (verdict, seconds)
         print(f"test {test}: {'passes' if verdict == 'survived' else verdict} on rtl/"
@@ -738,6 +744,7 @@ def main():
     run_cmd.add_argument("ids", nargs="*")
     run_cmd.add_argument("--unit", dest="units", action="append")
     run_cmd.add_argument("--jobs", type=int, default=2)
+    run_cmd.add_argument("--sim", help="simulator for top-level suites (default: the runner's)")
     run_cmd.add_argument("--timeout", type=int, default=1800,
                          help="wall-clock seconds for any build and for the unmutated run")
     prove_cmd = sub.add_parser("prove", help="prove one mutant equivalent with eqy")
