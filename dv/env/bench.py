@@ -73,6 +73,7 @@ class Bench:
         cocotb.start_soon(self._watch_done())
         await self.clear_all_faults()
         await self.tap.reset()
+        self.log.info("out of reset at clk cycle %d", self.cycle())
 
     def cycle(self):
         return int(get_sim_time("ps")) // CLK_PERIOD_PS
@@ -187,7 +188,10 @@ class Bench:
         return [address for _, _, address in self.mtable[macro].order(row_first, row_last, False)]
 
     async def clear_all_faults(self):
-        for macro in range(len(self.table)):
+        """Empties the fault tables that earlier tests of this simulation programmed."""
+        from .faults import PROGRAMMED
+
+        for macro in sorted(PROGRAMMED):
             await self.faults.clear(macro)
         self.faulty = set()
 
@@ -203,6 +207,7 @@ class Bench:
         result = self.predict(settings, faults, initial)
         await self.prepare(settings, faults, initial)
         start = await self.start_run()
+        self.log.info("START accepted by clk cycle %d, %d run cycles predicted", start, result.run_cycles)
         done = await self.wait_done(max_cycles=max_cycles)
         ctrls = sorted({self.table[m]["ctrl"] for m in settings.select})
         seen = await self.read_results(ctrls, method)

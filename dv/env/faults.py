@@ -43,6 +43,10 @@ class Fault:
         }
 
 
+# macros whose fault table holds an entry, over every test of one simulation
+PROGRAMMED = set()
+
+
 class FaultPort:
     """Writes the SRAM models' fault tables and their backdoor through the testbench ports."""
 
@@ -90,6 +94,10 @@ class FaultPort:
         for index, fault in enumerate(padded):
             await self._slot(macro, index, fault)
         self.tables[macro] = list(faults)
+        if faults:
+            PROGRAMMED.add(macro)
+        else:
+            PROGRAMMED.discard(macro)
 
     async def clear(self, macro):
         await self.program(macro, [])
