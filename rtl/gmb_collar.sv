@@ -59,7 +59,7 @@ module gmb_collar
   logic return_bypass;
   logic return_push;
   logic return_pop;
-  logic [RETURN_DEPTH-1:0][WIDTH-1:0] return_q;
+  logic [(2**RETURN_PTR_W)-1:0][WIDTH-1:0] return_q;
   logic [RETURN_PTR_W-1:0] return_wr_ptr_q;
   logic [RETURN_PTR_W-1:0] return_rd_ptr_q;
   logic [RETURN_COUNT_W-1:0] return_count_q;

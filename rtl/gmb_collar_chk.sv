@@ -33,9 +33,14 @@ module gmb_collar_chk
   localparam logic [DATA_W-1:0] WIDTH_MASK = DATA_W'({WIDTH{1'b1}});
   localparam int unsigned RETURN_DEPTH = READ_LAT + 1;
 
-  // isolation: in test mode the pins carry the test port only
+  // isolation: in test mode the pins carry the test port only; address and data are
+  // compared only with chip enable, because the test port's data flops are not reset
   assert property (@(posedge clk) disable iff (!rst_n)
-      func_stall |-> mem_ce == (test_valid_q && run_en) && mem_we == test_we_q && mem_addr == test_addr_q &&
+      func_stall |-> mem_ce == (test_valid_q && run_en))
+  else $error("functional chip enable reaches the macro pins in test mode");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      func_stall && mem_ce |-> mem_we == test_we_q && mem_addr == test_addr_q &&
       mem_wdata == test_wdata_q && mem_mask == WIDTH_MASK)
   else $error("functional input reaches the macro pins in test mode");
 

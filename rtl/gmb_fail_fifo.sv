@@ -40,7 +40,7 @@ module gmb_fail_fifo
     logic [WIDTH-1:0] fail_bits;
   } fifo_entry_t;
 
-  fifo_entry_t [DEPTH-1:0] entry_q;
+  fifo_entry_t [(2**PTR_W)-1:0] entry_q;
   fifo_entry_t push_entry;
   fifo_entry_t head_entry;
   logic [PTR_W-1:0] wr_ptr_q;

@@ -23,15 +23,12 @@ module gmb_hub
 
     output logic fuse_rd_req,
     output logic [FUSE_ADDR_W-1:0] fuse_rd_addr,
-    // the fuse controller is not built yet
-    // verilator lint_off UNUSEDSIGNAL
     input logic fuse_rd_ack,
     input logic [FUSE_DATA_W-1:0] fuse_rd_data,
     output logic fuse_pgm_req,
     output logic [FUSE_ADDR_W-1:0] fuse_pgm_addr,
     output logic [FUSE_BIT_W-1:0] fuse_pgm_bit,
     input logic fuse_pgm_ack,
-    // verilator lint_on UNUSEDSIGNAL
 
     output logic [CTRL_NUM-1:0] ctrl_done,
     output logic [CTRL_NUM-1:0] ctrl_pass,
@@ -180,7 +177,10 @@ module gmb_hub
     end
   end
 
-  // the fuse controller is not built, so its requests stay idle
+  // the fuse controller is not built, so its requests stay idle and its answers unread
+  logic unused_fuse_answer;
+
+  assign unused_fuse_answer = ^{fuse_rd_ack, fuse_rd_data, fuse_pgm_ack};
   assign fuse_rd_req   = 1'b0;
   assign fuse_rd_addr  = '0;
   assign fuse_pgm_req  = 1'b0;

@@ -335,7 +335,7 @@ package gmb_pkg;
 
   // table lookups
   function automatic int unsigned cfg_rows(gmb_macro_cfg_t cfg);
-    return int'(cfg.depth) >> cfg.col_mux_log2;
+    return 32'(cfg.depth) >> cfg.col_mux_log2;
   endfunction
 
   function automatic int unsigned cfg_col_mux(gmb_macro_cfg_t cfg);
