@@ -43,7 +43,6 @@ module gmb_regs
   localparam int unsigned ERR_BAD_VALUE = 5;
   localparam int unsigned RUN_CFG_W = 15;
   localparam int unsigned ELEM_OP_COUNT_LSB = 5;
-  localparam int unsigned FAIL_WORDS = (DATA_W + REG_DATA_W - 1) / REG_DATA_W;
   localparam int unsigned START_GUARD = 3;
   localparam int unsigned GUARD_W = 2;
   localparam logic [PROG_IDX_W-1:0] PROG_IDX_COUNT = 4'd8;
@@ -66,6 +65,13 @@ module gmb_regs
   logic accept_block;
   logic accept;
   logic [HOST_IDX_W-1:0] grant_index;
+
+  // request arrays padded to the index range, so that every index value names a host
+  logic [(2**HOST_IDX_W)-1:0] host_write_padded;
+  logic [(2**HOST_IDX_W)-1:0][REG_ADDR_W-1:0] host_addr_padded;
+  logic [(2**HOST_IDX_W)-1:0][REG_DATA_W-1:0] host_wdata_padded;
+  logic [(2**HOST_IDX_W)-1:0] host_log_pop_padded;
+  logic [(2**HOST_IDX_W)-1:0][CTRL_IDX_W-1:0] host_log_ctrl_padded;
 
   // execute stage
   logic exec_valid_q;
@@ -117,7 +123,8 @@ module gmb_regs
   gmb_log_t sel_entry;
   gmb_dir_e wdata_dir;
   logic [OP_CNT_W-1:0] wdata_op_count;
-  logic [FAIL_WORDS-1:0][REG_DATA_W-1:0] fail_words;
+  typedef logic [7:0][REG_DATA_W-1:0] fail_words_t;
+  fail_words_t fail_words;
   gmb_run_cfg_t wdata_run_cfg;
   logic [1:0] word2;
   logic [2:0] word3;
@@ -152,11 +159,27 @@ module gmb_regs
   always_ff @(posedge clk) begin
     if (accept) begin
       exec_host_q <= grant_index;
-      exec_write_q <= host_regs_write[grant_index];
-      exec_addr_q <= host_regs_addr[grant_index];
-      exec_wdata_q <= host_regs_wdata[grant_index];
-      exec_log_pop_q <= host_regs_log_pop[grant_index];
-      exec_log_ctrl_q <= host_regs_log_ctrl[grant_index];
+      exec_write_q <= host_write_padded[grant_index];
+      exec_addr_q <= host_addr_padded[grant_index];
+      exec_wdata_q <= host_wdata_padded[grant_index];
+      exec_log_pop_q <= host_log_pop_padded[grant_index];
+      exec_log_ctrl_q <= host_log_ctrl_padded[grant_index];
+    end
+  end
+
+  for (genvar host = 0; host < 2 ** HOST_IDX_W; host++) begin : g_host_pad
+    if (host < HOSTS) begin : g_host
+      assign host_write_padded[host] = host_regs_write[host];
+      assign host_addr_padded[host] = host_regs_addr[host];
+      assign host_wdata_padded[host] = host_regs_wdata[host];
+      assign host_log_pop_padded[host] = host_regs_log_pop[host];
+      assign host_log_ctrl_padded[host] = host_regs_log_ctrl[host];
+    end else begin : g_none
+      assign host_write_padded[host] = 1'b0;
+      assign host_addr_padded[host] = '0;
+      assign host_wdata_padded[host] = '0;
+      assign host_log_pop_padded[host] = 1'b0;
+      assign host_log_ctrl_padded[host] = '0;
     end
   end
 
@@ -167,7 +190,7 @@ module gmb_regs
   assign sel_entry = sel_head.valid ? sel_head.entry : '0;
   assign wdata_dir = gmb_dir_e'(exec_wdata_q[1:0]);
   assign wdata_op_count = exec_wdata_q[ELEM_OP_COUNT_LSB+:OP_CNT_W];
-  assign fail_words = (FAIL_WORDS * REG_DATA_W)'(sel_entry.fail.fail_bits);
+  assign fail_words = fail_words_t'(sel_entry.fail.fail_bits);
   assign wdata_run_cfg = gmb_run_cfg_t'(exec_wdata_q[RUN_CFG_W-1:0]);
   assign word2 = exec_addr_q[3:2];
   assign word3 = exec_addr_q[4:2];
