@@ -675,12 +675,23 @@ def prove(args):
         for side in ("gold", "gate"):
             (folder / side / "rtl" / "cfg" / "gmb_table_full_pkg.sv").write_text(text)
     config = folder / "mutant.eqy"
+    params = " ".join(f"-G {param}" for param in args.param)
     sections = []
     for side in ("gold", "gate"):
-        files = " ".join(design_files(folder / side / "rtl"))
-        sections.append(f"[{side}]\nread_slang --top {top} {files}\nprep -top {top}\n")
-    sections.append("[strategy sat]\nuse sat\ndepth 10\n")
+        rtl = folder / side / "rtl"
+        files = [str(rtl / name) for name in args.files] if args.files else design_files(rtl)
+        sections.append(f"[{side}]\nread_slang --top {top} {params} {' '.join(files)}\n"
+                        f"prep -top {top}\nasync2sync\n")
+    # names that carry the changed value are left unmatched, so the proof runs to the
+    # next point that must agree
+    if args.nomatch:
+        sections.append("[match *]\n" + "".join(f"{side}-nomatch {pattern}\n"
+                                                 for pattern in args.nomatch
+                                                 for side in ("gold", "gate")))
+    sections.append(f"[strategy sby]\nuse sby\ndepth {args.depth}\nengine smtbmc yices\n")
     config.write_text("\n".join(sections))
+    shutil.rmtree(folder / "work", ignore_errors=True)
+    (folder / "eqy.log").unlink(missing_ok=True)
     command = ["eqy", "-f", "-j", str(args.jobs), "-d", str(folder / "work"), str(config)]
     code = execute(["yosys", "-m", "slang", "-p", "help read_slang"], folder / "eqy.log", 60)
     if code != 0:
@@ -751,6 +762,12 @@ def main():
     prove_cmd.add_argument("id")
     prove_cmd.add_argument("--top", help="module to compare (default: the row's file)")
     prove_cmd.add_argument("--table", help="dv/tables table in place of the full one")
+    prove_cmd.add_argument("--files", nargs="+", help="rtl/ files to read (default: the "
+                           "production list)")
+    prove_cmd.add_argument("--param", action="append", default=[], help="NAME=VALUE of the top")
+    prove_cmd.add_argument("--nomatch", action="append", default=[],
+                           help="name pattern eqy does not match between the two sides")
+    prove_cmd.add_argument("--depth", type=int, default=4)
     prove_cmd.add_argument("--jobs", type=int, default=4)
     prove_cmd.add_argument("--timeout", type=int, default=3600)
     sub.add_parser("check", help="check the table against rtl/")

@@ -1,7 +1,7 @@
 # mutant runs, included by the Makefile
 
 # units whose own tests pass; a unit joins when its unit test first passes
-MUTANT_UNITS ?= issue lane diag_log
+MUTANT_UNITS ?= issue lane diag_log access
 MUTANT_JOBS ?= 2
 
 .PHONY: mutants mutants-check
