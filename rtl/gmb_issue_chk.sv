@@ -193,9 +193,20 @@ module gmb_issue_chk
   default disable iff (!rst_n || lane_clear);
   /* verilator lint_on SYNCASYNCNET */
 
-  // outputs hold between run cycles
+  // outputs hold between run cycles; a clear empties the stage over two clk cycles
+  logic lane_clear_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_clear_q <= 1'b0;
+    end else begin
+      lane_clear_q <= lane_clear;
+    end
+  end
+
   a_hold :
-  assert property (!run_en |=> $stable(lane_outputs));
+  assert property (disable iff (!rst_n || lane_clear || lane_clear_q)
+      !run_en |=> $stable(lane_outputs));
 
   // start and end of a lane
   a_prepare_busy :
