@@ -675,7 +675,8 @@ def prove(args):
         for side in ("gold", "gate"):
             (folder / side / "rtl" / "cfg" / "gmb_table_full_pkg.sv").write_text(text)
     config = folder / "mutant.eqy"
-    params = " ".join(f"-G {param}" for param in args.param)
+    params = " ".join([f"-G {param}" for param in args.param]
+                      + [f"--blackboxed-module {module}" for module in args.blackbox])
     sections = []
     for side in ("gold", "gate"):
         rtl = folder / side / "rtl"
@@ -767,6 +768,8 @@ def main():
     prove_cmd.add_argument("--param", action="append", default=[], help="NAME=VALUE of the top")
     prove_cmd.add_argument("--nomatch", action="append", default=[],
                            help="name pattern eqy does not match between the two sides")
+    prove_cmd.add_argument("--blackbox", action="append", default=[],
+                           help="module kept as a black box on both sides")
     prove_cmd.add_argument("--depth", type=int, default=4)
     prove_cmd.add_argument("--jobs", type=int, default=4)
     prove_cmd.add_argument("--timeout", type=int, default=3600)
