@@ -26,16 +26,17 @@ Plan review
      - One run clock enable stops every lane, pause counter and scheduler decision
        together. Entries carry the run cycle of their compare, and each controller writes
        its log in (stamp, macro) order.
-     - stop-and-resume tests with several failing lanes drained at random times, compared
-       entry by entry with the model (``make test``), and the Murphi models
-       ``dv/protocol/fail_path.m`` and ``dv/protocol/lane_pipe.m`` (``make model``)
+     - suite ``log_stop`` (several failing lanes drained at random times, compared entry by
+       entry with the model) and the Murphi models ``dv/protocol/fail_path.m`` and
+       ``dv/protocol/lane_pipe.m`` (``make model``)
    * - With walking backgrounds over several passes, the last reads of a pass reach the
        compare after the walking position has moved on, so a good macro fails at every
        pass boundary.
      - high
      - The tag that follows each operation carries background and walking position, and
        log fields come from the tag.
-     - walking 1 and walking 0 tests over several passes at read latency 1 and 2
+     - suite ``programs`` (walking 1 and walking 0 over several passes on good and faulty
+       macros at read latency 1 and 2)
    * - Soft repair gives spare row 0 to row 10. A retest then needs a spare row for row 40,
        and the analyzer hands out spare row 0 again and calls the macro repairable.
      - high
@@ -54,8 +55,8 @@ Plan review
      - A system side that leaves reset with a request already high acknowledges it with
        ABORTED and does not perform it. Each side waits for the other's level to return
        low after its own reset.
-     - access unit tests with ``rst_n`` in mid-transfer, ``tck`` running and parked, and an
-       access right after each reset
+     - unit bench ``dv/unit/access`` (``rst_n`` in mid-transfer with ``tck`` running and
+       parked, an access right after each reset) and suite ``resets``
    * - With transparent reads running ahead of writes, a coupling fault from word p to
        word p + 1 is excited after the victim was read and then overwritten.
      - high
@@ -108,7 +109,8 @@ Second review
      - high
      - Slots, merges, credits, FIFO pops and log writes move on every ``clk`` cycle. Only
        issue, compare and FIFO pushes wait for run cycles.
-     - stop-and-resume test with two lanes failing on every read and a small log
+     - suite ``review``, test ``dense_fails_fill_lane_fifos`` (two lanes failing on every
+       r0 read with a log of four entries, compared entry by entry with the model)
    * - A reset of the test logic alone in the safety build restarts the power-up test and
        overwrites memories whose owners are running.
      - high
@@ -127,7 +129,8 @@ Second review
      - high
      - A selected macro is stalled from the start of the run (pending included) until its
        own test has finished. For the power-up run the stall holds from reset.
-     - software runs: functional traffic test during a run; power-up: not built yet
+     - software runs: suite ``review``, test ``pending_macros_stalled_from_start``, and
+       suite ``functional``; power-up: not built yet
    * - A functional reset in the middle of an online window resets the window buffer and
        leaves complemented words in the memory.
      - high
