@@ -181,10 +181,10 @@ module gmb_hub
   logic unused_fuse_answer;
 
   assign unused_fuse_answer = ^{fuse_rd_ack, fuse_rd_data, fuse_pgm_ack};
-  assign fuse_rd_req   = 1'b0;
-  assign fuse_rd_addr  = '0;
-  assign fuse_pgm_req  = 1'b0;
+  assign fuse_rd_req = 1'b0;
+  assign fuse_rd_addr = '0;
+  assign fuse_pgm_req = 1'b0;
   assign fuse_pgm_addr = '0;
-  assign fuse_pgm_bit  = '0;
+  assign fuse_pgm_bit = '0;
 
 endmodule

@@ -205,8 +205,9 @@ module gmb_issue_chk
   end
 
   a_hold :
-  assert property (disable iff (!rst_n || lane_clear || lane_clear_q)
-      !run_en |=> $stable(lane_outputs));
+  assert property (disable iff (!rst_n || lane_clear || lane_clear_q) !run_en |=> $stable(
+      lane_outputs
+  ));
 
   // start and end of a lane
   a_prepare_busy :

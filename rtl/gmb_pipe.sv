@@ -1,5 +1,5 @@
 module gmb_pipe #(
-    parameter int unsigned WIDTH = 1,
+    parameter int unsigned WIDTH  = 1,
     parameter int unsigned STAGES = 1
 ) (
     input logic clk,

@@ -297,40 +297,75 @@ package gmb_pkg;
   localparam int unsigned LOG_HEAD_WORDS = 8;
 
   // built-in programs
-  localparam gmb_elem_t ELEM_EITHER_W0 = '{arg: 24'h000002, op_count: 3'd1, reserved: '0, dir: DIR_EITHER};
-  localparam gmb_elem_t ELEM_UP_W0 = '{arg: 24'h000002, op_count: 3'd1, reserved: '0, dir: DIR_UP};
-  localparam gmb_elem_t ELEM_UP_R0_W1 = '{arg: 24'h00000C, op_count: 3'd2, reserved: '0, dir: DIR_UP};
-  localparam gmb_elem_t ELEM_UP_R1_W0 = '{arg: 24'h000009, op_count: 3'd2, reserved: '0, dir: DIR_UP};
-  localparam gmb_elem_t ELEM_DOWN_R0_W1 = '{arg: 24'h00000C, op_count: 3'd2, reserved: '0, dir: DIR_DOWN};
-  localparam gmb_elem_t ELEM_DOWN_R1_W0 = '{arg: 24'h000009, op_count: 3'd2, reserved: '0, dir: DIR_DOWN};
-  localparam gmb_elem_t ELEM_EITHER_R0 = '{arg: 24'h000000, op_count: 3'd1, reserved: '0, dir: DIR_EITHER};
+  localparam gmb_elem_t ELEM_EITHER_W0 = '{
+      arg: 24'h000002,
+      op_count: 3'd1,
+      reserved: '0,
+      dir: DIR_EITHER
+  };
+  localparam gmb_elem_t ELEM_UP_W0 = '{
+      arg: 24'h000002,
+      op_count: 3'd1,
+      reserved: '0,
+      dir: DIR_UP
+  };
+  localparam gmb_elem_t ELEM_UP_R0_W1 = '{
+      arg: 24'h00000C,
+      op_count: 3'd2,
+      reserved: '0,
+      dir: DIR_UP
+  };
+  localparam gmb_elem_t ELEM_UP_R1_W0 = '{
+      arg: 24'h000009,
+      op_count: 3'd2,
+      reserved: '0,
+      dir: DIR_UP
+  };
+  localparam gmb_elem_t ELEM_DOWN_R0_W1 = '{
+      arg: 24'h00000C,
+      op_count: 3'd2,
+      reserved: '0,
+      dir: DIR_DOWN
+  };
+  localparam gmb_elem_t ELEM_DOWN_R1_W0 = '{
+      arg: 24'h000009,
+      op_count: 3'd2,
+      reserved: '0,
+      dir: DIR_DOWN
+  };
+  localparam gmb_elem_t ELEM_EITHER_R0 = '{
+      arg: 24'h000000,
+      op_count: 3'd1,
+      reserved: '0,
+      dir: DIR_EITHER
+  };
 
   localparam gmb_prog_t PROG_MARCH_CM = '{
-    elem_count: 4'd6,
-    elems: '{
-      gmb_elem_t'('0),
-      gmb_elem_t'('0),
-      ELEM_EITHER_R0,
-      ELEM_DOWN_R1_W0,
-      ELEM_DOWN_R0_W1,
-      ELEM_UP_R1_W0,
-      ELEM_UP_R0_W1,
-      ELEM_EITHER_W0
-    }
+      elem_count: 4'd6,
+      elems: '{
+          gmb_elem_t'('0),
+          gmb_elem_t'('0),
+          ELEM_EITHER_R0,
+          ELEM_DOWN_R1_W0,
+          ELEM_DOWN_R0_W1,
+          ELEM_UP_R1_W0,
+          ELEM_UP_R0_W1,
+          ELEM_EITHER_W0
+      }
   };
 
   localparam gmb_prog_t PROG_MARCH_X = '{
-    elem_count: 4'd3,
-    elems: '{
-      gmb_elem_t'('0),
-      gmb_elem_t'('0),
-      gmb_elem_t'('0),
-      gmb_elem_t'('0),
-      gmb_elem_t'('0),
-      ELEM_UP_R1_W0,
-      ELEM_UP_R0_W1,
-      ELEM_UP_W0
-    }
+      elem_count: 4'd3,
+      elems: '{
+          gmb_elem_t'('0),
+          gmb_elem_t'('0),
+          gmb_elem_t'('0),
+          gmb_elem_t'('0),
+          gmb_elem_t'('0),
+          ELEM_UP_R1_W0,
+          ELEM_UP_R0_W1,
+          ELEM_UP_W0
+      }
   };
 
   // table lookups

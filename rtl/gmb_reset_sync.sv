@@ -1,8 +1,8 @@
 module gmb_reset_sync #(
     parameter int unsigned STAGES = 2
 ) (
-    input logic clk,
-    input logic rst_n,
+    input  logic clk,
+    input  logic rst_n,
     output logic sync_rst_n
 );
 

@@ -95,7 +95,7 @@ module gmb_top_prod
     gmb_repair_t wrap_mem_repair;
 
     gmb_pipe #(
-        .WIDTH($bits(gmb_link_down_t)),
+        .WIDTH ($bits(gmb_link_down_t)),
         .STAGES(LINK_STAGES)
     ) u_down_pipe (
         .clk(clk),
@@ -105,7 +105,7 @@ module gmb_top_prod
     );
 
     gmb_pipe #(
-        .WIDTH($bits(gmb_link_up_t)),
+        .WIDTH ($bits(gmb_link_up_t)),
         .STAGES(LINK_STAGES)
     ) u_up_pipe (
         .clk(clk),
@@ -140,9 +140,9 @@ module gmb_top_prod
         .mem_repair(wrap_mem_repair)
     );
 
-    assign mem_spare_row_en[macro] = wrap_mem_repair.row_en;
+    assign mem_spare_row_en[macro]   = wrap_mem_repair.row_en;
     assign mem_spare_row_addr[macro] = wrap_mem_repair.row_addr;
-    assign mem_spare_col_en[macro] = wrap_mem_repair.col_en;
+    assign mem_spare_col_en[macro]   = wrap_mem_repair.col_en;
     assign mem_spare_col_addr[macro] = wrap_mem_repair.col_addr;
   end
 
