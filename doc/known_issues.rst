@@ -23,3 +23,57 @@ Features not built yet
    * - Power-up start rank
      - The table generator numbers the rank in table order. The rank computed by
        simulating the start rule comes with the power-up run.
+   * - Synthesis, layout and equivalence targets (``make synth``, ``make pnr``)
+     - Not written. ``syn/`` holds no constraints or layout settings yet.
+
+Failing tests
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Reason
+   * - suite ``repair_stall``, test ``func_rst_n_stall``
+     - ``func_stall`` stays low while ``func_rst_n[c]`` is asserted. The specification
+       raises it until the repair is loaded again, and the repair chain that loads it is
+       not built. The suite is flagged as a known issue in ``dv/tests/suites.yaml``.
+
+Missed targets and weaknesses
+-----------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Reason and state
+   * - 425 MHz at the ASAP7 slow corner
+     - Not measured for the whole design. Trial syntheses of one issue stage with its data
+       generator and of one controller with 16 lanes met 2,353 ps with 35 ps and 6 ps of
+       estimated slack when optimised for area. These were not kept as make targets.
+   * - CI time
+     - ``make test`` takes longer than the ten minutes CI aims at. The full-table suite and
+       the register accesses through the TAP dominate (a ``REG_ACCESS`` scan at 50 MHz
+       ``tck`` costs several hundred ``clk`` cycles of simulation).
+   * - TAP master of the top-level suites
+     - The suites drive the TAP with their own bit-banging master instead of
+       cocotbext-jtag, because that driver reseeds Python's global random generator, owns
+       ``tck`` as a gated clock and cannot choose ``GO`` or ``POP`` from bits already
+       captured. cocotbext-jtag drives the TAP in the access unit bench.
+   * - Verilator and coverage
+     - The top-level testbench was not run under Verilator. Its build of the top did not
+       finish in 28 minutes, and a two-state simulator cannot hold the unknown memory
+       contents that the fault tests rely on. Line and branch coverage is not collected.
+   * - ABORTED at the TDR
+     - The ABORTED answer of a stale request after ``rst_n`` is checked on the bridge's own
+       signals in the access unit bench, not through a TDR capture.
+   * - Clock-domain crossing constraints
+     - The bridge's request bus (about 50 bits) and response bus (about 296 bits) cross as
+       held buses and need a maximum delay of one period of the faster clock. The
+       constraint is not written.
+   * - Fail FIFO margin
+     - A fail FIFO reports low from two entries at every link depth, so a lane whose fails
+       come faster than one per few cycles stops the run clock often. The log and the run
+       cycle count are unchanged, only the ``clk`` time grows.
