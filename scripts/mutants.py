@@ -489,12 +489,17 @@ def draw(args):
 
 # run
 
+def same_text(text, old):
+    # the formatter may realign a line, which does not make it another line
+    return " ".join(text.split()) == " ".join(old.split())
+
+
 def locate(row, lines):
     """Index of the row's line: its own number, or the one line that still holds its text."""
     index = int(row["line"]) - 1
-    if index < len(lines) and lines[index].strip() == row["old"]:
+    if index < len(lines) and same_text(lines[index], row["old"]):
         return index
-    found = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
+    found = [number for number, text in enumerate(lines) if same_text(text, row["old"])]
     return found[0] if len(found) == 1 else None
 
 
