@@ -492,7 +492,8 @@ class Runner:
     def run(self, suites, with_model, units=()):
         tasks = [("model", None)] if with_model else []
         tasks += [("unit", unit) for unit in units]
-        tasks += [("suite", suite) for suite in suites]
+        # longest first, so that the longest suite does not start last
+        tasks += [("suite", suite) for suite in sorted(suites, key=lambda s: -s.timeout)]
         workers = max(1, min(self.jobs, len(tasks)))
         self.threads = max(1, self.jobs // workers)
         started = time.monotonic()
