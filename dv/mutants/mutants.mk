@@ -1,8 +1,8 @@
 # mutant runs, included by the Makefile
 
 # units whose own tests pass; a unit joins when its unit test first passes
-MUTANT_UNITS ?= issue lane diag_log access
-MUTANT_JOBS ?= 2
+MUTANT_UNITS ?= issue lane diag_log access scheduler infra
+MUTANT_JOBS ?= 3
 
 .PHONY: mutants mutants-check
 
