@@ -144,3 +144,36 @@ Second review
        row a free spare column. The macro is unrepairable only when no free spare covers
        it (specification rule).
      - not built yet (repair)
+
+Review of the run protocol
+--------------------------
+
+The run protocol as built (stamps at the compare, credits and marks on the link, merges on
+every ``clk`` cycle, the stop rule, weight returns and abort) was reviewed later by working
+cases through the specification and the internal unit contract and confirming them in a
+small bench of the real scheduler, controllers and wrappers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 30 22
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - ABORT, then START within about 2L ``clk`` cycles (possible when ``clk`` is far slower
+       than ``tck``, and through the APB port of the safety build). Fail words that the
+       wrappers sent before they saw the abort land in the new run's slots and are logged
+       as the new run's entries, and their credits lift a wrapper's credit count above two,
+       which can wrap it to zero and hang the run or repeat an entry.
+     - high
+     - After an abort the scheduler holds the run active and the controllers clearing
+       their slots for 2L + 4 ``clk`` cycles, so stale words are dropped and no credit is
+       returned for them. START in that time is refused with ``RUN_ACTIVE``.
+     - a directed run of the scheduler, controllers and wrappers with START three
+       ``clk`` cycles after ABORT at several points of a failing element, kept outside the
+       repository. Through the TAP the bridge handshake alone puts more than 2L ``clk``
+       cycles between two accesses, so suite ``run_control``, test
+       ``start_right_after_abort`` (``tck`` far faster than ``clk``) restarts as early as
+       the TAP allows but does not reach the window. A committed test that reaches it
+       comes with the APB port.

@@ -437,9 +437,12 @@ logged a fail. ``RUN_STATUS.ACTIVE`` falls once every controller is done.
 ``MACRO_DONE`` and ``MACRO_FAIL`` give go/no-go per macro.
 
 ``RUN_CTRL.ABORT`` ends an active run. Lanes stop issuing within a few cycles, fail
-entries not yet in a log may be dropped, every macro leaves test mode, every
-``ctrl_done`` rises, ``ctrl_pass`` stays low for every controller that had a selected macro,
-and ``RUN_STATUS.ABORTED`` reads 1 until the next START.
+entries not yet in a log are dropped, every macro leaves test mode, every ``ctrl_done``
+rises, ``ctrl_pass`` stays low for every controller that had a selected macro that was not
+yet done, and ``RUN_STATUS.ABORTED`` reads 1 until the next START. ``RUN_STATUS.ACTIVE``
+stays 1 for 2L + 4 ``clk`` cycles after the abort, while fail entries of the aborted run
+that are still on the links are dropped, so a START in that time is refused with
+``RUN_ACTIVE``. Entries that reached a log before the abort stay in it.
 
 Registers
 ---------

@@ -77,3 +77,7 @@ Missed targets and weaknesses
      - A fail FIFO reports low from two entries at every link depth, so a lane whose fails
        come faster than one per few cycles stops the run clock often. The log and the run
        cycle count are unchanged, only the ``clk`` time grows.
+   * - Restart within 2L ``clk`` cycles of an ABORT
+     - Fixed in the scheduler, and checked by a directed run kept outside the repository.
+       No committed test reaches the window, because the TAP cannot place two accesses
+       that close. It will be tested through the APB port of the safety build.

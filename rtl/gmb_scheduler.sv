@@ -32,6 +32,12 @@ module gmb_scheduler
 );
 
   localparam int unsigned RETURN_DELAY = 2 * LINK_STAGES + 2;
+
+  // An abort holds the run active and the controllers clearing their slots until every
+  // fail word sent before the wrappers saw it has arrived, so that neither an entry nor a
+  // credit of the aborted run reaches the next one.
+  localparam int unsigned ABORT_WAIT = 2 * LINK_STAGES + 4;
+  localparam int unsigned ABORT_WAIT_W = $clog2(ABORT_WAIT + 1);
   localparam int unsigned RETURN_W = 4;
   localparam int unsigned AGE_READY = 2;
 
@@ -107,6 +113,7 @@ module gmb_scheduler
   logic [CTRL_NUM-1:0] ctrl_pass_q;
   logic stopped_q;
   logic abort_q;
+  logic [ABORT_WAIT_W-1:0] abort_wait_q;
 
   // start decision pipeline
   logic [1:0] decision_age_q;
@@ -183,7 +190,7 @@ module gmb_scheduler
         end
       end
       RUN_DRAIN: begin
-        if (&ctrl_done_q) begin
+        if (&ctrl_done_q && (abort_wait_q == '0)) begin
           state_d = RUN_IDLE;
         end
       end
@@ -199,6 +206,17 @@ module gmb_scheduler
       state_q <= RUN_IDLE;
     end else begin
       state_q <= state_d;
+    end
+  end
+
+  // abort drain
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_wait_q <= '0;
+    end else if (cmd_abort && (state_q != RUN_IDLE)) begin
+      abort_wait_q <= ABORT_WAIT_W'(ABORT_WAIT);
+    end else if (abort_wait_q != '0) begin
+      abort_wait_q <= abort_wait_q - 1'b1;
     end
   end
 
@@ -429,7 +447,7 @@ module gmb_scheduler
   assign sched_ctrl_run_clear = (state_q == RUN_CLEAR);
   assign sched_ctrl_algo = algo_q;
   assign sched_ctrl_settings = settings_q;
-  assign sched_ctrl_abort = abort_q;
+  assign sched_ctrl_abort = abort_q || (abort_wait_q != '0);
 
   assign sched_hub_ctrl_done = ctrl_done_q;
   assign sched_hub_ctrl_pass = ctrl_pass_q;

@@ -90,3 +90,42 @@ async def abort(dut):
     # the next run clears ABORTED and runs as predicted
     await bench.run_and_check(RunSettings(algo=1, bg=3, select=frozenset({0, 1, 2})), method="regs")
     bench.finish()
+
+
+@cocotb.test()
+async def start_right_after_abort(dut):
+    """With tck far faster than clk, a START can follow an ABORT within a few clk while fail
+    words of the aborted run are still on the link. None of them, and none of their credits,
+    may reach the next run: its log must end with exactly the model's entries, and it must
+    finish. START is retried while it is refused with RUN_ACTIVE."""
+    bench = Bench(dut, TABLE, watchdog_cycles=1_500_000, tck_period_ps=300)
+    await bench.start()
+    macro = 0
+    ctrl = bench.table[macro]["ctrl"]
+    order = bench.addresses(macro)
+    faults = {macro: [Fault(FaultKind.STUCK, order[p], 0, value=1) for p in range(8)]}
+    settings = RunSettings(algo=0, bg=0, select=frozenset({macro}))
+    prediction = bench.predict(settings, faults)
+    expected = prediction.logs[ctrl]
+
+    for delay in range(236, 300, 4):
+        await bench.prepare(settings, faults)
+        await bench.start_run()
+        await bench.clk_cycles(delay)
+        await bench.reg.write(Reg.RUN_CTRL, 2)
+        refused = 0
+        while True:
+            status, _ = await bench.reg.access(Reg.RUN_CTRL, True, 1)
+            if status == RegStatus.READY:
+                break
+            refused += 1
+            await bench.reg.write(Reg.ERR, 0xFF)
+            assert refused < 1000, "START refused for too long after ABORT"
+        await bench.wait_done(max_cycles=200_000)
+        seen = await bench.drain.drain_tdr(ctrl)
+        bench.log.info("abort %d clk after START, START refused %d times, %d entries in the log",
+                       delay, refused, len(seen))
+        bench.scoreboard.compare_log(ctrl, seen[max(0, len(seen) - len(expected)):], expected)
+        bench.scoreboard.check_equal("RUN_CYCLES after the restart", await bench.reg.read(Reg.RUN_CYCLES),
+                                     prediction.run_cycles)
+    bench.finish()
