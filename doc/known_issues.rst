@@ -54,9 +54,10 @@ Missed targets and weaknesses
        generator and of one controller with 16 lanes met 2,353 ps with 35 ps and 6 ps of
        estimated slack when optimised for area. These were not kept as make targets.
    * - CI time
-     - ``make test`` takes longer than the ten minutes CI aims at. The full-table suite and
-       the register accesses through the TAP dominate (a ``REG_ACCESS`` scan at 50 MHz
-       ``tck`` costs several hundred ``clk`` cycles of simulation).
+     - ``make test`` takes longer than the ten minutes CI aims at: 865 s on eight cores in
+       the last ``.ci/run``, before ``make mutants``. The full-table suite and the register
+       accesses through the TAP dominate (a ``REG_ACCESS`` scan at 50 MHz ``tck`` costs
+       several hundred ``clk`` cycles of simulation).
    * - TAP master of the top-level suites
      - The suites drive the TAP with their own bit-banging master instead of
        cocotbext-jtag, because that driver reseeds Python's global random generator, owns
