@@ -633,9 +633,9 @@ def run(args):
         state, seconds = baseline[row["test"]]
         if state != "survived":
             return row, f"not run, {row['test']} does not pass on rtl/"
-        # other jobs share the machine, so a mutant gets ten times the clean run, at least
+        # other jobs share the machine, so a mutant gets twenty times the clean run, at least
         # five minutes, before a time-out is called
-        limit = max(300, int(10 * seconds))
+        limit = max(300, int(20 * seconds))
         verdict, _ = run_one(row, row["test"], BUILD / f"m{row['id']}", limit, args.timeout)
         return row, verdict
 

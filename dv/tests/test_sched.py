@@ -14,7 +14,7 @@ ALL = frozenset(range(7))
 
 
 async def bring_up(dut):
-    bench = Bench(dut, TABLE, watchdog_cycles=800_000, tck_period_ps=21700, tap_pause_rate=0.05)
+    bench = Bench(dut, TABLE, watchdog_cycles=500_000, tck_period_ps=21700, tap_pause_rate=0.05)
     await bench.start()
     return bench
 
