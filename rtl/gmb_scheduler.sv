@@ -128,6 +128,7 @@ module gmb_scheduler
 
   logic cmd_start;
   logic cmd_abort;
+  logic abort_take;
   logic stop_seen;
   macro_vec_t fifo_low_seen;
   macro_vec_t finish_seen;
@@ -165,9 +166,10 @@ module gmb_scheduler
     end
   end
 
-  assign stop_seen = |fifo_low_seen;
-  assign cmd_start = access_sched_cmd.start && !access_sched_cmd.run_abort;
-  assign cmd_abort = access_sched_cmd.run_abort;
+  assign stop_seen  = |fifo_low_seen;
+  assign cmd_start  = access_sched_cmd.start && !access_sched_cmd.run_abort;
+  assign cmd_abort  = access_sched_cmd.run_abort;
+  assign abort_take = cmd_abort && (state_q != RUN_IDLE);
 
   // run state
   always_comb begin
@@ -196,7 +198,7 @@ module gmb_scheduler
       end
       default:   state_d = RUN_IDLE;
     endcase
-    if (cmd_abort && (state_q != RUN_IDLE)) begin
+    if (abort_take) begin
       state_d = RUN_DRAIN;
     end
   end
@@ -213,7 +215,7 @@ module gmb_scheduler
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       abort_wait_q <= '0;
-    end else if (cmd_abort && (state_q != RUN_IDLE)) begin
+    end else if (abort_take) begin
       abort_wait_q <= ABORT_WAIT_W'(ABORT_WAIT);
     end else if (abort_wait_q != '0) begin
       abort_wait_q <= abort_wait_q - 1'b1;
@@ -410,13 +412,13 @@ module gmb_scheduler
     end else begin
       drained_q <= ctrl_sched_drained;
       stopped_q <= (state_q == RUN_CYCLE) && stop_seen;
-      abort_q   <= cmd_abort && (state_q != RUN_IDLE);
+      abort_q   <= abort_take;
       if (state_q == RUN_CLEAR) begin
         macro_fail_q <= '0;
         ctrl_done_q <= '0;
         ctrl_pass_q <= '0;
         aborted_q <= 1'b0;
-      end else if (cmd_abort && (state_q != RUN_IDLE)) begin
+      end else if (abort_take) begin
         aborted_q   <= 1'b1;
         ctrl_done_q <= '1;
         for (int unsigned ctrl = 0; ctrl < CTRL_NUM; ctrl++) begin
