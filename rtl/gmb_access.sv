@@ -5,7 +5,8 @@ module gmb_access
     parameter int unsigned LOG_DEPTH = 64,
     parameter int unsigned LINK_STAGES = 1,
     parameter logic [BUDGET_W-1:0] BUDGET_RESET = 16'hFFFF,
-    parameter logic [31:0] IDCODE = IDCODE_DEFAULT
+    parameter logic [31:0] IDCODE = IDCODE_DEFAULT,
+    parameter bit SAFETY = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -22,8 +23,35 @@ module gmb_access
     output logic [PROG_IDX_W-1:0] access_ctrl_prog_sel_index,
     input logic [PROG_WORD_W-1:0] ctrl_access_prog_rdata,
     output logic [CTRL_NUM-1:0] access_ctrl_log_pop,
-    input gmb_log_head_t [CTRL_NUM-1:0] ctrl_access_log_head
+    input gmb_log_head_t [CTRL_NUM-1:0] ctrl_access_log_head,
+
+    input logic psel,
+    input logic penable,
+    input logic pwrite,
+    input logic [REG_ADDR_W-1:0] paddr,
+    input logic [REG_DATA_W-1:0] pwdata,
+    input logic [3:0] pstrb,
+    input logic [2:0] pprot,
+    output logic pready,
+    output logic [REG_DATA_W-1:0] prdata,
+    output logic pslverr,
+
+    output logic [MACRO_IDX_W-1:0] access_hub_repair_sel,
+    input gmb_repair_view_t hub_access_repair_view,
+    input logic [MACRO_MAX-1:0] hub_access_unrepairable,
+    output gmb_fuse_cmd_e access_fuse_cmd,
+    input gmb_fuse_status_t fuse_access_status,
+    output gmb_online_cfg_t access_online_cfg,
+    output logic [CTRL_NUM-1:0] access_safety_clear,
+    output logic [CTRL_IDX_W-1:0] access_hub_fault_sel,
+    input gmb_fault_rec_t hub_access_fault,
+    input gmb_safety_status_t hub_access_safety,
+    output logic [CTRL_IDX_W-1:0] access_hub_online_sel,
+    input gmb_online_status_t hub_access_online
 );
+
+  localparam int unsigned HOSTS = SAFETY ? 2 : 1;
+  localparam int unsigned BRIDGE_HOST = HOSTS - 1;
 
   localparam int unsigned IDCODE_W = 32;
   localparam int unsigned STATUS_W = 32;
@@ -285,27 +313,88 @@ module gmb_access
       .access_bridge_snapshot(access_bridge_snapshot)
   );
 
-  // register block, the bridge is its only requester in this build
+  // register block; the APB port, where built, is requester 0 and the bridge the last
+  logic [HOSTS-1:0] host_regs_valid;
+  logic [HOSTS-1:0] regs_host_ready;
+  logic [HOSTS-1:0] host_regs_write;
+  logic [HOSTS-1:0][REG_ADDR_W-1:0] host_regs_addr;
+  logic [HOSTS-1:0][REG_DATA_W-1:0] host_regs_wdata;
+  logic [HOSTS-1:0] host_regs_log_pop;
+  logic [HOSTS-1:0][CTRL_IDX_W-1:0] host_regs_log_ctrl;
+  logic [HOSTS-1:0] host_regs_strb_bad;
+  logic [HOSTS-1:0] regs_host_rsp_valid;
+  logic regs_host_rsp_error;
+  logic [REG_DATA_W-1:0] regs_host_rsp_rdata;
+
+  assign host_regs_valid[BRIDGE_HOST] = bridge_regs_valid;
+  assign host_regs_write[BRIDGE_HOST] = bridge_regs_write;
+  assign host_regs_addr[BRIDGE_HOST] = bridge_regs_addr;
+  assign host_regs_wdata[BRIDGE_HOST] = bridge_regs_wdata;
+  assign host_regs_log_pop[BRIDGE_HOST] = bridge_regs_log_pop;
+  assign host_regs_log_ctrl[BRIDGE_HOST] = bridge_regs_log_ctrl;
+  assign host_regs_strb_bad[BRIDGE_HOST] = 1'b0;
+  assign regs_bridge_ready = regs_host_ready[BRIDGE_HOST];
+  assign regs_bridge_rsp_valid = regs_host_rsp_valid[BRIDGE_HOST];
+  assign regs_bridge_rsp_error = regs_host_rsp_error;
+  assign regs_bridge_rsp_rdata = regs_host_rsp_rdata;
+
+  if (SAFETY) begin : g_apb
+    gmb_apb u_apb (
+        .clk(clk),
+        .rst_n(rst_n),
+        .psel(psel),
+        .penable(penable),
+        .pwrite(pwrite),
+        .paddr(paddr),
+        .pwdata(pwdata),
+        .pstrb(pstrb),
+        .pprot(pprot),
+        .pready(pready),
+        .prdata(prdata),
+        .pslverr(pslverr),
+        .apb_regs_valid(host_regs_valid[0]),
+        .regs_apb_ready(regs_host_ready[0]),
+        .apb_regs_write(host_regs_write[0]),
+        .apb_regs_addr(host_regs_addr[0]),
+        .apb_regs_wdata(host_regs_wdata[0]),
+        .apb_regs_strb_bad(host_regs_strb_bad[0]),
+        .regs_apb_rsp_valid(regs_host_rsp_valid[0]),
+        .regs_apb_rsp_error(regs_host_rsp_error),
+        .regs_apb_rsp_rdata(regs_host_rsp_rdata)
+    );
+
+    assign host_regs_log_pop[0]  = 1'b0;
+    assign host_regs_log_ctrl[0] = '0;
+  end else begin : g_no_apb
+    logic unused_apb;
+
+    assign unused_apb = ^{psel, penable, pwrite, paddr, pwdata, pstrb, pprot};
+    assign pready = 1'b0;
+    assign prdata = '0;
+    assign pslverr = 1'b0;
+  end
+
   gmb_regs #(
       .NUM_MACROS(NUM_MACROS),
       .LOG_DEPTH(LOG_DEPTH),
       .LINK_STAGES(LINK_STAGES),
       .BUDGET_RESET(BUDGET_RESET),
-      .SAFETY_BUILD(1'b0),
-      .HOSTS(1)
+      .SAFETY_BUILD(SAFETY),
+      .HOSTS(HOSTS)
   ) u_regs (
       .clk(clk),
       .rst_n(rst_n),
-      .host_regs_valid(bridge_regs_valid),
-      .regs_host_ready(regs_bridge_ready),
-      .host_regs_write(bridge_regs_write),
-      .host_regs_addr(bridge_regs_addr),
-      .host_regs_wdata(bridge_regs_wdata),
-      .host_regs_log_pop(bridge_regs_log_pop),
-      .host_regs_log_ctrl(bridge_regs_log_ctrl),
-      .regs_host_rsp_valid(regs_bridge_rsp_valid),
-      .regs_host_rsp_error(regs_bridge_rsp_error),
-      .regs_host_rsp_rdata(regs_bridge_rsp_rdata),
+      .host_regs_valid(host_regs_valid),
+      .regs_host_ready(regs_host_ready),
+      .host_regs_write(host_regs_write),
+      .host_regs_addr(host_regs_addr),
+      .host_regs_wdata(host_regs_wdata),
+      .host_regs_log_pop(host_regs_log_pop),
+      .host_regs_log_ctrl(host_regs_log_ctrl),
+      .host_regs_strb_bad(host_regs_strb_bad),
+      .regs_host_rsp_valid(regs_host_rsp_valid),
+      .regs_host_rsp_error(regs_host_rsp_error),
+      .regs_host_rsp_rdata(regs_host_rsp_rdata),
       .regs_sched_cmd(access_sched_cmd),
       .sched_regs_status(sched_access_status),
       .regs_ctrl_prog_wr(access_ctrl_prog_wr),
@@ -313,7 +402,19 @@ module gmb_access
       .regs_ctrl_prog_sel_index(access_ctrl_prog_sel_index),
       .ctrl_regs_prog_rdata(ctrl_access_prog_rdata),
       .regs_ctrl_log_pop(access_ctrl_log_pop),
-      .ctrl_regs_log_head(ctrl_access_log_head)
+      .ctrl_regs_log_head(ctrl_access_log_head),
+      .regs_hub_repair_sel(access_hub_repair_sel),
+      .hub_regs_repair_view(hub_access_repair_view),
+      .hub_regs_unrepairable(hub_access_unrepairable),
+      .regs_fuse_cmd(access_fuse_cmd),
+      .fuse_regs_status(fuse_access_status),
+      .regs_online_cfg(access_online_cfg),
+      .regs_safety_clear(access_safety_clear),
+      .regs_hub_fault_sel(access_hub_fault_sel),
+      .hub_regs_fault(hub_access_fault),
+      .hub_regs_safety(hub_access_safety),
+      .regs_hub_online_sel(access_hub_online_sel),
+      .hub_regs_online(hub_access_online)
   );
 
 endmodule

@@ -1,10 +1,16 @@
 module gmb_collar
   import gmb_pkg::*;
 #(
-    parameter gmb_macro_cfg_t CFG = '0
+    parameter gmb_macro_cfg_t CFG = '0,
+    parameter bit SAFETY = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
+    input logic win_rst_n,
+
+    input logic wrap_collar_hold,
+    input gmb_win_down_t win_collar,
+    output gmb_win_up_t collar_win,
 
     input  logic wrap_collar_run_en,
     input  logic wrap_collar_run_clear,
@@ -79,7 +85,13 @@ module gmb_collar
   end
 
   assign collar_wrap_test_mode = test_mode_q;
-  assign func_stall = test_mode_q;
+  assign func_stall = test_mode_q | wrap_collar_hold;
+
+  // online window path, built by the online engine work
+  logic unused_win;
+
+  assign unused_win = ^{win_rst_n, win_collar};
+  assign collar_win = '0;
 
   // Test port. An operation issued in run cycle i is held here and reaches the macro in
   // the next run cycle, so the macro sees test operations only in run cycles.

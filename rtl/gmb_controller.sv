@@ -27,7 +27,9 @@ module gmb_controller
     input logic [PROG_IDX_W-1:0] access_ctrl_prog_sel_index,
     output logic [PROG_WORD_W-1:0] ctrl_access_prog_rdata,
     input logic access_ctrl_log_pop,
-    output gmb_log_head_t ctrl_access_log_head
+    output gmb_log_head_t ctrl_access_log_head,
+    output logic ctrl_hub_log_write,
+    output gmb_log_t ctrl_hub_log_entry
 );
 
   typedef logic [LANES_PER_CTRL-1:0][MACRO_IDX_W-1:0] lane_macro_t;
@@ -231,7 +233,9 @@ module gmb_controller
       .log_wrap_fail_credit(log_wrap_fail_credit),
       .log_sched_drained(ctrl_sched_drained),
       .access_log_pop(access_ctrl_log_pop),
-      .log_access_head(ctrl_access_log_head)
+      .log_access_head(ctrl_access_log_head),
+      .log_hub_write(ctrl_hub_log_write),
+      .log_hub_entry(ctrl_hub_log_entry)
   );
 
 endmodule

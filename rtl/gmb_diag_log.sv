@@ -18,7 +18,9 @@ module gmb_diag_log
     output logic [LANES_PER_CTRL-1:0] log_wrap_fail_credit,
     output logic log_sched_drained,
     input logic access_log_pop,
-    output gmb_log_head_t log_access_head
+    output gmb_log_head_t log_access_head,
+    output logic log_hub_write,
+    output gmb_log_t log_hub_entry
 );
 
   localparam int unsigned GROUP_LANES = 4;
@@ -211,6 +213,9 @@ module gmb_diag_log
   always_comb begin
     log_sched_drained = !merge_fifo_write_q && (&slot_drained);
   end
+
+  assign log_hub_write = merge_fifo_write_q;
+  assign log_hub_entry = merge_fifo_entry_q;
 
   // log fifo
   gmb_log_fifo #(

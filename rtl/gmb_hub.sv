@@ -6,13 +6,15 @@ module gmb_hub
     parameter int unsigned LINK_STAGES = 1,
     parameter int unsigned LOG_DEPTH = 64,
     parameter logic [BUDGET_W-1:0] BUDGET_RESET = 16'hFFFF,
-    parameter logic [31:0] IDCODE = IDCODE_DEFAULT
+    parameter logic [31:0] IDCODE = IDCODE_DEFAULT,
+    parameter bit SAFETY = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
     input logic [CTRL_NUM-1:0] func_rst_n,
     output logic hub_rst_n,
     output logic [CTRL_NUM-1:0] hub_func_rst_n,
+    output logic [CTRL_NUM-1:0] hub_win_rst_n,
 
     input  logic tck,
     input  logic tms,
@@ -20,6 +22,17 @@ module gmb_hub
     input  logic trst_n,
     output logic tdo,
     output logic tdo_en,
+
+    input logic psel,
+    input logic penable,
+    input logic pwrite,
+    input logic [REG_ADDR_W-1:0] paddr,
+    input logic [REG_DATA_W-1:0] pwdata,
+    input logic [3:0] pstrb,
+    input logic [2:0] pprot,
+    output logic pready,
+    output logic [REG_DATA_W-1:0] prdata,
+    output logic pslverr,
 
     output logic fuse_rd_req,
     output logic [FUSE_ADDR_W-1:0] fuse_rd_addr,
@@ -32,9 +45,15 @@ module gmb_hub
 
     output logic [CTRL_NUM-1:0] ctrl_done,
     output logic [CTRL_NUM-1:0] ctrl_pass,
+    output logic [CTRL_NUM-1:0] safety_error,
+
+    output logic [NUM_MACROS-1:0] win_req,
+    input  logic [NUM_MACROS-1:0] win_gnt,
 
     output gmb_link_down_t [NUM_MACROS-1:0] hub_wrap_link,
-    input  gmb_link_up_t   [NUM_MACROS-1:0] wrap_hub_link
+    input  gmb_link_up_t   [NUM_MACROS-1:0] wrap_hub_link,
+    output gmb_win_down_t  [NUM_MACROS-1:0] hub_wrap_win,
+    input  gmb_win_up_t    [NUM_MACROS-1:0] wrap_hub_win
 );
 
   // resets
@@ -50,6 +69,13 @@ module gmb_hub
         .rst_n(func_rst_n[ctrl]),
         .sync_rst_n(hub_func_rst_n[ctrl])
     );
+
+    // the online window state is reset only while both resets are asserted
+    gmb_reset_sync u_win_rst_sync (
+        .clk(clk),
+        .rst_n(rst_n | func_rst_n[ctrl]),
+        .sync_rst_n(hub_win_rst_n[ctrl])
+    );
   end
 
   // test access
@@ -62,13 +88,26 @@ module gmb_hub
   logic [CTRL_NUM-1:0][PROG_WORD_W-1:0] ctrl_prog_rdata;
   logic [CTRL_NUM-1:0] access_ctrl_log_pop;
   gmb_log_head_t [CTRL_NUM-1:0] ctrl_access_log_head;
+  logic [MACRO_IDX_W-1:0] access_hub_repair_sel;
+  gmb_repair_view_t hub_access_repair_view;
+  logic [MACRO_MAX-1:0] hub_access_unrepairable;
+  gmb_fuse_cmd_e access_fuse_cmd;
+  gmb_fuse_status_t fuse_access_status;
+  gmb_online_cfg_t access_online_cfg;
+  logic [CTRL_NUM-1:0] access_safety_clear;
+  logic [CTRL_IDX_W-1:0] access_hub_fault_sel;
+  gmb_fault_rec_t hub_access_fault;
+  gmb_safety_status_t hub_access_safety;
+  logic [CTRL_IDX_W-1:0] access_hub_online_sel;
+  gmb_online_status_t hub_access_online;
 
   gmb_access #(
       .NUM_MACROS(NUM_MACROS),
       .LOG_DEPTH(LOG_DEPTH),
       .LINK_STAGES(LINK_STAGES),
       .BUDGET_RESET(BUDGET_RESET),
-      .IDCODE(IDCODE)
+      .IDCODE(IDCODE),
+      .SAFETY(SAFETY)
   ) u_access (
       .clk(clk),
       .rst_n(hub_rst_n),
@@ -85,10 +124,48 @@ module gmb_hub
       .access_ctrl_prog_sel_index(access_ctrl_prog_sel_index),
       .ctrl_access_prog_rdata(ctrl_access_prog_rdata),
       .access_ctrl_log_pop(access_ctrl_log_pop),
-      .ctrl_access_log_head(ctrl_access_log_head)
+      .ctrl_access_log_head(ctrl_access_log_head),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .paddr(paddr),
+      .pwdata(pwdata),
+      .pstrb(pstrb),
+      .pprot(pprot),
+      .pready(pready),
+      .prdata(prdata),
+      .pslverr(pslverr),
+      .access_hub_repair_sel(access_hub_repair_sel),
+      .hub_access_repair_view(hub_access_repair_view),
+      .hub_access_unrepairable(hub_access_unrepairable),
+      .access_fuse_cmd(access_fuse_cmd),
+      .fuse_access_status(fuse_access_status),
+      .access_online_cfg(access_online_cfg),
+      .access_safety_clear(access_safety_clear),
+      .access_hub_fault_sel(access_hub_fault_sel),
+      .hub_access_fault(hub_access_fault),
+      .hub_access_safety(hub_access_safety),
+      .access_hub_online_sel(access_hub_online_sel),
+      .hub_access_online(hub_access_online)
   );
 
   assign ctrl_access_prog_rdata = ctrl_prog_rdata[access_ctrl_prog_sel_ctrl];
+
+  // repair results for the registers
+  always_comb begin
+    hub_access_repair_view = '0;
+    hub_access_unrepairable = '0;
+    for (int unsigned macro = 0; macro < NUM_MACROS; macro++) begin
+      hub_access_unrepairable[macro] = wrap_hub_link[macro].bira.done &&
+          !wrap_hub_link[macro].bira.repairable;
+      if (access_hub_repair_sel == MACRO_IDX_W'(macro)) begin
+        hub_access_repair_view.loaded = wrap_hub_link[macro].repair_loaded;
+        hub_access_repair_view.spare_rows = MACRO_CFG[macro].spare_rows;
+        hub_access_repair_view.spare_cols = MACRO_CFG[macro].spare_cols;
+        hub_access_repair_view.bira = wrap_hub_link[macro].bira;
+      end
+    end
+  end
 
   // scheduler
   logic [NUM_MACROS-1:0] sched_wrap_run_clear;
@@ -101,6 +178,9 @@ module gmb_hub
   logic sched_ctrl_abort;
   logic [CTRL_NUM-1:0] ctrl_sched_load_done;
   logic [CTRL_NUM-1:0] ctrl_sched_drained;
+  gmb_run_cmd_t powerup_sched_cmd;
+  logic sched_powerup_run;
+  logic online_sched_busy;
 
   gmb_scheduler #(
       .NUM_MACROS (NUM_MACROS),
@@ -110,6 +190,9 @@ module gmb_hub
       .clk(clk),
       .rst_n(hub_rst_n),
       .access_sched_cmd(access_sched_cmd),
+      .powerup_sched_cmd(powerup_sched_cmd),
+      .sched_powerup_run(sched_powerup_run),
+      .online_sched_busy(online_sched_busy),
       .sched_access_status(sched_access_status),
       .wrap_sched_link(wrap_hub_link),
       .sched_wrap_run_clear(sched_wrap_run_clear),
@@ -131,6 +214,8 @@ module gmb_hub
   logic [CTRL_NUM-1:0][LOAD_IDX_W-1:0] ctrl_wrap_load_index;
   logic [CTRL_NUM-1:0][LOAD_DATA_W-1:0] ctrl_wrap_load_data;
   logic [CTRL_NUM-1:0][NUM_MACROS-1:0] ctrl_wrap_fail_credit;
+  logic [CTRL_NUM-1:0] ctrl_hub_log_write;
+  gmb_log_t [CTRL_NUM-1:0] ctrl_hub_log_entry;
 
   for (genvar ctrl = 0; ctrl < CTRL_NUM; ctrl++) begin : g_ctrl
     gmb_controller #(
@@ -156,11 +241,159 @@ module gmb_hub
         .access_ctrl_prog_sel_index(access_ctrl_prog_sel_index),
         .ctrl_access_prog_rdata(ctrl_prog_rdata[ctrl]),
         .access_ctrl_log_pop(access_ctrl_log_pop[ctrl]),
-        .ctrl_access_log_head(ctrl_access_log_head[ctrl])
+        .ctrl_access_log_head(ctrl_access_log_head[ctrl]),
+        .ctrl_hub_log_write(ctrl_hub_log_write[ctrl]),
+        .ctrl_hub_log_entry(ctrl_hub_log_entry[ctrl])
     );
   end
 
-  // down words; the repair chain is not built, so its fields stay 0
+  // repair chain and fuses
+  logic [NUM_MACROS-1:0] fuse_wrap_shift;
+  logic [NUM_MACROS-1:0] fuse_wrap_capture;
+  logic [NUM_MACROS-1:0] fuse_wrap_update;
+  logic [NUM_MACROS-1:0] fuse_wrap_update_all;
+  logic [NUM_MACROS-1:0] fuse_wrap_si;
+
+  gmb_fuse_ctrl #(
+      .NUM_MACROS (NUM_MACROS),
+      .MACRO_CFG  (MACRO_CFG),
+      .LINK_STAGES(LINK_STAGES)
+  ) u_fuse_ctrl (
+      .clk(clk),
+      .rst_n(hub_rst_n),
+      .access_fuse_cmd(access_fuse_cmd),
+      .fuse_access_status(fuse_access_status),
+      .fuse_rd_req(fuse_rd_req),
+      .fuse_rd_addr(fuse_rd_addr),
+      .fuse_rd_ack(fuse_rd_ack),
+      .fuse_rd_data(fuse_rd_data),
+      .fuse_pgm_req(fuse_pgm_req),
+      .fuse_pgm_addr(fuse_pgm_addr),
+      .fuse_pgm_bit(fuse_pgm_bit),
+      .fuse_pgm_ack(fuse_pgm_ack),
+      .fuse_wrap_shift(fuse_wrap_shift),
+      .fuse_wrap_capture(fuse_wrap_capture),
+      .fuse_wrap_update(fuse_wrap_update),
+      .fuse_wrap_update_all(fuse_wrap_update_all),
+      .fuse_wrap_si(fuse_wrap_si),
+      .wrap_fuse_link(wrap_hub_link)
+  );
+
+  // safety build: power-up run, fault report and online engines
+  logic [NUM_MACROS-1:0] powerup_wrap_release;
+
+  if (SAFETY) begin : g_safety
+    gmb_online_status_t [CTRL_NUM-1:0] online_status;
+    logic [CTRL_NUM-1:0] online_busy;
+    logic [CTRL_NUM-1:0] online_fault_valid;
+    gmb_fault_rec_t [CTRL_NUM-1:0] online_fault;
+    logic [CTRL_NUM-1:0][NUM_MACROS-1:0] online_win_req;
+    gmb_win_down_t [CTRL_NUM-1:0] online_win;
+    logic [CTRL_NUM-1:0][MACRO_IDX_W-1:0] online_win_macro;
+
+    gmb_powerup #(
+        .NUM_MACROS(NUM_MACROS),
+        .MACRO_CFG(MACRO_CFG),
+        .BUDGET_RESET(BUDGET_RESET)
+    ) u_powerup (
+        .clk(clk),
+        .rst_n(hub_rst_n),
+        .func_rst_n(hub_func_rst_n),
+        .fuse_powerup_status(fuse_access_status),
+        .sched_powerup_status(sched_access_status),
+        .sched_powerup_run(sched_powerup_run),
+        .powerup_sched_cmd(powerup_sched_cmd),
+        .powerup_wrap_release(powerup_wrap_release),
+        .powerup_hub_status(hub_access_safety)
+    );
+
+    gmb_fault_report #(
+        .NUM_MACROS(NUM_MACROS),
+        .MACRO_CFG (MACRO_CFG)
+    ) u_fault_report (
+        .clk(clk),
+        .rst_n(hub_rst_n),
+        .sched_fault_powerup_run(sched_powerup_run),
+        .ctrl_fault_log_write(ctrl_hub_log_write),
+        .ctrl_fault_log_entry(ctrl_hub_log_entry),
+        .online_fault_valid(online_fault_valid),
+        .online_fault_rec(online_fault),
+        .access_fault_clear(access_safety_clear),
+        .access_fault_sel(access_hub_fault_sel),
+        .fault_access_rec(hub_access_fault),
+        .fault_hub_safety_error(safety_error)
+    );
+
+    for (genvar ctrl = 0; ctrl < CTRL_NUM; ctrl++) begin : g_online
+      gmb_online #(
+          .CTRL_INDEX(ctrl),
+          .NUM_MACROS(NUM_MACROS),
+          .MACRO_CFG(MACRO_CFG),
+          .LINK_STAGES(LINK_STAGES)
+      ) u_online (
+          .clk(clk),
+          .rst_n(hub_rst_n),
+          .win_rst_n(hub_win_rst_n[ctrl]),
+          .access_online_cfg(access_online_cfg),
+          .sched_online_active(sched_access_status.active),
+          .online_sched_busy(online_busy[ctrl]),
+          .online_win_req(online_win_req[ctrl]),
+          .win_gnt(win_gnt),
+          .online_hub_win(online_win[ctrl]),
+          .online_hub_win_macro(online_win_macro[ctrl]),
+          .wrap_online_win(wrap_hub_win),
+          .online_fault_valid(online_fault_valid[ctrl]),
+          .online_fault_rec(online_fault[ctrl]),
+          .online_access_status(online_status[ctrl])
+      );
+    end
+
+    assign online_sched_busy = |online_busy;
+    assign hub_access_online = online_status[access_hub_online_sel];
+
+    always_comb begin
+      win_req = '0;
+      for (int unsigned ctrl = 0; ctrl < CTRL_NUM; ctrl++) begin
+        win_req = win_req | online_win_req[ctrl];
+      end
+    end
+
+    for (genvar macro = 0; macro < NUM_MACROS; macro++) begin : g_win
+      localparam int unsigned CTRL = int'(MACRO_CFG[macro].ctrl);
+
+      assign hub_wrap_win[macro] = (online_win_macro[CTRL] == MACRO_IDX_W'(macro)) ?
+          online_win[CTRL] : '0;
+    end
+  end else begin : g_production
+    logic unused_safety;
+
+    // the production build has no power-up run, no fault report and no online engine
+    assign unused_safety = ^{
+        win_gnt,
+        wrap_hub_win,
+        access_online_cfg,
+        access_safety_clear,
+        access_hub_fault_sel,
+        access_hub_online_sel,
+        ctrl_hub_log_write,
+        ctrl_hub_log_entry,
+        sched_powerup_run
+    };
+    assign powerup_sched_cmd = '0;
+    assign powerup_wrap_release = '0;
+    assign online_sched_busy = 1'b0;
+    assign hub_access_safety = '0;
+    assign hub_access_fault = '0;
+    assign hub_access_online = '0;
+    assign safety_error = '0;
+    assign win_req = '0;
+
+    for (genvar macro = 0; macro < NUM_MACROS; macro++) begin : g_no_win
+      assign hub_wrap_win[macro] = '0;
+    end
+  end
+
+  // down words
   for (genvar macro = 0; macro < NUM_MACROS; macro++) begin : g_down
     localparam int unsigned CTRL = int'(MACRO_CFG[macro].ctrl);
 
@@ -174,17 +407,13 @@ module gmb_hub
       hub_wrap_link[macro].load_index = ctrl_wrap_load_index[CTRL];
       hub_wrap_link[macro].load_data = ctrl_wrap_load_data[CTRL];
       hub_wrap_link[macro].fail_credit = ctrl_wrap_fail_credit[CTRL][macro];
+      hub_wrap_link[macro].repair_shift = fuse_wrap_shift[macro];
+      hub_wrap_link[macro].repair_capture = fuse_wrap_capture[macro];
+      hub_wrap_link[macro].repair_update = fuse_wrap_update[macro];
+      hub_wrap_link[macro].repair_update_all = fuse_wrap_update_all[macro];
+      hub_wrap_link[macro].repair_si = fuse_wrap_si[macro];
+      hub_wrap_link[macro].powerup_release = powerup_wrap_release[macro];
     end
   end
-
-  // the fuse controller is not built, so its requests stay idle and its answers unread
-  logic unused_fuse_answer;
-
-  assign unused_fuse_answer = ^{fuse_rd_ack, fuse_rd_data, fuse_pgm_ack};
-  assign fuse_rd_req = 1'b0;
-  assign fuse_rd_addr = '0;
-  assign fuse_pgm_req = 1'b0;
-  assign fuse_pgm_addr = '0;
-  assign fuse_pgm_bit = '0;
 
 endmodule

@@ -24,6 +24,7 @@ module gmb_lane
     input logic [DATA_W-1:0] collar_lane_rdata,
 
     output logic lane_wrap_push,
+    output gmb_fail_t lane_wrap_push_entry,
     input logic wrap_lane_fail_pop,
     output gmb_fail_t lane_wrap_fail_head,
     output logic lane_wrap_fifo_empty,
@@ -119,5 +120,6 @@ module gmb_lane
   );
 
   assign lane_wrap_push = compare_fifo_push & wrap_lane_run_en;
+  assign lane_wrap_push_entry = compare_fifo_entry;
 
 endmodule

@@ -3,14 +3,18 @@ module gmb_mem_wrap
 #(
     parameter gmb_macro_cfg_t CFG = '0,
     parameter int unsigned MACRO_INDEX = 0,
-    parameter int unsigned LINK_STAGES = 3
+    parameter int unsigned LINK_STAGES = 3,
+    parameter bit SAFETY = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
     input logic func_rst_n,
+    input logic win_rst_n,
 
     input  gmb_link_down_t hub_wrap_link,
     output gmb_link_up_t   wrap_hub_link,
+    input  gmb_win_down_t  hub_wrap_win,
+    output gmb_win_up_t    wrap_hub_win,
 
     input logic func_ce,
     input logic func_we,
@@ -34,6 +38,8 @@ module gmb_mem_wrap
   localparam int unsigned FINISH_WAIT = READ_LAT + 5;
   localparam int unsigned FINISH_WAIT_W = $clog2(FINISH_WAIT + 1);
   localparam int unsigned CREDIT_W = $clog2(FAIL_CREDITS + 1);
+  localparam bit HAS_SPARES = (CFG.spare_rows != '0) || (CFG.spare_cols != '0);
+  localparam bit POWERUP_HOLD = SAFETY && CFG.powerup;
 
   // load word layouts
   typedef struct packed {
@@ -68,6 +74,7 @@ module gmb_mem_wrap
 
   logic lane_wrap_last;
   logic lane_wrap_push;
+  gmb_fail_t lane_wrap_push_entry;
   logic lane_wrap_fifo_empty;
   logic lane_wrap_fifo_low;
   gmb_fail_t lane_wrap_fail_head;
@@ -91,6 +98,12 @@ module gmb_mem_wrap
   gmb_fail_t fail_q;
   logic [STAMP_W-1:0] mark_q;
   logic mark_inf_q;
+
+  gmb_bira_t bira_result;
+  logic seg_wrap_so;
+  logic seg_wrap_loaded;
+  logic powerup_hold_q;
+  logic wrap_collar_hold;
 
   logic link_unused;
 
@@ -169,6 +182,7 @@ module gmb_mem_wrap
       .lane_collar_pop(lane_collar_pop),
       .collar_lane_rdata(collar_lane_rdata),
       .lane_wrap_push(lane_wrap_push),
+      .lane_wrap_push_entry(lane_wrap_push_entry),
       .wrap_lane_fail_pop(fail_send),
       .lane_wrap_fail_head(lane_wrap_fail_head),
       .lane_wrap_fifo_empty(lane_wrap_fifo_empty),
@@ -252,12 +266,99 @@ module gmb_mem_wrap
     end
   end
 
+  // redundancy analysis and the repair segment
+  if (HAS_SPARES) begin : g_repair
+    gmb_bira #(
+        .CFG(CFG)
+    ) u_bira (
+        .clk(clk),
+        .rst_n(rst_n),
+        .wrap_bira_run_en(run_en),
+        .wrap_bira_run_clear(run_clear),
+        .wrap_bira_abort(run_abort),
+        .wrap_bira_finish(finish_now),
+        .lane_bira_fail_valid(lane_wrap_push),
+        .lane_bira_fail(lane_wrap_push_entry),
+        .seg_bira_in_use(mem_repair),
+        .bira_wrap_result(bira_result)
+    );
+
+    gmb_repair_seg #(
+        .CFG(CFG)
+    ) u_repair_seg (
+        .clk(clk),
+        .rst_n(rst_n),
+        .func_rst_n(func_rst_n),
+        .wrap_seg_shift(hub_wrap_link.repair_shift),
+        .wrap_seg_si(hub_wrap_link.repair_si),
+        .wrap_seg_capture(hub_wrap_link.repair_capture),
+        .wrap_seg_update(hub_wrap_link.repair_update),
+        .wrap_seg_update_all(hub_wrap_link.repair_update_all),
+        .bira_seg_result(bira_result),
+        .seg_wrap_so(seg_wrap_so),
+        .seg_wrap_loaded(seg_wrap_loaded),
+        .seg_mem_repair(mem_repair)
+    );
+  end else begin : g_no_repair
+    logic bira_done_q;
+    logic repair_unused;
+
+    // without spares the verdict is the lane's go/no-go
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        bira_done_q <= 1'b0;
+      end else if (run_clear || run_abort) begin
+        bira_done_q <= 1'b0;
+      end else if (finish_now) begin
+        bira_done_q <= 1'b1;
+      end
+    end
+
+    always_comb begin
+      bira_result = '0;
+      bira_result.done = bira_done_q;
+      bira_result.repairable = bira_done_q && !lane_fail_q;
+    end
+
+    assign seg_wrap_so = 1'b0;
+    assign seg_wrap_loaded = 1'b1;
+    assign mem_repair = '0;
+    assign repair_unused = ^{
+        hub_wrap_link.repair_shift,
+        hub_wrap_link.repair_capture,
+        hub_wrap_link.repair_update,
+        hub_wrap_link.repair_update_all,
+        hub_wrap_link.repair_si,
+        lane_wrap_push_entry
+    };
+  end
+
+  // power-up hold, set by the owner's reset until the macro's power-up test has finished
+  if (POWERUP_HOLD) begin : g_powerup_hold
+    always_ff @(posedge clk or negedge func_rst_n) begin
+      if (!func_rst_n) begin
+        powerup_hold_q <= 1'b1;
+      end else if (hub_wrap_link.powerup_release) begin
+        powerup_hold_q <= 1'b0;
+      end
+    end
+  end else begin : g_no_powerup_hold
+    assign powerup_hold_q = 1'b0;
+  end
+
+  assign wrap_collar_hold = !seg_wrap_loaded || powerup_hold_q;
+
   // collar
   gmb_collar #(
-      .CFG(CFG)
+      .CFG(CFG),
+      .SAFETY(SAFETY)
   ) u_collar (
       .clk(clk),
       .rst_n(rst_n),
+      .win_rst_n(win_rst_n),
+      .wrap_collar_hold(wrap_collar_hold),
+      .win_collar(hub_wrap_win),
+      .collar_win(wrap_hub_win),
       .wrap_collar_run_en(run_en),
       .wrap_collar_run_clear(run_clear),
       .wrap_collar_abort(run_abort),
@@ -296,18 +397,14 @@ module gmb_mem_wrap
     wrap_hub_link.lane_finish = lane_finish_q;
     wrap_hub_link.finish_low = lane_finish_q ? run_count_q[STAMP_LOW_W-1:0] : '0;
     wrap_hub_link.lane_fail = lane_fail_q;
-    wrap_hub_link.repair_loaded = 1'b1;
-    wrap_hub_link.repair_so = 1'b0;
+    wrap_hub_link.repair_loaded = seg_wrap_loaded;
+    wrap_hub_link.repair_so = seg_wrap_so;
+    wrap_hub_link.bira = bira_result;
   end
 
-  // repair chain not built yet
-  assign mem_repair = '0;
   assign link_unused = ^{
       func_rst_n,
-      hub_wrap_link.repair_shift,
-      hub_wrap_link.repair_capture,
-      hub_wrap_link.repair_update,
-      hub_wrap_link.repair_si,
+      hub_wrap_link.powerup_release,
       load_settings.reserved_hi,
       load_settings.reserved_lo,
       load_range.reserved_hi,

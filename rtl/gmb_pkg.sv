@@ -60,10 +60,21 @@ package gmb_pkg;
   localparam logic [LOAD_IDX_W-1:0] LOAD_IDX_SETTINGS = 4'd8;
   localparam logic [LOAD_IDX_W-1:0] LOAD_IDX_RANGE = 4'd9;
 
-  // fuse port
+  // fuse port and image
   localparam int unsigned FUSE_ADDR_W = 8;
   localparam int unsigned FUSE_DATA_W = 32;
   localparam int unsigned FUSE_BIT_W = 5;
+  localparam int unsigned FUSE_WORDS = 256;
+  localparam logic [FUSE_DATA_W-1:0] FUSE_MARKER = 32'h474D_4655;
+  localparam int unsigned FUSE_COUNT_W = 8;
+
+  // online test
+  localparam int unsigned WINDOW_MAX = 64;
+  localparam int unsigned WINDOW_W = 7;
+  localparam int unsigned WIN_POS_W = 15;
+  localparam int unsigned ONLINE_INTERVAL_W = 24;
+  localparam int unsigned ONLINE_TIMEOUT_W = 16;
+  localparam int unsigned ONLINE_COUNT_W = 16;
 
   // reset values and identification
   localparam logic [REG_DATA_W-1:0] REG_ID_VALUE = 32'h474D_4231;
@@ -190,6 +201,16 @@ package gmb_pkg;
     logic [SPARE_MAX-1:0][BIT_IDX_W-1:0] col_addr;
   } gmb_repair_t;
 
+  // analyzer result of the last run that selected the macro; alloc holds the spares in
+  // use at run start and the new ones
+  typedef struct packed {
+    logic done;
+    logic repairable;
+    logic [SPARE_MAX-1:0] row_new;
+    logic [SPARE_MAX-1:0] col_new;
+    gmb_repair_t alloc;
+  } gmb_bira_t;
+
   // hub to wrapper link word
   typedef struct packed {
     logic run_clear;
@@ -203,7 +224,9 @@ package gmb_pkg;
     logic repair_shift;
     logic repair_capture;
     logic repair_update;
+    logic repair_update_all;
     logic repair_si;
+    logic powerup_release;
   } gmb_link_down_t;
 
   // wrapper to hub link word
@@ -219,7 +242,90 @@ package gmb_pkg;
     logic lane_fail;
     logic repair_loaded;
     logic repair_so;
+    gmb_bira_t bira;
   } gmb_link_up_t;
+
+  // online window bus, hub to wrapper and back
+  typedef struct packed {
+    logic open;
+    logic ce;
+    logic we;
+    logic [ADDR_W-1:0] addr;
+    logic [DATA_W-1:0] wdata;
+  } gmb_win_down_t;
+
+  typedef struct packed {logic [DATA_W-1:0] rdata;} gmb_win_up_t;
+
+  // fuse controller commands and status
+  typedef enum logic [2:0] {
+    FUSE_CMD_NONE    = 3'd0,
+    FUSE_CMD_LOAD    = 3'd1,
+    FUSE_CMD_SOFT    = 3'd2,
+    FUSE_CMD_PROGRAM = 3'd3,
+    FUSE_CMD_VERIFY  = 3'd4
+  } gmb_fuse_cmd_e;
+
+  typedef struct packed {
+    logic busy;
+    logic loaded;
+    logic marker;
+    logic parity_err;
+    logic conflict;
+    logic verify_err;
+    logic [FUSE_COUNT_W-1:0] programmed;
+    logic [FUSE_COUNT_W-1:0] conflicts;
+    logic [FUSE_COUNT_W-1:0] mismatches;
+    logic [FUSE_COUNT_W-1:0] parity_errors;
+  } gmb_fuse_status_t;
+
+  // repair view of one macro for the registers
+  typedef struct packed {
+    logic loaded;
+    logic [SPARE_CNT_W-1:0] spare_rows;
+    logic [SPARE_CNT_W-1:0] spare_cols;
+    gmb_bira_t bira;
+  } gmb_repair_view_t;
+
+  // safety build: online settings, fault records and status
+  typedef struct packed {
+    logic [CTRL_NUM-1:0] enable;
+    logic [WINDOW_W-1:0] words;
+    logic [ONLINE_INTERVAL_W-1:0] interval;
+    logic [ONLINE_TIMEOUT_W-1:0] timeout;
+    logic [MACRO_MAX-1:0] macro_en;
+  } gmb_online_cfg_t;
+
+  typedef enum logic [1:0] {
+    FAULT_NONE    = 2'd0,
+    FAULT_POWERUP = 2'd1,
+    FAULT_ONLINE  = 2'd2
+  } gmb_fault_cause_e;
+
+  // where is the logical address of the first failing read (power-up) or the first
+  // position of the window (online)
+  typedef struct packed {
+    logic valid;
+    gmb_fault_cause_e cause;
+    logic [MACRO_IDX_W-1:0] macro;
+    logic [ELEM_IDX_W-1:0] elem;
+    logic [WIN_POS_W-1:0] where;
+  } gmb_fault_rec_t;
+
+  typedef struct packed {
+    logic [ONLINE_COUNT_W-1:0] windows;
+    logic [ONLINE_COUNT_W-1:0] timeouts;
+    logic req;
+    logic open;
+    logic restore;
+    logic [MACRO_IDX_W-1:0] macro;
+  } gmb_online_status_t;
+
+  typedef struct packed {
+    logic [CTRL_NUM-1:0] safety_error;
+    logic [CTRL_NUM-1:0] powerup_done;
+    logic [CTRL_NUM-1:0] powerup_pass;
+    logic powerup_active;
+  } gmb_safety_status_t;
 
   // register block to run control
   typedef struct packed {
@@ -292,6 +398,29 @@ package gmb_pkg;
   localparam logic [REG_ADDR_W-1:0] REG_LOG_POP = 12'h078;
   localparam logic [REG_ADDR_W-1:0] REG_LOG_HEAD0 = 12'h080;
   localparam logic [REG_ADDR_W-1:0] REG_CTRL_STATUS0 = 12'h0A0;
+  localparam logic [REG_ADDR_W-1:0] REG_REPAIR_SEL = 12'h0C0;
+  localparam logic [REG_ADDR_W-1:0] REG_REPAIR_STATUS = 12'h0C4;
+  localparam logic [REG_ADDR_W-1:0] REG_REPAIR_ROWS = 12'h0C8;
+  localparam logic [REG_ADDR_W-1:0] REG_REPAIR_COLS = 12'h0CC;
+  localparam logic [REG_ADDR_W-1:0] REG_UNREPAIRABLE0 = 12'h0D0;
+  localparam logic [REG_ADDR_W-1:0] REG_FUSE_CMD = 12'h0E0;
+  localparam logic [REG_ADDR_W-1:0] REG_FUSE_STATUS = 12'h0E4;
+  localparam logic [REG_ADDR_W-1:0] REG_FUSE_COUNT = 12'h0E8;
+
+  // safety build only
+  localparam logic [REG_ADDR_W-1:0] REG_SAFETY_STATUS = 12'h100;
+  localparam logic [REG_ADDR_W-1:0] REG_SAFETY_CLEAR = 12'h104;
+  localparam logic [REG_ADDR_W-1:0] REG_FAULT_SEL = 12'h108;
+  localparam logic [REG_ADDR_W-1:0] REG_FAULT_INFO = 12'h10C;
+  localparam logic [REG_ADDR_W-1:0] REG_FAULT_WHERE = 12'h110;
+  localparam logic [REG_ADDR_W-1:0] REG_ONLINE_CTRL = 12'h120;
+  localparam logic [REG_ADDR_W-1:0] REG_ONLINE_WORDS = 12'h124;
+  localparam logic [REG_ADDR_W-1:0] REG_ONLINE_INTERVAL = 12'h128;
+  localparam logic [REG_ADDR_W-1:0] REG_ONLINE_TIMEOUT = 12'h12C;
+  localparam logic [REG_ADDR_W-1:0] REG_ONLINE_MACRO0 = 12'h130;
+  localparam logic [REG_ADDR_W-1:0] REG_ONLINE_SEL = 12'h140;
+  localparam logic [REG_ADDR_W-1:0] REG_ONLINE_COUNT = 12'h144;
+  localparam logic [REG_ADDR_W-1:0] REG_ONLINE_STATUS = 12'h148;
 
   localparam int unsigned MACRO_WORDS = MACRO_MAX / REG_DATA_W;
   localparam int unsigned LOG_HEAD_WORDS = 8;

@@ -19,6 +19,7 @@ module gmb_regs
     input logic [HOSTS-1:0][REG_DATA_W-1:0] host_regs_wdata,
     input logic [HOSTS-1:0] host_regs_log_pop,
     input logic [HOSTS-1:0][CTRL_IDX_W-1:0] host_regs_log_ctrl,
+    input logic [HOSTS-1:0] host_regs_strb_bad,
     output logic [HOSTS-1:0] regs_host_rsp_valid,
     output logic regs_host_rsp_error,
     output logic [REG_DATA_W-1:0] regs_host_rsp_rdata,
@@ -30,17 +31,37 @@ module gmb_regs
     output logic [PROG_IDX_W-1:0] regs_ctrl_prog_sel_index,
     input logic [PROG_WORD_W-1:0] ctrl_regs_prog_rdata,
     output logic [CTRL_NUM-1:0] regs_ctrl_log_pop,
-    input gmb_log_head_t [CTRL_NUM-1:0] ctrl_regs_log_head
+    input gmb_log_head_t [CTRL_NUM-1:0] ctrl_regs_log_head,
+
+    // repair results and the fuse controller
+    output logic [MACRO_IDX_W-1:0] regs_hub_repair_sel,
+    input gmb_repair_view_t hub_regs_repair_view,
+    input logic [MACRO_MAX-1:0] hub_regs_unrepairable,
+    output gmb_fuse_cmd_e regs_fuse_cmd,
+    input gmb_fuse_status_t fuse_regs_status,
+
+    // safety build
+    output gmb_online_cfg_t regs_online_cfg,
+    output logic [CTRL_NUM-1:0] regs_safety_clear,
+    output logic [CTRL_IDX_W-1:0] regs_hub_fault_sel,
+    input gmb_fault_rec_t hub_regs_fault,
+    input gmb_safety_status_t hub_regs_safety,
+    output logic [CTRL_IDX_W-1:0] regs_hub_online_sel,
+    input gmb_online_status_t hub_regs_online
 );
 
   localparam int unsigned HOST_IDX_W = clog2_min1(HOSTS);
-  localparam int unsigned ERR_W = 6;
+  localparam int unsigned ERR_W = 7;
   localparam int unsigned ERR_UNMAPPED = 0;
   localparam int unsigned ERR_READ_ONLY = 1;
   localparam int unsigned ERR_PROG_LOCKED = 2;
   localparam int unsigned ERR_RUN_ACTIVE = 3;
   localparam int unsigned ERR_LOG_EMPTY = 4;
   localparam int unsigned ERR_BAD_VALUE = 5;
+  localparam int unsigned ERR_FUSE_BUSY = 6;
+  localparam logic [WINDOW_W-1:0] ONLINE_WORDS_RESET = 7'd16;
+  localparam logic [ONLINE_INTERVAL_W-1:0] ONLINE_INTERVAL_RESET = 24'd4096;
+  localparam logic [ONLINE_TIMEOUT_W-1:0] ONLINE_TIMEOUT_RESET = 16'd256;
   localparam int unsigned RUN_CFG_W = 15;
   localparam int unsigned ELEM_OP_COUNT_LSB = 5;
   localparam int unsigned START_GUARD = 3;
@@ -72,6 +93,7 @@ module gmb_regs
   logic [(2**HOST_IDX_W)-1:0][REG_DATA_W-1:0] host_wdata_padded;
   logic [(2**HOST_IDX_W)-1:0] host_log_pop_padded;
   logic [(2**HOST_IDX_W)-1:0][CTRL_IDX_W-1:0] host_log_ctrl_padded;
+  logic [(2**HOST_IDX_W)-1:0] host_strb_bad_padded;
 
   // execute stage
   logic exec_valid_q;
@@ -81,6 +103,7 @@ module gmb_regs
   logic [REG_DATA_W-1:0] exec_wdata_q;
   logic exec_log_pop_q;
   logic [CTRL_IDX_W-1:0] exec_log_ctrl_q;
+  logic exec_strb_bad_q;
 
   // registers
   gmb_run_cfg_t run_cfg_q;
@@ -100,6 +123,12 @@ module gmb_regs
   logic [PROG_IDX_W-1:0] prog_wr_index_q;
   logic [PROG_WORD_W-1:0] prog_wr_data_q;
   logic [CTRL_NUM-1:0] log_pop_q;
+  logic [MACRO_IDX_W-1:0] repair_sel_q;
+  gmb_fuse_cmd_e fuse_cmd_q;
+  logic [CTRL_NUM-1:0] safety_clear_q;
+  logic [CTRL_IDX_W-1:0] fault_sel_q;
+  logic [CTRL_IDX_W-1:0] online_sel_q;
+  gmb_online_cfg_t online_cfg_q;
 
   // decode results
   logic [REG_DATA_W-1:0] read_data;
@@ -116,6 +145,16 @@ module gmb_regs
   logic write_err;
   logic write_prog_sel;
   logic write_log_sel;
+  logic write_repair_sel;
+  logic do_fuse_cmd;
+  logic do_safety_clear;
+  logic write_fault_sel;
+  logic write_online_ctrl;
+  logic write_online_words;
+  logic write_online_interval;
+  logic write_online_timeout;
+  logic write_online_macro;
+  logic write_online_sel;
   logic exec_effect;
   logic run_active;
   logic run_starting;
@@ -143,8 +182,10 @@ module gmb_regs
 
   // hold new accesses for two cycles after a side effect, so the next access sees the
   // program store, the log head and the run state that the effect left
-  assign exec_effect = exec_valid_q && (do_start || do_abort || do_prog_write || do_log_pop);
-  assign accept_block = exec_effect || start_q || abort_q || prog_wr_valid_q || (log_pop_q != '0);
+  assign exec_effect = exec_valid_q &&
+      (do_start || do_abort || do_prog_write || do_log_pop || do_fuse_cmd || do_safety_clear);
+  assign accept_block = exec_effect || start_q || abort_q || prog_wr_valid_q || (log_pop_q != '0) ||
+      (fuse_cmd_q != FUSE_CMD_NONE) || (safety_clear_q != '0);
   assign regs_host_ready = accept_block ? '0 : grant;
   assign accept = (grant != '0) && !accept_block;
 
@@ -164,6 +205,7 @@ module gmb_regs
       exec_wdata_q <= host_wdata_padded[grant_index];
       exec_log_pop_q <= host_log_pop_padded[grant_index];
       exec_log_ctrl_q <= host_log_ctrl_padded[grant_index];
+      exec_strb_bad_q <= host_strb_bad_padded[grant_index];
     end
   end
 
@@ -174,12 +216,14 @@ module gmb_regs
       assign host_wdata_padded[host] = host_regs_wdata[host];
       assign host_log_pop_padded[host] = host_regs_log_pop[host];
       assign host_log_ctrl_padded[host] = host_regs_log_ctrl[host];
+      assign host_strb_bad_padded[host] = host_regs_strb_bad[host];
     end else begin : g_none
       assign host_write_padded[host] = 1'b0;
       assign host_addr_padded[host] = '0;
       assign host_wdata_padded[host] = '0;
       assign host_log_pop_padded[host] = 1'b0;
       assign host_log_ctrl_padded[host] = '0;
+      assign host_strb_bad_padded[host] = 1'b0;
     end
   end
 
@@ -210,6 +254,16 @@ module gmb_regs
     write_err = 1'b0;
     write_prog_sel = 1'b0;
     write_log_sel = 1'b0;
+    write_repair_sel = 1'b0;
+    do_fuse_cmd = 1'b0;
+    do_safety_clear = 1'b0;
+    write_fault_sel = 1'b0;
+    write_online_ctrl = 1'b0;
+    write_online_words = 1'b0;
+    write_online_interval = 1'b0;
+    write_online_timeout = 1'b0;
+    write_online_macro = 1'b0;
+    write_online_sel = 1'b0;
 
     if (exec_log_pop_q) begin
       // pop requested by the log TDR
@@ -237,6 +291,8 @@ module gmb_regs
           end else if (exec_write_q && exec_wdata_q[0]) begin
             if (run_active) begin
               fail[ERR_RUN_ACTIVE] = 1'b1;
+            end else if (fuse_regs_status.busy) begin
+              fail[ERR_FUSE_BUSY] = 1'b1;
             end else if (row_first_q > row_last_q) begin
               fail[ERR_BAD_VALUE] = 1'b1;
             end else begin
@@ -383,10 +439,191 @@ module gmb_regs
           };
           fail[ERR_READ_ONLY] = exec_write_q;
         end
+        REG_REPAIR_SEL: begin
+          read_data = REG_DATA_W'(repair_sel_q);
+          write_repair_sel = exec_write_q;
+        end
+        REG_REPAIR_STATUS: begin
+          read_data = {
+            16'd0,
+            hub_regs_repair_view.spare_cols,
+            hub_regs_repair_view.spare_rows,
+            1'b0,
+            hub_regs_repair_view.loaded,
+            hub_regs_repair_view.bira.alloc.col_en,
+            hub_regs_repair_view.bira.alloc.row_en,
+            hub_regs_repair_view.bira.col_new,
+            hub_regs_repair_view.bira.row_new,
+            hub_regs_repair_view.bira.repairable,
+            hub_regs_repair_view.bira.done
+          };
+          fail[ERR_READ_ONLY] = exec_write_q;
+        end
+        REG_REPAIR_ROWS: begin
+          read_data = {
+            2'd0,
+            hub_regs_repair_view.bira.alloc.row_addr[1],
+            2'd0,
+            hub_regs_repair_view.bira.alloc.row_addr[0]
+          };
+          fail[ERR_READ_ONLY] = exec_write_q;
+        end
+        REG_REPAIR_COLS: begin
+          read_data = {
+            8'd0,
+            hub_regs_repair_view.bira.alloc.col_addr[1],
+            8'd0,
+            hub_regs_repair_view.bira.alloc.col_addr[0]
+          };
+          fail[ERR_READ_ONLY] = exec_write_q;
+        end
+        {
+          REG_UNREPAIRABLE0[REG_ADDR_W-1:4], 4'b??00
+        } : begin
+          read_data = hub_regs_unrepairable[word2*REG_DATA_W+:REG_DATA_W];
+          fail[ERR_READ_ONLY] = exec_write_q;
+        end
+        REG_FUSE_CMD: begin
+          if (exec_write_q) begin
+            if (run_active) begin
+              fail[ERR_RUN_ACTIVE] = 1'b1;
+            end else if (fuse_regs_status.busy) begin
+              fail[ERR_FUSE_BUSY] = 1'b1;
+            end else if (exec_wdata_q[2:0] == FUSE_CMD_NONE || exec_wdata_q[2:0] > FUSE_CMD_VERIFY) begin
+              fail[ERR_BAD_VALUE] = 1'b1;
+            end else begin
+              do_fuse_cmd = 1'b1;
+            end
+          end
+        end
+        REG_FUSE_STATUS: begin
+          read_data = {
+            26'd0,
+            fuse_regs_status.verify_err,
+            fuse_regs_status.conflict,
+            fuse_regs_status.parity_err,
+            fuse_regs_status.marker,
+            fuse_regs_status.loaded,
+            fuse_regs_status.busy
+          };
+          fail[ERR_READ_ONLY] = exec_write_q;
+        end
+        REG_FUSE_COUNT: begin
+          read_data = {
+            fuse_regs_status.parity_errors,
+            fuse_regs_status.mismatches,
+            fuse_regs_status.conflicts,
+            fuse_regs_status.programmed
+          };
+          fail[ERR_READ_ONLY] = exec_write_q;
+        end
         default: begin
-          fail[ERR_UNMAPPED] = 1'b1;
+          if (SAFETY_BUILD) begin
+            unique casez (exec_addr_q)
+              REG_SAFETY_STATUS: begin
+                read_data = {
+                  7'd0,
+                  hub_regs_safety.powerup_active,
+                  hub_regs_safety.powerup_pass,
+                  hub_regs_safety.powerup_done,
+                  hub_regs_safety.safety_error
+                };
+                fail[ERR_READ_ONLY] = exec_write_q;
+              end
+              REG_SAFETY_CLEAR: begin
+                do_safety_clear = exec_write_q && (exec_wdata_q[CTRL_NUM-1:0] != '0);
+              end
+              REG_FAULT_SEL: begin
+                read_data = REG_DATA_W'(fault_sel_q);
+                write_fault_sel = exec_write_q;
+              end
+              REG_FAULT_INFO: begin
+                read_data = {
+                  17'd0,
+                  hub_regs_fault.elem,
+                  1'b0,
+                  hub_regs_fault.macro,
+                  1'b0,
+                  hub_regs_fault.cause,
+                  hub_regs_fault.valid
+                };
+                fail[ERR_READ_ONLY] = exec_write_q;
+              end
+              REG_FAULT_WHERE: begin
+                read_data = REG_DATA_W'(hub_regs_fault.where);
+                fail[ERR_READ_ONLY] = exec_write_q;
+              end
+              REG_ONLINE_CTRL: begin
+                read_data = REG_DATA_W'(online_cfg_q.enable);
+                write_online_ctrl = exec_write_q;
+              end
+              REG_ONLINE_WORDS: begin
+                read_data = REG_DATA_W'(online_cfg_q.words);
+                if (exec_write_q) begin
+                  if (exec_wdata_q[WINDOW_W-1:0] == '0 ||
+                      exec_wdata_q[WINDOW_W-1:0] > WINDOW_W'(WINDOW_MAX) ||
+                      exec_wdata_q[REG_DATA_W-1:WINDOW_W] != '0) begin
+                    fail[ERR_BAD_VALUE] = 1'b1;
+                  end else begin
+                    write_online_words = 1'b1;
+                  end
+                end
+              end
+              REG_ONLINE_INTERVAL: begin
+                read_data = REG_DATA_W'(online_cfg_q.interval);
+                write_online_interval = exec_write_q;
+              end
+              REG_ONLINE_TIMEOUT: begin
+                read_data = REG_DATA_W'(online_cfg_q.timeout);
+                write_online_timeout = exec_write_q;
+              end
+              {
+                REG_ONLINE_MACRO0[REG_ADDR_W-1:4], 4'b??00
+              } : begin
+                read_data = online_cfg_q.macro_en[word2*REG_DATA_W+:REG_DATA_W];
+                write_online_macro = exec_write_q;
+              end
+              REG_ONLINE_SEL: begin
+                read_data = REG_DATA_W'(online_sel_q);
+                write_online_sel = exec_write_q;
+              end
+              REG_ONLINE_COUNT: begin
+                read_data = {hub_regs_online.timeouts, hub_regs_online.windows};
+                fail[ERR_READ_ONLY] = exec_write_q;
+              end
+              REG_ONLINE_STATUS: begin
+                read_data = {
+                  21'd0,
+                  hub_regs_online.macro,
+                  1'b0,
+                  hub_regs_online.restore,
+                  hub_regs_online.open,
+                  hub_regs_online.req
+                };
+                fail[ERR_READ_ONLY] = exec_write_q;
+              end
+              default: begin
+                fail[ERR_UNMAPPED] = 1'b1;
+              end
+            endcase
+          end else begin
+            fail[ERR_UNMAPPED] = 1'b1;
+          end
         end
       endcase
+    end
+
+    // a partial write is refused after the address checks, ahead of every other check
+    if (exec_strb_bad_q && exec_write_q && !fail[ERR_UNMAPPED] && !fail[ERR_READ_ONLY]) begin
+      fail = '0;
+      fail[ERR_BAD_VALUE] = 1'b1;
+      do_start = 1'b0;
+      do_abort = 1'b0;
+      do_prog_write = 1'b0;
+      do_log_pop = 1'b0;
+      do_fuse_cmd = 1'b0;
+      do_safety_clear = 1'b0;
+      write_err = 1'b0;
     end
 
     if (exec_write_q) begin
@@ -405,7 +642,7 @@ module gmb_regs
       prog_sel_index_q <= '0;
       prog_sel_ctrl_q <= '0;
       log_sel_q <= '0;
-    end else if (exec_valid_q) begin
+    end else if (exec_valid_q && (fail == '0)) begin
       if (write_run_cfg) begin
         run_cfg_q <= wdata_run_cfg;
       end
@@ -429,6 +666,48 @@ module gmb_regs
     end
   end
 
+  // repair selection and safety build settings
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      repair_sel_q <= '0;
+      fault_sel_q <= '0;
+      online_sel_q <= '0;
+      online_cfg_q <= '{
+          enable: '0,
+          words: ONLINE_WORDS_RESET,
+          interval: ONLINE_INTERVAL_RESET,
+          timeout: ONLINE_TIMEOUT_RESET,
+          macro_en: '0
+      };
+    end else if (exec_valid_q && (fail == '0)) begin
+      if (write_repair_sel) begin
+        repair_sel_q <= exec_wdata_q[MACRO_IDX_W-1:0];
+      end
+      if (write_fault_sel) begin
+        fault_sel_q <= exec_wdata_q[CTRL_IDX_W-1:0];
+      end
+      if (write_online_sel) begin
+        online_sel_q <= exec_wdata_q[CTRL_IDX_W-1:0];
+      end
+      if (write_online_ctrl) begin
+        online_cfg_q.enable <= exec_wdata_q[CTRL_NUM-1:0];
+      end
+      if (write_online_words) begin
+        online_cfg_q.words <= exec_wdata_q[WINDOW_W-1:0];
+      end
+      if (write_online_interval) begin
+        online_cfg_q.interval <= exec_wdata_q[ONLINE_INTERVAL_W-1:0];
+      end
+      if (write_online_timeout) begin
+        online_cfg_q.timeout <= exec_wdata_q[ONLINE_TIMEOUT_W-1:0];
+      end
+      if (write_online_macro) begin
+        online_cfg_q.macro_en[word2*REG_DATA_W+:REG_DATA_W] <=
+            exec_wdata_q & MACRO_MASK[word2*REG_DATA_W+:REG_DATA_W];
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       err_q <= '0;
@@ -444,11 +723,15 @@ module gmb_regs
       abort_q <= 1'b0;
       prog_wr_valid_q <= 1'b0;
       log_pop_q <= '0;
+      fuse_cmd_q <= FUSE_CMD_NONE;
+      safety_clear_q <= '0;
     end else begin
       start_q <= exec_valid_q && do_start;
       abort_q <= exec_valid_q && do_abort;
       prog_wr_valid_q <= exec_valid_q && do_prog_write;
       log_pop_q <= (exec_valid_q && do_log_pop) ? (CTRL_NUM'(1) << pop_ctrl) : '0;
+      fuse_cmd_q <= (exec_valid_q && do_fuse_cmd) ? gmb_fuse_cmd_e'(exec_wdata_q[2:0]) : FUSE_CMD_NONE;
+      safety_clear_q <= (exec_valid_q && do_safety_clear) ? exec_wdata_q[CTRL_NUM-1:0] : '0;
     end
   end
 
@@ -517,5 +800,11 @@ module gmb_regs
   assign regs_ctrl_prog_sel_ctrl = prog_sel_ctrl_q;
   assign regs_ctrl_prog_sel_index = prog_sel_index_q;
   assign regs_ctrl_log_pop = log_pop_q;
+  assign regs_hub_repair_sel = repair_sel_q;
+  assign regs_fuse_cmd = fuse_cmd_q;
+  assign regs_online_cfg = online_cfg_q;
+  assign regs_safety_clear = safety_clear_q;
+  assign regs_hub_fault_sel = fault_sel_q;
+  assign regs_hub_online_sel = online_sel_q;
 
 endmodule

@@ -9,9 +9,12 @@ module gmb_scheduler
     input logic rst_n,
 
     input gmb_run_cmd_t access_sched_cmd,
+    input gmb_run_cmd_t powerup_sched_cmd,
+    output logic sched_powerup_run,
+    input logic online_sched_busy,
     output gmb_run_status_t sched_access_status,
 
-    // only fifo_low, lane_finish, finish_low and lane_fail are read
+    // only fifo_low, lane_finish, finish_low, lane_fail and bira.done are read
     /* verilator lint_off UNUSEDSIGNAL */
     input gmb_link_up_t [NUM_MACROS-1:0] wrap_sched_link,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -134,6 +137,7 @@ module gmb_scheduler
   macro_vec_t finish_seen;
   logic [NUM_MACROS-1:0][STAMP_LOW_W-1:0] finish_low_seen;
   macro_vec_t fail_seen;
+  macro_vec_t verdict_seen;
   macro_vec_t return_due;
   macro_vec_t return_pick;
   logic [WEIGHT_W-1:0] return_pick_weight;
@@ -153,6 +157,7 @@ module gmb_scheduler
   logic [BUDGET_W-1:0] return_weight_eff;
   logic [CTRL_NUM-1:0] ctrl_left;
   logic [CTRL_NUM-1:0] ctrl_failed;
+  logic [CTRL_NUM-1:0] ctrl_verdict;
   logic results_open;
   logic fails_open;
 
@@ -163,6 +168,7 @@ module gmb_scheduler
       finish_seen[macro] = wrap_sched_link[macro].lane_finish;
       finish_low_seen[macro] = wrap_sched_link[macro].finish_low;
       fail_seen[macro] = wrap_sched_link[macro].lane_fail;
+      verdict_seen[macro] = wrap_sched_link[macro].bira.done;
     end
   end
 
@@ -397,6 +403,7 @@ module gmb_scheduler
     for (int unsigned ctrl = 0; ctrl < CTRL_NUM; ctrl++) begin
       ctrl_left[ctrl]   = |((pending_q | charged_q) & CTRL_MACROS[ctrl]);
       ctrl_failed[ctrl] = |(macro_fail_q & CTRL_MACROS[ctrl]);
+      ctrl_verdict[ctrl] = &(verdict_seen | ~(sel_q & CTRL_MACROS[ctrl]));
     end
   end
 
@@ -431,7 +438,7 @@ module gmb_scheduler
           macro_fail_q <= macro_fail_q | (fail_seen & sel_q);
         end
         for (int unsigned ctrl = 0; ctrl < CTRL_NUM; ctrl++) begin
-          if (!ctrl_done_q[ctrl] && !ctrl_left[ctrl] && drained_q[ctrl]) begin
+          if (!ctrl_done_q[ctrl] && !ctrl_left[ctrl] && drained_q[ctrl] && ctrl_verdict[ctrl]) begin
             ctrl_done_q[ctrl] <= 1'b1;
             ctrl_pass_q[ctrl] <= !ctrl_failed[ctrl];
           end
@@ -451,6 +458,7 @@ module gmb_scheduler
   assign sched_ctrl_settings = settings_q;
   assign sched_ctrl_abort = abort_q || (abort_wait_q != '0);
 
+  assign sched_powerup_run = 1'b0;
   assign sched_hub_ctrl_done = ctrl_done_q;
   assign sched_hub_ctrl_pass = ctrl_pass_q;
 

@@ -51,30 +51,40 @@ module gmb_top_prod
     output logic [NUM_MACROS-1:0][SPARE_MAX-1:0][BIT_IDX_W-1:0] mem_spare_col_addr
 );
 
-  logic hub_rst_n;
-  logic [CTRL_NUM-1:0] hub_func_rst_n;
-  gmb_link_down_t [NUM_MACROS-1:0] hub_wrap_link;
-  gmb_link_up_t [NUM_MACROS-1:0] wrap_hub_link;
+  logic [CTRL_NUM-1:0] unused_safety_error;
+  logic [NUM_MACROS-1:0] unused_win_req;
+  logic unused_pready;
+  logic [REG_DATA_W-1:0] unused_prdata;
+  logic unused_pslverr;
 
-  gmb_hub #(
+  gmb_core #(
       .NUM_MACROS(NUM_MACROS),
       .MACRO_CFG(MACRO_CFG),
       .LINK_STAGES(LINK_STAGES),
       .LOG_DEPTH(LOG_DEPTH),
       .BUDGET_RESET(BUDGET_RESET),
-      .IDCODE(IDCODE)
-  ) u_hub (
+      .IDCODE(IDCODE),
+      .SAFETY(1'b0)
+  ) u_core (
       .clk(clk),
       .rst_n(rst_n),
       .func_rst_n(func_rst_n),
-      .hub_rst_n(hub_rst_n),
-      .hub_func_rst_n(hub_func_rst_n),
       .tck(tck),
       .tms(tms),
       .tdi(tdi),
       .trst_n(trst_n),
       .tdo(tdo),
       .tdo_en(tdo_en),
+      .psel('0),
+      .penable('0),
+      .pwrite('0),
+      .paddr('0),
+      .pwdata('0),
+      .pstrb('0),
+      .pprot('0),
+      .pready(unused_pready),
+      .prdata(unused_prdata),
+      .pslverr(unused_pslverr),
       .fuse_rd_req(fuse_rd_req),
       .fuse_rd_addr(fuse_rd_addr),
       .fuse_rd_ack(fuse_rd_ack),
@@ -85,65 +95,26 @@ module gmb_top_prod
       .fuse_pgm_ack(fuse_pgm_ack),
       .ctrl_done(ctrl_done),
       .ctrl_pass(ctrl_pass),
-      .hub_wrap_link(hub_wrap_link),
-      .wrap_hub_link(wrap_hub_link)
+      .safety_error(unused_safety_error),
+      .func_ce(func_ce),
+      .func_we(func_we),
+      .func_addr(func_addr),
+      .func_wdata(func_wdata),
+      .func_mask(func_mask),
+      .func_rdata(func_rdata),
+      .func_stall(func_stall),
+      .win_req(unused_win_req),
+      .win_gnt('0),
+      .mem_ce(mem_ce),
+      .mem_we(mem_we),
+      .mem_addr(mem_addr),
+      .mem_wdata(mem_wdata),
+      .mem_mask(mem_mask),
+      .mem_rdata(mem_rdata),
+      .mem_spare_row_en(mem_spare_row_en),
+      .mem_spare_row_addr(mem_spare_row_addr),
+      .mem_spare_col_en(mem_spare_col_en),
+      .mem_spare_col_addr(mem_spare_col_addr)
   );
-
-  for (genvar macro = 0; macro < NUM_MACROS; macro++) begin : g_macro
-    gmb_link_down_t link_down_wrap;
-    gmb_link_up_t link_up_wrap;
-    gmb_repair_t wrap_mem_repair;
-
-    gmb_pipe #(
-        .WIDTH ($bits(gmb_link_down_t)),
-        .STAGES(LINK_STAGES)
-    ) u_down_pipe (
-        .clk(clk),
-        .rst_n(hub_rst_n),
-        .pipe_in(hub_wrap_link[macro]),
-        .pipe_out(link_down_wrap)
-    );
-
-    gmb_pipe #(
-        .WIDTH ($bits(gmb_link_up_t)),
-        .STAGES(LINK_STAGES)
-    ) u_up_pipe (
-        .clk(clk),
-        .rst_n(hub_rst_n),
-        .pipe_in(link_up_wrap),
-        .pipe_out(wrap_hub_link[macro])
-    );
-
-    gmb_mem_wrap #(
-        .CFG(MACRO_CFG[macro]),
-        .MACRO_INDEX(macro),
-        .LINK_STAGES(LINK_STAGES)
-    ) u_wrap (
-        .clk(clk),
-        .rst_n(hub_rst_n),
-        .func_rst_n(hub_func_rst_n[MACRO_CFG[macro].ctrl]),
-        .hub_wrap_link(link_down_wrap),
-        .wrap_hub_link(link_up_wrap),
-        .func_ce(func_ce[macro]),
-        .func_we(func_we[macro]),
-        .func_addr(func_addr[macro]),
-        .func_wdata(func_wdata[macro]),
-        .func_mask(func_mask[macro]),
-        .func_rdata(func_rdata[macro]),
-        .func_stall(func_stall[macro]),
-        .mem_ce(mem_ce[macro]),
-        .mem_we(mem_we[macro]),
-        .mem_addr(mem_addr[macro]),
-        .mem_wdata(mem_wdata[macro]),
-        .mem_mask(mem_mask[macro]),
-        .mem_rdata(mem_rdata[macro]),
-        .mem_repair(wrap_mem_repair)
-    );
-
-    assign mem_spare_row_en[macro]   = wrap_mem_repair.row_en;
-    assign mem_spare_row_addr[macro] = wrap_mem_repair.row_addr;
-    assign mem_spare_col_en[macro]   = wrap_mem_repair.col_en;
-    assign mem_spare_col_addr[macro] = wrap_mem_repair.col_addr;
-  end
 
 endmodule
