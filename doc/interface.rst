@@ -199,8 +199,13 @@ hold it until the stall falls. ``func_rdata`` always carries ``mem_rdata``.
 * while the macro is in test mode, that is from the second ``clk`` cycle after the START
   of a run that selects it (at the latest ``LINK_STAGES`` + 2 cycles after START is
   accepted, and always before its first test operation) until its lane finishes;
-* while its repair is not loaded (after ``func_rst_n`` of its controller until the
-  repair chain has loaded it).
+* while its repair is not loaded (a macro with spares, after ``func_rst_n`` of its
+  controller until the repair chain has loaded it, see Repair chain and fuses);
+* in the safety build, while an online window of the macro is open (see Online
+  transparent test);
+* in the safety build, for a macro flagged ``powerup``, from the assertion of
+  ``func_rst_n`` of its controller until its own test in the power-up run has finished
+  (see Power-up run).
 
 In test mode no functional input reaches any macro pin, whatever the functional pins do.
 A macro that is not selected by the run stays on its functional pins throughout.
@@ -430,8 +435,9 @@ Run results
 -----------
 
 ``ctrl_done[c]`` and ``ctrl_pass[c]`` are cleared at START. ``ctrl_done[c]`` rises once every
-selected macro of controller c has returned its weight and every fail entry of those
-macros is in the log. A controller with no selected macro raises ``ctrl_done`` and ``ctrl_pass`` within a
+selected macro of controller c has returned its weight, every fail entry of those
+macros is in the log and the analyzer verdict of each is ready (see Redundancy
+analysis). A controller with no selected macro raises ``ctrl_done`` and ``ctrl_pass`` within a
 few cycles of START. ``ctrl_pass[c]`` rises with ``ctrl_done[c]`` when none of those macros
 logged a fail. ``RUN_STATUS.ACTIVE`` falls once every controller is done.
 ``MACRO_DONE`` and ``MACRO_FAIL`` give go/no-go per macro.
@@ -508,7 +514,7 @@ whole register, and reserved bits read 0.
      - ``ERR``
      - RW1C
      - 0
-     - [0] ``UNMAPPED``, [1] ``READ_ONLY``, [2] ``PROG_LOCKED``, [3] ``RUN_ACTIVE``, [4] ``LOG_EMPTY``, [5] ``BAD_VALUE``
+     - [0] ``UNMAPPED``, [1] ``READ_ONLY``, [2] ``PROG_LOCKED``, [3] ``RUN_ACTIVE``, [4] ``LOG_EMPTY``, [5] ``BAD_VALUE``, [6] ``FUSE_BUSY``
    * - 0x040 to 0x04C
      - ``MACRO_DONE0`` to ``3``
      - RO
@@ -554,7 +560,113 @@ whole register, and reserved bits read 0.
      - RO
      - 0
      - [0] ``BUSY``, [1] ``DONE``, [2] ``PASS``, [15:8] ``LOG_LEVEL``
+   * - 0x0C0
+     - ``REPAIR_SEL``
+     - RW
+     - 0
+     - [6:0] ``MACRO`` whose repair the next three registers show
+   * - 0x0C4
+     - ``REPAIR_STATUS``
+     - RO
+     - 0
+     - [0] ``DONE``, [1] ``REPAIRABLE``, [3:2] ``ROW_NEW``, [5:4] ``COL_NEW``, [7:6] ``ROW_EN``, [9:8] ``COL_EN``, [10] ``LOADED``, [13:12] spare rows of the macro, [15:14] spare columns
+   * - 0x0C8
+     - ``REPAIR_ROWS``
+     - RO
+     - 0
+     - [13:0] row of spare row 0, [29:16] row of spare row 1
+   * - 0x0CC
+     - ``REPAIR_COLS``
+     - RO
+     - 0
+     - [7:0] data bit of spare column 0, [23:16] data bit of spare column 1
+   * - 0x0D0 to 0x0DC
+     - ``UNREPAIRABLE0`` to ``3``
+     - RO
+     - 0
+     - macro m has a done analyzer result that is not repairable
+   * - 0x0E0
+     - ``FUSE_CMD``
+     - WO
+     - 0
+     - [2:0] ``CMD``: 1 LOAD, 2 SOFT_REPAIR, 3 PROGRAM, 4 VERIFY
+   * - 0x0E4
+     - ``FUSE_STATUS``
+     - RO
+     - 0
+     - [0] ``BUSY``, [1] ``LOADED`` (every segment), [2] ``MARKER``, [3] ``PARITY_ERR``, [4] ``CONFLICT``, [5] ``VERIFY_ERR``
+   * - 0x0E8
+     - ``FUSE_COUNT``
+     - RO
+     - 0
+     - [7:0] ``PROGRAMMED``, [15:8] ``CONFLICTS``, [23:16] ``MISMATCHES``, [31:24] ``PARITY_ERRORS``
+   * - 0x100
+     - ``SAFETY_STATUS``
+     - RO
+     - 0
+     - safety build: [7:0] ``SAFETY_ERROR``, [15:8] ``POWERUP_DONE``, [23:16] ``POWERUP_PASS``, [24] ``POWERUP_ACTIVE``
+   * - 0x104
+     - ``SAFETY_CLEAR``
+     - WO
+     - 0
+     - safety build: [7:0] a 1 clears ``safety_error[c]`` and its fault record
+   * - 0x108
+     - ``FAULT_SEL``
+     - RW
+     - 0
+     - safety build: [2:0] ``CTRL`` whose fault record the next two registers show
+   * - 0x10C
+     - ``FAULT_INFO``
+     - RO
+     - 0
+     - safety build: [0] ``VALID``, [2:1] ``CAUSE``, [10:4] ``MACRO``, [14:12] ``ELEM``
+   * - 0x110
+     - ``FAULT_WHERE``
+     - RO
+     - 0
+     - safety build: [14:0] ``WHERE``
+   * - 0x120
+     - ``ONLINE_CTRL``
+     - RW
+     - 0
+     - safety build: [7:0] ``ENABLE`` per controller
+   * - 0x124
+     - ``ONLINE_WORDS``
+     - RW
+     - 16
+     - safety build: [6:0] window words W, 1 to ``WINDOW_MAX`` (64)
+   * - 0x128
+     - ``ONLINE_INTERVAL``
+     - RW
+     - 4096
+     - safety build: [23:0] ``clk`` cycles between windows
+   * - 0x12C
+     - ``ONLINE_TIMEOUT``
+     - RW
+     - 256
+     - safety build: [15:0] ``clk`` cycles to wait for a grant
+   * - 0x130 to 0x13C
+     - ``ONLINE_MACRO0`` to ``3``
+     - RW
+     - 0
+     - safety build: macro m takes part in online test, bits of absent macros read 0
+   * - 0x140
+     - ``ONLINE_SEL``
+     - RW
+     - 0
+     - safety build: [2:0] ``CTRL`` whose engine the next two registers show
+   * - 0x144
+     - ``ONLINE_COUNT``
+     - RO
+     - 0
+     - safety build: [15:0] ``WINDOWS`` completed, [31:16] ``TIMEOUTS``, both wrapping
+   * - 0x148
+     - ``ONLINE_STATUS``
+     - RO
+     - 0
+     - safety build: [0] ``REQ``, [1] ``OPEN``, [2] ``RESTORE``, [10:4] ``MACRO`` of the current or last window
 
+In the production build the safety build's addresses (0x100 to 0x14C) are unmapped.
 ``LOG_HEAD`` words read all zeros when the selected log is empty.
 
 .. list-table::
@@ -594,6 +706,12 @@ the safety build), sets its ``ERR`` bit and changes nothing else.
      - ``RUN_ACTIVE``
    * - ``LOG_POP`` of an empty log
      - ``LOG_EMPTY``
+   * - ``START`` or a ``FUSE_CMD`` write while the fuse controller is busy
+     - ``FUSE_BUSY``
+   * - a ``FUSE_CMD`` write while a run is active, ``START`` while a power-up run is due
+     - ``RUN_ACTIVE``
+   * - a ``FUSE_CMD`` value other than 1 to 4, an ``ONLINE_WORDS`` value of 0 or above 64, an APB write with ``PSTRB`` other than 4'b1111
+     - ``BAD_VALUE``
    * - a ``RUN_CFG`` write with ``ALGO`` 3 or ``BG`` 6 or 7, a ``PROG_DATA`` element with ``op_count`` 0 or 7 in a non-pause element, an element count of 0 or over 8, ``START`` with ``ROW_FIRST`` above ``ROW_LAST``
      - ``BAD_VALUE``
 
@@ -623,6 +741,14 @@ Requests that meet
      - not performed, ``func_stall`` is high and the owner holds the request
    * - two lanes fail in the same run cycle
      - both are logged, in macro index order
+   * - a power-up run due and a software START in the same cycle
+     - the START is refused with ``RUN_ACTIVE`` and the power-up run starts
+   * - a fuse command while a run is active, or START while the fuse controller is busy
+     - refused with ``RUN_ACTIVE`` or ``FUSE_BUSY``
+   * - ``SAFETY_CLEAR`` of controller c in the cycle of a new fault of c
+     - the new fault stays recorded and ``safety_error[c]`` stays high
+   * - an online window requested or open and a START
+     - see Online transparent test
 
 Test access
 -----------
@@ -881,7 +1007,8 @@ pulse the register block treats the run as active, so a second START is refused 
 scheduler only while the run is active in this sense.
 
 A failed access sets exactly one ``ERR`` bit, checked in this order: ``UNMAPPED``,
-``READ_ONLY``, ``RUN_ACTIVE`` or ``PROG_LOCKED``, ``BAD_VALUE``, ``LOG_EMPTY``. Its read data
+``READ_ONLY``, a partial APB write (``BAD_VALUE``), ``RUN_ACTIVE`` or ``PROG_LOCKED``,
+``FUSE_BUSY``, ``BAD_VALUE``, ``LOG_EMPTY``. Its read data
 is 0. A log pop of the LOG TDR that finds the log empty sets ``LOG_EMPTY``, like a
 ``LOG_POP`` write.
 
@@ -932,9 +1059,11 @@ Resets
    * - Reset
      - What it alone does
    * - ``rst_n``
-     - aborts every run, clears logs, results and registers, and takes every collar out of test mode. Repair outputs are kept. A bridge transfer in flight ends with ERROR or ABORTED, never with a hang.
+     - aborts every run, clears logs, results, analyzer results and registers, and takes every collar out of test mode. Repair outputs, loaded flags, power-up due flags and holds are kept, and an open online window is restored and released. A bridge transfer in flight ends with ERROR or ABORTED, never with a hang.
    * - ``func_rst_n[c]``
-     - resets the functional side of controller c's wrappers and marks their repair not loaded, so their stalls rise until the repair is loaded again
+     - resets the functional side of controller c's wrappers and marks their repair not loaded, so their stalls rise until the repair is loaded again. In the safety build it sets the power-up due flag of controller c and the hold of its ``powerup`` macros. An open online window of controller c is restored and released.
+   * - ``rst_n`` and ``func_rst_n[c]`` together
+     - also reset controller c's online engine and drop its open window
    * - ``trst_n``, Test-Logic-Reset
      - resets the TAP and its TDRs. Runs, logs and results are untouched. A transfer cut by it either completes in the system domain or never starts, and its response is lost.
 
@@ -946,40 +1075,6 @@ The bridge is a four-phase request and acknowledge handshake. Each side waits af
 own reset for the other's level to return low. A system side that leaves reset and finds
 a request already high acknowledges it with ABORTED and does not perform it.
 
-Repair
-------
-
-The repair chain, the redundancy analyzer and the fuse controller are not built yet.
-Their rules are fixed here so that the units built now do not contradict them.
-
-* The chain passes through every wrapper with spares in macro order. Each segment has a
-  shift stage and an update stage, so the repair outputs never change while the chain
-  shifts. Shift stages are reset by ``rst_n`` only.
-* ``func_rst_n[c]`` clears the update stages and the loaded flags of controller c's
-  segments and starts a reload of those segments from the fuses. No other controller's
-  repair changes.
-* After ``rst_n`` the fuse controller reloads only segments marked not loaded, so a reset
-  of the test logic never changes a repair under a running owner.
-* At run start an analyzer loads the spares already in use and allocates only free ones.
-  A fail in a used spare column needs a free spare row, and a fail in a used spare row
-  needs a free spare column. A macro is reported unrepairable only when no assignment of
-  its free spares covers every logged fail.
-
-Power-up and online test (safety build)
----------------------------------------
-
-These units are not built yet. Their rules are fixed here.
-
-* The power-up run starts only on controllers whose ``func_rst_n`` was asserted since the
-  last power-up run. A lone ``rst_n`` never starts it, so memories under a running owner
-  are never overwritten.
-* Every macro selected for the power-up run is stalled from reset until its own test has
-  finished, including while it waits for the scheduler.
-* An online window is ended by ``func_rst_n[c]`` or ``rst_n`` only after the engine has
-  restored every word of the window from its buffer. The owner stays stalled until then.
-  The engine's window state is reset only when ``rst_n`` and ``func_rst_n[c]`` are both
-  asserted.
-
 Hub to wrapper link
 -------------------
 
@@ -987,11 +1082,289 @@ The link is internal to the shipped tops. Its words are ``gmb_link_down_t`` and
 ``gmb_link_up_t`` of ``gmb_pkg``, delayed by ``LINK_STAGES`` flops in each direction.
 The hub's run clock enable reaches every wrapper with the same delay.
 
+Redundancy analysis
+-------------------
+
+Every wrapper whose macro has a spare row or a spare column holds an analyzer. It
+takes the fails of its own lane in the run, in the order the lane produces them, and
+decides whether the macro's free spares can cover them.
+
+A fail at physical row r with ``fail_bits`` bit i set is the failing cell (r, i). A
+spare row covers every cell of one physical row (at every column select), and a spare
+column covers every cell of one data bit (all its bit lines). At START the analyzer
+reads the spares in use from the macro's repair outputs (``mem_spare_*``, fused or
+soft repair). Only the other spares are free. A failing cell in a row replaced by a
+spare row in use can be covered only by a free spare column, and one in a data bit
+replaced by a spare column in use only by a free spare row.
+
+The macro is repairable exactly when some assignment of its free spares covers every
+failing cell of the run. The analyzer then allocates as few spares as cover them.
+When several allocations of that size exist, which one is chosen is not specified, so
+the tests check the verdict, the coverage and the number of new spares rather than the
+rows and data bits chosen. A new spare takes a slot that was free at START. An
+unrepairable macro gets no new spare. A macro without spares is repairable exactly
+when its lane logged no fail.
+
+The analyzer sorts out must-repair rows and columns while the run goes on (a row with
+more failing data bits than free spare columns takes a spare row, and a data bit failing
+in more rows than there are free spare rows takes a spare column) and keeps the other
+failing rows in a small content-addressed table. When the lane has finished it
+searches every assignment of the remaining free spares in a few pipelined cycles. It
+accepts one fail per run cycle, so the lane never waits for it, and it never drops a
+fail.
+
+The result of a macro is cleared by a START that selects it, by ABORT and by
+``rst_n``, and stays until then. It is read through ``REPAIR_SEL`` and the ``REPAIR_*``
+registers (through ``REG_ACCESS`` from the TAP). ``REPAIR_STATUS.DONE`` rises once the
+lane has finished and the verdict is ready, and ``ctrl_done[c]`` waits for the verdict
+of every selected macro of controller c. The March C- target of Targets holds for a
+macro with two spare rows and two spare columns with a fail on its last read.
+
+Repair chain and fuses
+----------------------
+
+The repair outputs of a macro with spares come from the update stage of its repair
+segment. The segments of all wrappers with spares form one serial chain in macro index
+order, each with a shift stage in front of its update stage, so the outputs never
+change while the chain shifts. The fuse controller in the hub loads the chain from the
+eFuse block, applies soft repair, programs fuses and verifies them. Macros without
+spares have no segment and their repair outputs stay 0.
+
+Each segment has a loaded flag (``REPAIR_STATUS.LOADED``). ``func_rst_n[c]`` clears the
+update stages and loaded flags of controller c's segments and nothing else of the
+chain, and a macro with spares keeps ``func_stall`` high while its flag is clear. Shift
+stages are reset by ``rst_n`` only. A macro without spares always counts as loaded.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operation
+     - Started by
+     - Effect
+   * - load
+     - ``rst_n`` or any ``func_rst_n[c]`` ending while a segment is not loaded, and
+       ``FUSE_CMD`` = LOAD
+     - reads the image, shifts it into the chain and updates every segment that is not
+       loaded (every segment for the command), then marks them loaded
+   * - soft repair
+     - ``FUSE_CMD`` = SOFT_REPAIR
+     - every macro whose analyzer result is done and repairable gets its allocation (the
+       spares in use and the new ones) on its repair outputs, the others keep theirs
+   * - program
+     - ``FUSE_CMD`` = PROGRAM
+     - programs the wanted image into blank records, as below
+   * - verify
+     - ``FUSE_CMD`` = VERIFY
+     - reads the marker and every record back and compares them with the wanted image
+
+The wanted image is what a soft repair would leave on the repair outputs: for every
+spare, its current output, or the analyzer's new allocation where the analyzer result
+is done and repairable. A load after ``rst_n`` alone finds every segment loaded and
+reads nothing, so a reset of the test logic never changes a repair under a running
+owner. A load is repeated until every segment is loaded, so a ``func_rst_n[c]`` held
+through a load or pulsed in the middle of a shift is followed by a reload of
+controller c's segments when it ends. No other controller's repair outputs change.
+
+The image is ``FUSE_WORDS`` (256) words of 32 bits. Word 0 holds the marker
+``FUSE_MARKER`` (0x474D4655). Word 1 + k holds the record of the k-th spare in chain
+order: the macros with spares in macro index order, each with its spare rows 0 and 1
+and then its spare columns 0 and 1, as far as it has them. The number of records plus
+one must not exceed ``FUSE_WORDS``, which elaboration checks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 0
+     - ``ENABLE``
+     - the spare is in use
+   * - 14:1
+     - ``ADDR``
+     - physical row of a spare row, or data bit of a spare column in bits 8:1
+   * - 30:15
+     - reserved
+     - 0
+   * - 31
+     - ``PARITY``
+     - XOR of bits 30:0
+
+A blank record (all zeros) is an unused spare. A load that does not find the marker
+takes every record as blank and clears ``FUSE_STATUS.MARKER``. A record whose parity
+does not match, or whose reserved bits are not 0, is taken as blank, counted in
+``FUSE_COUNT.PARITY_ERRORS`` and sets ``FUSE_STATUS.PARITY_ERR``.
+
+A program first programs the marker if word 0 is blank. It then compares every
+record with the wanted one. A blank record that should be in use is programmed, one
+bit at a time for every 1 in the wanted record, and counted in ``PROGRAMMED``. A record
+equal to the wanted one is left alone. Any other record would need a fused bit
+cleared: it is not programmed, and it is counted in ``CONFLICTS`` and sets
+``CONFLICT``. A marker word that is neither blank nor ``FUSE_MARKER`` is a conflict and
+ends the program with nothing else written. Because only blank records are written, a
+second test insertion adds its new spares to the first insertion's.
+
+A verify reads every word of the image that the marker and records occupy and counts
+each word that differs from the wanted image in ``MISMATCHES``. ``VERIFY_ERR`` is set
+when the count is not 0.
+
 eFuse port
 ----------
 
-The fuse controller drives a word-addressed read and a bit program interface, each a
-request held until its acknowledge. This unit is not built yet and the requests stay low.
+The eFuse block is word addressed. A read holds ``fuse_rd_req`` high with
+``fuse_rd_addr`` stable until ``fuse_rd_ack`` is high for one cycle, in which
+``fuse_rd_data`` is valid. A program holds ``fuse_pgm_req`` high with ``fuse_pgm_addr``
+and ``fuse_pgm_bit`` stable until ``fuse_pgm_ack`` is high for one cycle, after which
+that bit reads 1 unless the fuse is faulty. Each request falls in the cycle after its
+acknowledge at the earliest. The acknowledge may come any number of cycles after the
+request rises, one or more, and the controller waits for it. Only one request is high
+at a time.
+
+Power-up run (safety build)
+---------------------------
+
+Each controller has a power-up due flag. It is set while ``func_rst_n[c]`` is asserted,
+and cleared when a power-up run that includes controller c ends, finished or aborted.
+``rst_n`` does not change it. Whenever no run is active, the fuse controller is idle
+with every segment loaded, and a controller with at least one macro flagged
+``powerup`` is due, the block starts a power-up run. It selects every ``powerup``
+macro of every due controller and runs March C- with a solid background, row-fast up
+order for the either elements, the full range, and the budget ``BUDGET_RESET``. The
+run settings of the registers are not used. A software START is refused with
+``RUN_ACTIVE`` while a controller is due.
+
+The power-up run starts macros strictly in start-rank order. In every run cycle the
+first pending macro in (``rank``, macro index) order starts if its effective weight fits
+the free budget, and no macro starts when it does not. Software runs keep the
+first-fit rule of Scheduler. The table generator computes the ranks of a table by
+simulating this rule over the macros' March C- times with the budget ``BUDGET_RESET``
+and refuses a table whose power-up run would exceed 1.10 times the lower bound, the
+larger of the longest single macro test and the sum of test time times weight divided
+by the budget.
+
+A ``powerup`` macro of controller c keeps ``func_stall`` high from the assertion of
+``func_rst_n[c]`` until its own test in the power-up run has returned its weight,
+including the time it waits for the run and for the scheduler. ABORT of a power-up
+run releases every macro it held. ``rst_n`` during a power-up run ends it without
+clearing any due flag or hold, so the run starts again after the reset. The
+production build has no power-up run and no hold: it loads the repairs after reset
+and waits.
+
+``ctrl_done`` and ``ctrl_pass`` behave as for any run, and the log holds every fail of
+the run. ``SAFETY_STATUS`` gives ``POWERUP_ACTIVE`` and, per controller, ``POWERUP_DONE``
+and ``POWERUP_PASS`` of the last power-up run that included it. They are cleared by
+``rst_n`` and for the controllers of a power-up run when it starts.
+
+Fault report (safety build)
+---------------------------
+
+``safety_error[c]`` rises in the cycle after the first log entry of controller c in a
+power-up run is written, and after a signature mismatch of controller c's online
+engine. It stays high until software writes 1 to bit c of ``SAFETY_CLEAR`` or
+``rst_n`` is asserted. The fault record of controller c (``FAULT_INFO`` and
+``FAULT_WHERE`` through ``FAULT_SEL``) holds the first fault since the last clear.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cause
+     - ``MACRO``
+     - ``ELEM``
+     - ``WHERE``
+   * - 1, power-up fail
+     - the macro of the first log entry
+     - its element
+     - its logical address
+   * - 2, online mismatch
+     - the window's macro
+     - the first transparent element whose signature differs (0 to 4)
+     - the window's first position
+
+A clear in the cycle in which a new fault arrives leaves that fault recorded.
+
+Online transparent test (safety build)
+--------------------------------------
+
+Each controller has an online engine, enabled by its bit of ``ONLINE_CTRL``. It tests
+windows of the controller's macros whose ``ONLINE_MACRO`` bit is set while their owners
+keep running. A window is W = ``ONLINE_WORDS`` consecutive positions of one macro.
+Position p of a macro with column mux M is physical row p / M and column select p mod M
+(column-fast order), at the logical address that the scramble entry gives.
+
+An enabled engine waits ``ONLINE_INTERVAL`` ``clk`` cycles, then takes the next enabled
+macro after the previous one in macro index order and that macro's next window. Each
+macro's windows start at position 0 and follow each other. The last window of a macro
+whose depth is not a multiple of W is shorter, and the window after it starts again at
+position 0. The engine raises ``win_req[m]`` and waits for ``win_gnt[m]``. If the grant
+is not seen within ``ONLINE_TIMEOUT`` cycles, ``win_req[m]`` falls, the window is
+skipped, ``ONLINE_COUNT.TIMEOUTS`` counts it, and the engine waits its interval again.
+A timeout is not a fault.
+
+The owner raises ``win_gnt[m]`` when it has no request outstanding. A functional
+request in the cycle in which ``win_gnt[m]`` is first high is still performed.
+``func_stall[m]`` rises in the next cycle and stays high until the window is released.
+``win_gnt[m]`` is read only while the window is requested, so its value after that
+does not matter. While the window is open the macro pins come from the engine and no
+functional request reaches the macro.
+
+A window runs:
+
+#. a prediction pass, which reads the W words in up order into the engine's window
+   buffer and predicts a signature for every read element of the test;
+#. transparent March C- in strict order: up(r a, w ~a) up(r ~a, w a) down(r a, w ~a)
+   down(r ~a, w a) up(r a), where a is each word's buffered content and every write
+   takes its data from the buffer, so each read and its write issue back to back;
+#. the comparison of each element's read signature with its prediction, and the
+   release, at which ``func_stall[m]`` and ``win_req[m]`` fall together.
+
+After the window every word holds its previous contents, unless the macro is faulty.
+A signature that differs raises ``safety_error[c]`` with cause 2 (see Fault report) and
+nothing else. Signature aliasing, with a probability of about 2^-32 per element, is
+the only way a wrong read can go unreported. The online test writes nothing into the
+fail log. ``ONLINE_COUNT.WINDOWS`` counts the windows that completed.
+
+A window of W words keeps ``func_stall[m]`` high for at most 16W + 32 ``clk`` cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Outcome
+   * - ``rst_n`` alone or ``func_rst_n[c]`` alone during an open window
+     - the engine stops the test, writes back from the buffer every word it has written
+       in this window, then releases the window. It reports no fault and does not count
+       the window. The owner stays stalled until the release. The registers still follow
+       ``rst_n``, so after ``rst_n`` the engine is disabled once the window is released.
+   * - ``rst_n`` and ``func_rst_n[c]`` asserted together
+     - the engine and its window state are reset, the window is dropped and its words
+       may be left complemented
+   * - a run active (``RUN_STATUS.ACTIVE``)
+     - no window is requested, and a requested window that is not yet granted is
+       withdrawn without being counted
+   * - START while a window is open
+     - the run is accepted, and its run cycle 0 waits until every open window has been
+       released
+   * - ABORT while a window is open
+     - no effect on the window
+   * - a write to an online register during a window
+     - takes effect from the next window. Clearing ``ENABLE`` lets an open window finish
+       and withdraws a request not yet granted.
+
+A macro is never in test mode and in an open window at the same time.
+
+APB4 port (safety build)
+------------------------
+
+The APB4 slave runs on ``clk`` and reaches the register map of Registers as requester 0
+of the register block. ``PADDR`` is the 12-bit byte address. Each transfer performs
+exactly one register access, and ``PREADY`` rises in the cycle in which its response is
+ready. ``PSLVERR`` is high with ``PREADY`` when the access fails, and ``PRDATA`` then
+reads 0. ``PREADY`` is low while the synchronized ``rst_n`` is asserted, so a transfer
+in progress at reset waits and is performed after it.
+
+A write whose ``PSTRB`` is not 4'b1111 is refused with ``BAD_VALUE`` after the address
+checks (``UNMAPPED`` and ``READ_ONLY`` come first) and changes nothing. Reads ignore
+``PSTRB``. ``PPROT`` is ignored, so every protection level reaches every register.
 
 Targets
 -------
