@@ -18,7 +18,6 @@ from pathlib import Path
 import yaml
 
 REPO = Path(__file__).resolve().parents[1]
-BUILD = REPO / "build"
 
 SIMULATORS = ("poppy", "verilator")
 DEFAULT_RTL_LIST = "rtl/gmb_top_prod.f"
@@ -281,6 +280,7 @@ class Runner:
     def __init__(self, args):
         self.args = args
         self.simulator = args.sim or "poppy"
+        self.build = (REPO / args.build_dir).resolve()
         self.jobs = max(1, args.jobs or len(os.sched_getaffinity(0)))
         self.threads = 1
 
@@ -288,8 +288,8 @@ class Runner:
 
     def suite_dir(self, suite):
         if self.simulator == "poppy":
-            return BUILD / "sim" / suite.name
-        return BUILD / f"sim-{self.simulator}" / suite.name
+            return self.build / "sim" / suite.name
+        return self.build / f"sim-{self.simulator}" / suite.name
 
     def compile_tokens(self, suite):
         tokens, sources = [], set()
@@ -435,7 +435,7 @@ class Runner:
         if not tests:
             print("model: dv/model has no pytest tests, none run")
             return []
-        out = BUILD / "test" / "model"
+        out = self.build / "test" / "model"
         out.mkdir(parents=True, exist_ok=True)
         results = out / "results.xml"
         results.unlink(missing_ok=True)
@@ -460,7 +460,7 @@ class Runner:
 
     def run_unit(self, unit):
         name = unit["name"]
-        out = BUILD / "test" / name
+        out = self.build / "test" / name
         out.mkdir(parents=True, exist_ok=True)
         env = dict(os.environ, PYTHONDONTWRITEBYTECODE="1", REPO=str(REPO))
         timeout = int(unit.get("timeout", UNIT_TIMEOUT))
@@ -569,6 +569,8 @@ def main():
     parser.add_argument("--testcase", help="run only this test of the suite")
     parser.add_argument("--sim", choices=SIMULATORS, help="simulator (default: poppy)")
     parser.add_argument("--seed", type=int, help="seed for every suite in place of its own")
+    parser.add_argument("--build-dir", type=Path, default=Path("build"),
+                        help="folder for builds and logs, relative to the repository (default: build)")
     parser.add_argument("--jobs", type=int, help="parallel runs (default: nproc)")
     parser.add_argument("--model", action="store_true", help="also run pytest on dv/model")
     parser.add_argument("--units", action="store_true", help="also run the unit benches of dv/unit")
