@@ -9,7 +9,7 @@ PYTHON ?= python3
 JOBS ?= $(shell nproc)
 BUILD_DIR := build
 
-# make sim SUITE=name [TESTCASE=test] [SIM=verilator] [SEED=n]
+# make sim SUITE=name [TESTCASE=test] [SIM=verilator] [SEED=n] [BUILD_DIR=folder]
 SUITE ?=
 TESTCASE ?=
 SIM ?=
@@ -64,8 +64,8 @@ test:
 
 sim:
 	@test -n "$(SUITE)" || { echo "make sim needs SUITE=<name>"; exit 2; }
-	$(SIM_RUN) --suite $(SUITE) --jobs $(JOBS) $(if $(TESTCASE),--testcase $(TESTCASE)) \
-	  $(if $(SIM),--sim $(SIM)) $(if $(SEED),--seed $(SEED))
+	$(SIM_RUN) --suite $(SUITE) --jobs $(JOBS) --build-dir $(BUILD_DIR) \
+	  $(if $(TESTCASE),--testcase $(TESTCASE)) $(if $(SIM),--sim $(SIM)) $(if $(SEED),--seed $(SEED))
 
 # protocol models; the checker needs cmpxchg16b, so -mcx16 and never -march=native
 
