@@ -1161,9 +1161,19 @@ The wanted image is what a soft repair would leave on the repair outputs: for ev
 spare, its current output, or the analyzer's new allocation where the analyzer result
 is done and repairable. A load after ``rst_n`` alone finds every segment loaded and
 reads nothing, so a reset of the test logic never changes a repair under a running
-owner. A load is repeated until every segment is loaded, so a ``func_rst_n[c]`` held
-through a load or pulsed in the middle of a shift is followed by a reload of
-controller c's segments when it ends. No other controller's repair outputs change.
+owner. A segment whose ``func_rst_n`` is still asserted cannot be loaded and is left for
+the load that the end of that reset starts. After each load the fuse controller loads
+again while a segment of a controller out of functional reset is not loaded, so a
+``func_rst_n[c]`` held through a load or pulsed in the middle of a shift is followed by
+a reload of controller c's segments once it ends. No other controller's repair outputs
+change, and a controller held in functional reset does not keep the fuse controller
+busy.
+
+Load and soft repair change repair outputs at once. Software issues ``SOFT_REPAIR`` and
+``LOAD`` only while the owners of the affected macros are idle, because the contents an
+owner sees in a repaired row or column change with the repair. A ``func_rst_n[c]``
+during a run that tests controller c's macros clears their repair until it is
+reloaded, so reads of repaired rows or columns in that time can fail.
 
 The image is ``FUSE_WORDS`` (256) words of 32 bits. Word 0 holds the marker
 ``FUSE_MARKER`` (0x474D4655). Word 1 + k holds the record of the k-th spare in chain
@@ -1227,11 +1237,13 @@ Each controller has a power-up due flag. It is set while ``func_rst_n[c]`` is as
 and cleared when a power-up run that includes controller c ends, finished or aborted.
 ``rst_n`` does not change it. Whenever no run is active, the fuse controller is idle
 with every segment loaded, and a controller with at least one macro flagged
-``powerup`` is due, the block starts a power-up run. It selects every ``powerup``
-macro of every due controller and runs March C- with a solid background, row-fast up
-order for the either elements, the full range, and the budget ``BUDGET_RESET``. The
-run settings of the registers are not used. A software START is refused with
-``RUN_ACTIVE`` while a controller is due.
+``powerup`` is due and out of functional reset, the block starts a power-up run. It
+selects every ``powerup`` macro of every such controller and runs March C- with a solid
+background, row-fast up order for the either elements, the full range, and the budget
+``BUDGET_RESET``. The run settings of the registers are not used. A controller still
+held in functional reset stays due and is tested by a later power-up run. A software
+START is refused with ``RUN_ACTIVE`` while a power-up run is waiting to start, that is
+while a controller with ``powerup`` macros is due and out of functional reset.
 
 The power-up run starts macros strictly in start-rank order. In every run cycle the
 first pending macro in (``rank``, macro index) order starts if its effective weight fits
@@ -1342,8 +1354,10 @@ A window of W words keeps ``func_stall[m]`` high for at most 16W + 32 ``clk`` cy
      - no window is requested, and a requested window that is not yet granted is
        withdrawn without being counted
    * - START while a window is open
-     - the run is accepted, and its run cycle 0 waits until every open window has been
-       released
+     - the run is accepted, and it puts no macro into test mode and starts no lane until
+       every open window has been released
+   * - a macro whose repair is not loaded, or that is held for its power-up test
+     - no window is requested on it
    * - ABORT while a window is open
      - no effect on the window
    * - a write to an online register during a window
