@@ -10,6 +10,12 @@
 `ifndef GMB_BUDGET_RESET
 `define GMB_BUDGET_RESET 16'hFFFF
 `endif
+`ifndef GMB_FUSE_DELAY_MAX
+`define GMB_FUSE_DELAY_MAX 4
+`endif
+`ifndef GMB_FUSE_SEED
+`define GMB_FUSE_SEED 1
+`endif
 
 module gmb_tb_prod
   import gmb_pkg::*;
@@ -19,7 +25,9 @@ module gmb_tb_prod
     parameter gmb_macro_cfg_t [NUM_MACROS-1:0] MACRO_CFG = `GMB_TABLE_PKG::MACRO_CFG,
     parameter int unsigned LINK_STAGES = `GMB_LINK_STAGES,
     parameter int unsigned LOG_DEPTH = `GMB_LOG_DEPTH,
-    parameter logic [BUDGET_W-1:0] BUDGET_RESET = `GMB_BUDGET_RESET
+    parameter logic [BUDGET_W-1:0] BUDGET_RESET = `GMB_BUDGET_RESET,
+    parameter int unsigned FUSE_DELAY_MAX = `GMB_FUSE_DELAY_MAX,
+    parameter logic [31:0] FUSE_SEED = `GMB_FUSE_SEED
 ) (
     input logic clk,
     input logic rst_n,
@@ -62,7 +70,19 @@ module gmb_tb_prod
     input logic [MACRO_IDX_W-1:0] tb_bd_macro,
     input logic [ADDR_W-1:0] tb_bd_addr,
     input logic [DATA_W-1:0] tb_bd_wdata,
-    output logic [DATA_W-1:0] tb_bd_rdata
+    output logic [DATA_W-1:0] tb_bd_rdata,
+
+    input logic tb_fuse_fault_we,
+    input logic [FUSE_ADDR_W-1:0] tb_fuse_fault_addr,
+    input logic [FUSE_DATA_W-1:0] tb_fuse_fault_no_pgm,
+    input logic [FUSE_DATA_W-1:0] tb_fuse_fault_read_one,
+    input logic tb_fuse_bd_we,
+    input logic tb_fuse_bd_clear,
+    input logic [FUSE_ADDR_W-1:0] tb_fuse_bd_addr,
+    input logic [FUSE_DATA_W-1:0] tb_fuse_bd_wdata,
+    output logic [FUSE_DATA_W-1:0] tb_fuse_bd_rdata,
+    output logic [31:0] tb_fuse_rd_count,
+    output logic [31:0] tb_fuse_pgm_count
 );
 
   // macro side
@@ -78,12 +98,15 @@ module gmb_tb_prod
   logic [NUM_MACROS-1:0][SPARE_MAX-1:0][BIT_IDX_W-1:0] mem_spare_col_addr;
   logic [NUM_MACROS-1:0][DATA_W-1:0] bd_rdata;
 
-  // fuse port, unit not built
+  // fuse port
   logic fuse_rd_req;
   logic [FUSE_ADDR_W-1:0] fuse_rd_addr;
+  logic fuse_rd_ack;
+  logic [FUSE_DATA_W-1:0] fuse_rd_data;
   logic fuse_pgm_req;
   logic [FUSE_ADDR_W-1:0] fuse_pgm_addr;
   logic [FUSE_BIT_W-1:0] fuse_pgm_bit;
+  logic fuse_pgm_ack;
 
   gmb_fault_t tb_fault;
 
@@ -115,12 +138,12 @@ module gmb_tb_prod
       .tdo_en(tdo_en),
       .fuse_rd_req(fuse_rd_req),
       .fuse_rd_addr(fuse_rd_addr),
-      .fuse_rd_ack(1'b0),
-      .fuse_rd_data('0),
+      .fuse_rd_ack(fuse_rd_ack),
+      .fuse_rd_data(fuse_rd_data),
       .fuse_pgm_req(fuse_pgm_req),
       .fuse_pgm_addr(fuse_pgm_addr),
       .fuse_pgm_bit(fuse_pgm_bit),
-      .fuse_pgm_ack(1'b0),
+      .fuse_pgm_ack(fuse_pgm_ack),
       .ctrl_done(ctrl_done),
       .ctrl_pass(ctrl_pass),
       .func_ce(func_ce),
@@ -178,8 +201,33 @@ module gmb_tb_prod
 
   assign tb_bd_rdata = (tb_bd_macro < NUM_MACROS) ? bd_rdata[tb_bd_macro] : '0;
 
-  // fuse requests stay low until the fuse controller exists
-  assert property (@(posedge clk) disable iff (!tb_check_en) !fuse_rd_req && !fuse_pgm_req)
-  else $error("fuse request raised");
+  gmb_efuse_model #(
+      .WORDS(FUSE_WORDS),
+      .ACK_DELAY_MAX(FUSE_DELAY_MAX),
+      .SEED(FUSE_SEED)
+  ) u_efuse (
+      .clk(clk),
+      .rst_n(rst_n),
+      .check_en(tb_check_en),
+      .rd_req(fuse_rd_req),
+      .rd_addr(fuse_rd_addr),
+      .rd_ack(fuse_rd_ack),
+      .rd_data(fuse_rd_data),
+      .pgm_req(fuse_pgm_req),
+      .pgm_addr(fuse_pgm_addr),
+      .pgm_bit(fuse_pgm_bit),
+      .pgm_ack(fuse_pgm_ack),
+      .fault_we(tb_fuse_fault_we),
+      .fault_addr(tb_fuse_fault_addr),
+      .fault_no_pgm(tb_fuse_fault_no_pgm),
+      .fault_read_one(tb_fuse_fault_read_one),
+      .bd_we(tb_fuse_bd_we),
+      .bd_clear(tb_fuse_bd_clear),
+      .bd_addr(tb_fuse_bd_addr),
+      .bd_wdata(tb_fuse_bd_wdata),
+      .bd_rdata(tb_fuse_bd_rdata),
+      .rd_count(tb_fuse_rd_count),
+      .pgm_count(tb_fuse_pgm_count)
+  );
 
 endmodule
