@@ -18,13 +18,14 @@ from .program import (
     program_for,
     walk_passes,
 )
-from .repair import RepairPlan, failing_cells, find_repair
+from .repair import RepairPlan, SpareState, analyze, failing_cells, find_repair, uncovered_cells
 from .run import MacroSetup, RunResult, RunSettings, run
 from .schedule import LaneTiming, schedule
 from .table import MacroConfig, Scramble, Table
 
 __all__ = [
     "Access",
+    "analyze",
     "ALGO_MARCH_CM",
     "ALGO_MARCH_X",
     "ALGO_PROG",
@@ -59,7 +60,9 @@ __all__ = [
     "RunSettings",
     "schedule",
     "Scramble",
+    "SpareState",
     "Table",
+    "uncovered_cells",
     "UndefinedRead",
     "walk_passes",
 ]

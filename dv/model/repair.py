@@ -61,3 +61,168 @@ def find_repair(fails, spare_rows, spare_cols, used_rows=(), used_cols=()):
             rows, cols = found
             return RepairPlan(True, tuple(sorted(rows)), tuple(sorted(cols)))
     return RepairPlan(False)
+
+
+@dataclass(frozen=True)
+class SpareState:
+    """Repair outputs of one macro slot by slot, as (enable, address) pairs for spare rows
+    0 and 1 and spare columns 0 and 1. The address of a disabled slot is not significant."""
+
+    rows: tuple = ()
+    cols: tuple = ()
+
+    @classmethod
+    def blank(cls, spare_rows, spare_cols):
+        return cls(((False, 0),) * spare_rows, ((False, 0),) * spare_cols)
+
+    @classmethod
+    def from_pins(cls, spare_rows, spare_cols, row_en, row_addr, col_en, col_addr):
+        rows = tuple((bool((row_en >> k) & 1), row_addr[k]) for k in range(spare_rows))
+        cols = tuple((bool((col_en >> k) & 1), col_addr[k]) for k in range(spare_cols))
+        return cls(rows, cols).normal()
+
+    def normal(self):
+        """The same state with the addresses of disabled slots set to 0, for comparisons."""
+        return SpareState(
+            tuple((True, a) if e else (False, 0) for e, a in self.rows),
+            tuple((True, a) if e else (False, 0) for e, a in self.cols),
+        )
+
+    @property
+    def used_rows(self):
+        return tuple(a for e, a in self.rows if e)
+
+    @property
+    def used_cols(self):
+        return tuple(a for e, a in self.cols if e)
+
+    @property
+    def row_en(self):
+        return sum(1 << k for k, (e, _) in enumerate(self.rows) if e)
+
+    @property
+    def col_en(self):
+        return sum(1 << k for k, (e, _) in enumerate(self.cols) if e)
+
+    def repair(self):
+        from .memory import Repair
+
+        return Repair(self.used_rows, self.used_cols)
+
+    def with_new(self, rows=(), cols=()):
+        """New spares placed in the free slots in slot order."""
+
+        def place(slots, addresses):
+            slots = list(slots)
+            for address in addresses:
+                free = next((k for k, (e, _) in enumerate(slots) if not e), None)
+                if free is None:
+                    raise ValueError("no free slot for a new spare")
+                slots[free] = (True, address)
+            return tuple(slots)
+
+        return SpareState(place(self.rows, rows), place(self.cols, cols))
+
+
+def analyze(fails, spare_rows, spare_cols, start=None):
+    """The analyzer's expected verdict for one macro: the plan of find_repair over the
+    spares that are free in the state at START."""
+    start = start or SpareState.blank(spare_rows, spare_cols)
+    if not spare_rows and not spare_cols:
+        return RepairPlan(not failing_cells(fails))
+    return find_repair(fails, spare_rows, spare_cols, start.used_rows, start.used_cols)
+
+
+def uncovered_cells(fails, start, alloc):
+    """Failing cells that the allocation leaves uncovered. A new spare is one enabled in
+    alloc in a slot that was free at START. A cell in a row of a spare row in use needs a
+    new spare column, and a cell in a data bit of a spare column in use a new spare row."""
+    new_rows = {a for (e0, _), (e1, a) in zip(start.rows, alloc.rows) if e1 and not e0}
+    new_cols = {a for (e0, _), (e1, a) in zip(start.cols, alloc.cols) if e1 and not e0}
+    used_rows = set(start.used_rows)
+    used_cols = set(start.used_cols)
+    missing = []
+    for row, bit in sorted(failing_cells(fails)):
+        if row in used_rows:
+            covered = bit in new_cols
+        elif bit in used_cols:
+            covered = row in new_rows
+        else:
+            covered = row in new_rows or bit in new_cols
+        if not covered:
+            missing.append((row, bit))
+    return missing
+
+
+@dataclass(frozen=True)
+class SpareStuck:
+    """A stuck cell of spare storage: in spare row slot, at the logical column of addr and
+    data bit bit, or in spare column slot at logical address addr."""
+
+    column: bool
+    slot: int
+    addr: int
+    bit: int
+    value: int
+
+
+def spare_memory(macro, state, faults=(), initial=None, spare_stuck=(), initial_write_clk=0):
+    from .memory import MacroMemory
+
+    class SpareMemory(MacroMemory):
+        """Memory behind repair outputs given slot by slot: a spare column takes its data bit
+        in a spare row too, and spare storage can hold stuck cells."""
+
+        def __init__(self):
+            self.state = state
+            self.row_index = {slot: j for j, slot in enumerate(k for k, (e, _) in enumerate(state.rows) if e)}
+            self.col_index = {slot: j for j, slot in enumerate(k for k, (e, _) in enumerate(state.cols) if e)}
+            self.spare_stuck = tuple(spare_stuck)
+            super().__init__(macro, faults, initial, state.repair(), initial_write_clk)
+
+        @property
+        def fault_free(self):
+            return False
+
+        def write(self, addr, data, now=0):
+            super().write(addr, data, now)
+            if addr in self.spare_row_of:
+                for k, bit in enumerate(self.repair.cols):
+                    self.spare_col_bits[k][addr] = (data >> bit) & 1
+
+        def _stuck(self, addr, row_index, column, word, known):
+            for fault in self.spare_stuck:
+                if fault.column != column or fault.bit >= macro.width:
+                    continue
+                cell = 1 << fault.bit
+                if column:
+                    j = self.col_index.get(fault.slot)
+                    hit = j is not None and self.repair.cols[j] == fault.bit and fault.addr == addr
+                else:
+                    hit = (
+                        row_index is not None
+                        and self.row_index.get(fault.slot) == row_index
+                        and fault.addr % macro.col_mux == addr % macro.col_mux
+                    )
+                if hit:
+                    word = (word & ~cell) | ((fault.value & 1) << fault.bit)
+                    known |= cell
+            return word, known
+
+        def _read_word(self, addr, now):
+            word, known = super()._read_word(addr, now)
+            k = self.spare_row_of.get(addr)
+            if k is not None:
+                word, known = self._stuck(addr, k, False, word, known)
+                for c, bit in enumerate(self.repair.cols):
+                    cell = 1 << bit
+                    stored = self.spare_col_bits[c].get(addr)
+                    word &= ~cell
+                    if stored is None:
+                        known &= ~cell
+                    else:
+                        word |= stored << bit
+                        known |= cell
+            return self._stuck(addr, k, True, word, known)
+
+    return SpareMemory()
