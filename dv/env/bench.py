@@ -9,6 +9,7 @@ from cocotb.utils import get_sim_time
 from .clocks import CLK_PERIOD_PS, TCK_PERIOD_PS, start_clocks
 from .faults import FaultPort
 from .functional import FuncDriver
+from .fuse import FusePort
 from .log import LogDrain
 from .regs import Reg, RegStatus
 from .resets import Resets
@@ -48,6 +49,7 @@ class Bench:
         self.reg = Reg(self.tap)
         self.drain = LogDrain(self.reg, self.table)
         self.faults = FaultPort(dut)
+        self.fuse = FusePort(dut)
         self.func = FuncDriver(dut, self.table)
         self.scoreboard = Scoreboard()
         self.done_events = []

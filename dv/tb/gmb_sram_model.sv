@@ -54,6 +54,12 @@ module gmb_sram_model
   word_t spare_row_mem[SPARE_ROW_NUM][COL_MUX];
   logic spare_col_mem[SPARE_COL_NUM][DEPTH];
 
+  // stuck cells of spare storage, written by the tests through the hierarchy: entry i is
+  // bits 26i+25:26i, valid, column, slot, logical address, data bit and value
+  localparam int unsigned SPARE_FAULTS = 4;
+  localparam int unsigned SPARE_FAULT_W = 3 + ADDR_W + BIT_IDX_W + 1;
+  logic [SPARE_FAULTS-1:0][SPARE_FAULT_W-1:0] spare_faults = '0;
+
   // fault table
   gmb_fault_t faults[FAULT_SLOTS];
   // a cell never written counts from cycle 0
@@ -101,6 +107,30 @@ module gmb_sram_model
     end
     return -1;
   endfunction
+
+  // a spare row cell is named by its slot, the logical column of the address and the bit, a
+  // spare column cell by its slot and the logical address
+  task automatic force_spare(int unsigned address, int row_slot, bit column, inout word_t data);
+    logic [SPARE_FAULT_W-1:0] entry;
+    int unsigned slot;
+    int unsigned entry_addr;
+    int unsigned entry_bit;
+    for (int i = 0; i < SPARE_FAULTS; i++) begin
+      entry = spare_faults[i];
+      slot = int'(entry[SPARE_FAULT_W-3]);
+      entry_addr = int'(entry[SPARE_FAULT_W-4-:ADDR_W]);
+      entry_bit = int'(entry[BIT_IDX_W:1]);
+      if (entry[SPARE_FAULT_W-1] !== 1'b1 || entry[SPARE_FAULT_W-2] !== column || entry_bit >= WIDTH)
+        continue;
+      if (!column && row_slot == int'(slot) &&
+          (entry_addr & (COL_MUX - 1)) == (address & (COL_MUX - 1))) begin
+        data[entry_bit] = entry[0];
+      end
+      if (column && spare_col_hit(entry_bit) == int'(slot) && entry_addr == address) begin
+        data[entry_bit] = entry[0];
+      end
+    end
+  endtask
 
   function automatic bit cell_replaced(int unsigned address, int unsigned bit_index);
     return spare_row_hit(address) >= 0 || spare_col_hit(bit_index) >= 0;
@@ -191,6 +221,11 @@ module gmb_sram_model
     if (row_slot >= 0) begin
       spare_row_mem[row_slot][address&(COL_MUX-1)] =
           (spare_row_mem[row_slot][address&(COL_MUX-1)] & ~enable) | (data & enable);
+      // a spare column keeps its data bit in a spare row too
+      for (int unsigned b = 0; b < WIDTH; b++) begin
+        col_slot = spare_col_hit(b);
+        if (col_slot >= 0 && enable[b] === 1'b1) spare_col_mem[col_slot][address] = data[b];
+      end
       return;
     end
 
@@ -218,6 +253,12 @@ module gmb_sram_model
     row_slot = spare_row_hit(address);
     if (row_slot >= 0) begin
       data = spare_row_mem[row_slot][address&(COL_MUX-1)];
+      force_spare(address, row_slot, 1'b0, data);
+      for (b = 0; b < WIDTH; b++) begin
+        col_slot = spare_col_hit(b);
+        if (col_slot >= 0) data[b] = spare_col_mem[col_slot][address];
+      end
+      force_spare(address, row_slot, 1'b1, data);
       return;
     end
 
@@ -245,6 +286,7 @@ module gmb_sram_model
       col_slot = spare_col_hit(b);
       if (col_slot >= 0) data[b] = spare_col_mem[col_slot][address];
     end
+    force_spare(address, -1, 1'b1, data);
   endtask
 
   // testbench access, then the macro port

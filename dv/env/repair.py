@@ -1,0 +1,378 @@
+from cocotb.triggers import FallingEdge, Timer
+
+from .faults import Fault
+from .predict import model, model_faults
+
+from model import fuse as fuse_model  # noqa: E402
+from .regs import Reg, RegStatus
+
+ROW_W = 14
+BIT_IDX_W = 8
+SPARE_MAX = 2
+CTRL_NUM = 8
+SPARE_FAULT_W = 26
+
+FUSE_LOAD = 1
+FUSE_SOFT_REPAIR = 2
+FUSE_PROGRAM = 3
+FUSE_VERIFY = 4
+
+ERR_RUN_ACTIVE = 1 << 3
+ERR_BAD_VALUE = 1 << 5
+ERR_FUSE_BUSY = 1 << 6
+
+
+def _field(value, index, width):
+    """Field index of a packed bus, or None when any of its bits is X or Z."""
+    text = str(value)
+    total = len(text)
+    chunk = text[total - (index + 1) * width : total - index * width]
+    if not chunk or any(c not in "01" for c in chunk):
+        return None
+    return int(chunk, 2)
+
+
+def popcount(value):
+    return bin(value).count("1")
+
+
+class RepairStatus:
+    """REPAIR_STATUS, REPAIR_ROWS and REPAIR_COLS of one macro."""
+
+    def __init__(self, status, rows, cols):
+        self.word = status
+        self.done = status & 1
+        self.repairable = (status >> 1) & 1
+        self.row_new = (status >> 2) & 3
+        self.col_new = (status >> 4) & 3
+        self.row_en = (status >> 6) & 3
+        self.col_en = (status >> 8) & 3
+        self.loaded = (status >> 10) & 1
+        self.spare_rows = (status >> 12) & 3
+        self.spare_cols = (status >> 14) & 3
+        self.row_addr = (rows & 0x3FFF, (rows >> 16) & 0x3FFF)
+        self.col_addr = (cols & 0xFF, (cols >> 16) & 0xFF)
+
+    def alloc(self, macro):
+        return model.SpareState.from_pins(
+            macro.spare_rows, macro.spare_cols, self.row_en, self.row_addr, self.col_en, self.col_addr
+        )
+
+    def __repr__(self):
+        return (
+            f"RepairStatus(done={self.done} repairable={self.repairable} row_new={self.row_new:02b} "
+            f"col_new={self.col_new:02b} row_en={self.row_en:02b} col_en={self.col_en:02b} "
+            f"rows={self.row_addr} cols={self.col_addr} loaded={self.loaded})"
+        )
+
+
+class FuseStatus:
+    def __init__(self, status, count):
+        self.status = status
+        self.count = count
+        self.busy = status & 1
+        self.loaded = (status >> 1) & 1
+        self.marker = (status >> 2) & 1
+        self.parity_err = (status >> 3) & 1
+        self.conflict = (status >> 4) & 1
+        self.verify_err = (status >> 5) & 1
+        self.programmed = count & 0xFF
+        self.conflicts = (count >> 8) & 0xFF
+        self.mismatches = (count >> 16) & 0xFF
+        self.parity_errors = (count >> 24) & 0xFF
+
+    def __repr__(self):
+        return f"FuseStatus(status={self.status:#04x} count={self.count:#010x})"
+
+
+class RepairBench:
+    """Repair outputs, analyzer results and fuse commands of one Bench, with the model's
+    expectation of the repair outputs of every macro with spares."""
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.dut = bench.dut
+        self.mtable = bench.mtable
+        self.spared = [m.index for m in self.mtable if m.spare_rows or m.spare_cols]
+        # expected repair outputs, as the model follows them
+        self.outputs = fuse_model.blank_states(self.mtable)
+        # expected analyzer results of the last run of each macro
+        self.results = {}
+        self.spare_stuck = {}
+
+    # repair outputs on the macro pins
+
+    def pins(self, macro):
+        dut = self.dut
+        config = self.mtable[macro]
+        row_en = _field(dut.mem_spare_row_en.value, macro, SPARE_MAX)
+        col_en = _field(dut.mem_spare_col_en.value, macro, SPARE_MAX)
+        if row_en is None or col_en is None:
+            return None
+        row_addr = [_field(dut.mem_spare_row_addr.value, macro * SPARE_MAX + k, ROW_W) for k in range(SPARE_MAX)]
+        col_addr = [_field(dut.mem_spare_col_addr.value, macro * SPARE_MAX + k, BIT_IDX_W) for k in range(SPARE_MAX)]
+        if config.spare_rows == 0 and config.spare_cols == 0:
+            return (row_en, col_en, *row_addr, *col_addr)
+        return model.SpareState.from_pins(
+            config.spare_rows, config.spare_cols, row_en, [a or 0 for a in row_addr], col_en,
+            [a or 0 for a in col_addr],
+        )
+
+    def pins_all(self):
+        return {macro: self.pins(macro) for macro in range(len(self.mtable))}
+
+    def check_pins(self, what, expected=None):
+        """Repair outputs of every macro against the expectation; macros without spares
+        keep every output at 0."""
+        expected = expected or self.outputs
+        score = self.bench.scoreboard
+        for macro in range(len(self.mtable)):
+            seen = self.pins(macro)
+            if macro in self.spared:
+                score.check_equal(f"{what}: repair outputs of macro {macro}", seen, expected[macro].normal())
+            else:
+                score.check_equal(f"{what}: repair outputs of macro {macro} (no spares)", seen, (0,) * 6)
+
+    # spare storage faults of the SRAM models
+
+    async def set_spare_stuck(self, macro, entries):
+        """Up to four stuck cells of spare storage (model.repair.SpareStuck)."""
+        if len(entries) > 4:
+            raise ValueError("the SRAM model holds four spare faults")
+        packed = 0
+        for index, entry in enumerate(entries):
+            word = (1 << 25) | (int(entry.column) << 24) | ((entry.slot & 1) << 23)
+            word |= (entry.addr & 0x3FFF) << 9 | (entry.bit & 0xFF) << 1 | (entry.value & 1)
+            packed |= word << (SPARE_FAULT_W * index)
+        await FallingEdge(self.dut.clk)
+        self.dut.g_macro[macro].u_sram.spare_faults.value = packed
+        self.spare_stuck[macro] = tuple(entries)
+
+    async def clear_spare_stuck(self):
+        for macro in sorted(m for m, entries in self.spare_stuck.items() if entries):
+            await self.set_spare_stuck(macro, [])
+
+    # registers
+
+    async def repair_status(self, macro):
+        reg = self.bench.reg
+        await reg.write(Reg.REPAIR_SEL, macro)
+        status = await reg.read(Reg.REPAIR_STATUS)
+        rows = await reg.read(Reg.REPAIR_ROWS)
+        cols = await reg.read(Reg.REPAIR_COLS)
+        return RepairStatus(status, rows, cols)
+
+    async def unrepairable(self):
+        words = (len(self.mtable) + 31) // 32
+        return [await self.bench.reg.read(Reg.UNREPAIRABLE0 + 4 * i) for i in range(words)]
+
+    async def fuse_status(self):
+        status = await self.bench.reg.read(Reg.FUSE_STATUS)
+        count = await self.bench.reg.read(Reg.FUSE_COUNT)
+        return FuseStatus(status, count)
+
+    async def wait_fuse_idle(self, max_polls=400):
+        for _ in range(max_polls):
+            status = await self.bench.reg.read(Reg.FUSE_STATUS)
+            if not status & 1:
+                return status
+        raise TimeoutError(f"FUSE_STATUS.BUSY still set after {max_polls} reads")
+
+    async def fuse_command(self, command, expect=RegStatus.READY, wait=True):
+        await self.bench.reg.write(Reg.FUSE_CMD, command, expect=expect)
+        if wait and expect == RegStatus.READY:
+            await self.wait_fuse_idle()
+
+    async def take_err(self):
+        value = await self.bench.reg.read(Reg.ERR)
+        if value:
+            await self.bench.reg.write(Reg.ERR, value)
+        return value
+
+    # model of the fuse commands
+
+    def expect_soft_repair(self):
+        self.outputs = fuse_model.soft_repair(self.outputs, self.results)
+
+    def expect_load(self, image, read_one=None, macros=None):
+        outcome = fuse_model.load(self.mtable, image, read_one, macros)
+        self.outputs.update(outcome.states)
+        return outcome
+
+    def wanted(self):
+        return fuse_model.wanted_states(self.outputs, self.results)
+
+    # resets
+
+    async def power_on(self, cycles=6):
+        """rst_n with every func_rst_n asserted and released together."""
+        dut = self.dut
+        await FallingEdge(dut.clk)
+        await Timer(700, unit="ps")
+        dut.rst_n.value = 0
+        dut.func_rst_n.value = 0
+        await self.bench.clk_cycles(cycles)
+        await FallingEdge(dut.clk)
+        await Timer(700, unit="ps")
+        dut.rst_n.value = 1
+        dut.func_rst_n.value = 0xFF
+        self.bench.forget_settings()
+        self.results = {}
+
+    async def wait_loaded(self, macros=None, max_cycles=20000):
+        """Waits until func_stall of the given macros (every macro with spares by default) is low."""
+        macros = self.spared if macros is None else macros
+        for waited in range(max_cycles):
+            stall = self.dut.func_stall.value
+            if all(_field(stall, m, 1) == 0 for m in macros):
+                return waited
+            await FallingEdge(self.dut.clk)
+        raise TimeoutError(f"func_stall of {macros} still high after {max_cycles} cycles")
+
+    # runs
+
+    def predict(self, settings, faults=None, start=None):
+        """The model's run over the repair outputs in start (the expected outputs by default),
+        with the stuck spare cells, and the analyzer verdict of every selected macro."""
+        bench = self.bench
+        start = dict(self.outputs if start is None else start)
+        faults = faults or {}
+        setups = {index: model.MacroSetup(faults=model_faults(faults.get(index, ()))) for index in faults}
+        result = model.run(self.mtable, settings, link_stages=bench.link_stages, setups=setups)
+
+        redo = [index for index in sorted(result.plans) if index in start]
+        for index in redo:
+            memory = model.repair.spare_memory(
+                self.mtable[index], start[index], model_faults(faults.get(index, ())),
+                spare_stuck=self.spare_stuck.get(index, ()),
+            )
+            result.fails[index] = result.plans[index].run(memory, result.lanes[index].start)
+            result.memories[index] = memory
+        if redo:
+            _rebuild_logs(self.mtable, result)
+
+        verdicts = {}
+        for index in sorted(result.plans):
+            config = self.mtable[index]
+            state = start.get(index) or model.SpareState.blank(config.spare_rows, config.spare_cols)
+            verdicts[index] = model.analyze(result.fails[index], config.spare_rows, config.spare_cols, state)
+        return result, verdicts, start
+
+    async def run(self, settings, faults=None, drain=True, max_cycles=None):
+        """One run compared with the model, the logs drained while it runs so that a small
+        log stops and resumes it. Returns the prediction, the verdicts and the start state."""
+        bench = self.bench
+        faults = faults or {}
+        self.check_pins("before START")
+        result, verdicts, start = self.predict(settings, faults)
+        await bench.prepare(settings, faults)
+        ctrls = sorted({self.mtable[m].ctrl for m in settings.select})
+        logs = {ctrl: [] for ctrl in ctrls}
+        begin = await bench.start_run()
+        stopped_seen = 0
+        while True:
+            value = self.dut.ctrl_done.value
+            if value.is_resolvable and int(value) == 0xFF:
+                break
+            if max_cycles is not None and bench.cycle() - begin > max_cycles:
+                raise TimeoutError(f"run not done {max_cycles} clk after START")
+            if drain:
+                snapshot = await bench.reg.status_tdr()
+                stopped_seen += snapshot.stopped
+                for ctrl in ctrls:
+                    logs[ctrl] += await bench.drain.drain_tdr(ctrl)
+            else:
+                await bench.clk_cycles(256)
+        for ctrl in ctrls:
+            logs[ctrl] += await bench.drain.drain_tdr(ctrl)
+        seen = await bench.read_results()
+        seen["logs"] = logs
+        bench.scoreboard.compare_result(result, seen)
+        bench.check_status(seen, result)
+        self.check_pins("after the run")
+        bench.log.info(
+            "run of %s: %d log entries, RUN_CYCLES %d (model %d), STOPPED seen %d times, %d clk",
+            sorted(settings.select), sum(len(v) for v in logs.values()), seen["run_cycles"],
+            result.run_cycles, stopped_seen, bench.cycle() - begin,
+        )
+        return result, verdicts, start, stopped_seen
+
+    async def check_analyzer(self, result, verdicts, start):
+        """Verdict, coverage and count of new spares of every selected macro, against the
+        model's exhaustive search. Records the results for the fuse commands."""
+        score = self.bench.scoreboard
+        unrepairable = 0
+        for index in sorted(verdicts):
+            config = self.mtable[index]
+            plan = verdicts[index]
+            fails = result.fails[index]
+            seen = await self.repair_status(index)
+            name = f"macro {index} ({config.spare_rows}/{config.spare_cols})"
+            self.bench.log.info("%s: %d fails, model %s, seen %s", name, len(fails), plan, seen)
+            score.check_equal(f"{name} REPAIR_STATUS.DONE", seen.done, 1)
+            score.check_equal(f"{name} REPAIR_STATUS.REPAIRABLE", seen.repairable, int(plan.repairable))
+            score.check_equal(f"{name} spare rows field", seen.spare_rows, config.spare_rows)
+            score.check_equal(f"{name} spare columns field", seen.spare_cols, config.spare_cols)
+            if not plan.repairable:
+                unrepairable |= 1 << index
+            if index not in start:
+                score.check_equal(f"{name} new spares (no spares)", (seen.row_new, seen.col_new), (0, 0))
+                continue
+
+            before = start[index]
+            alloc = seen.alloc(config)
+            free_rows = sum(1 << k for k, (e, _) in enumerate(before.rows) if not e)
+            free_cols = sum(1 << k for k, (e, _) in enumerate(before.cols) if not e)
+            score.check_equal(f"{name} ROW_NEW only in slots free at START", seen.row_new & ~free_rows, 0)
+            score.check_equal(f"{name} COL_NEW only in slots free at START", seen.col_new & ~free_cols, 0)
+            score.check_equal(f"{name} ROW_EN", seen.row_en, before.row_en | seen.row_new)
+            score.check_equal(f"{name} COL_EN", seen.col_en, before.col_en | seen.col_new)
+            kept = model.SpareState(
+                tuple(s if s[0] else a for s, a in zip(before.rows, alloc.rows)),
+                tuple(s if s[0] else a for s, a in zip(before.cols, alloc.cols)),
+            )
+            score.check_equal(f"{name} spares in use at START kept", kept.normal(), alloc.normal())
+            if plan.repairable:
+                missing = model.uncovered_cells(fails, before, alloc)
+                score.check_equal(f"{name} failing cells left uncovered", missing[:8], [])
+                score.check_equal(
+                    f"{name} new spares", popcount(seen.row_new) + popcount(seen.col_new),
+                    len(plan.rows) + len(plan.cols),
+                )
+            else:
+                score.check_equal(f"{name} new spares when unrepairable", (seen.row_new, seen.col_new), (0, 0))
+            self.results[index] = fuse_model.AnalyzerResult(bool(seen.done), bool(plan.repairable), alloc)
+
+        words = await self.unrepairable()
+        selected = sum(1 << i for i in verdicts)
+        for word_index, word in enumerate(words):
+            mask = (selected >> (32 * word_index)) & 0xFFFF_FFFF
+            score.check_equal(
+                f"UNREPAIRABLE{word_index} of the selected macros", word & mask,
+                (unrepairable >> (32 * word_index)) & 0xFFFF_FFFF,
+            )
+
+
+def _rebuild_logs(mtable, result):
+    settings = result.settings
+    logs = {ctrl: [] for ctrl in range(CTRL_NUM)}
+    for index in sorted(result.plans):
+        for fail in result.fails[index]:
+            logs[mtable[index].ctrl].append(
+                model.LogEntry(
+                    macro=index, stamp=fail.stamp, addr=fail.addr, row=fail.row, col=fail.col, elem=fail.elem,
+                    op=fail.op, bg=settings.bg, walk=fail.walk, fail_bits=fail.fail_bits,
+                )
+            )
+    for entries in logs.values():
+        entries.sort(key=lambda entry: (entry.stamp, entry.macro))
+    result.logs = logs
+    selected = sorted(result.plans)
+    result.macro_fail = frozenset(index for index in selected if result.fails[index])
+    result.ctrl_pass = tuple(
+        not any(index in result.macro_fail for index in selected if mtable[index].ctrl == ctrl)
+        for ctrl in range(CTRL_NUM)
+    )
+
+
+__all__ = ["Fault", "FuseStatus", "RepairBench", "RepairStatus"]
