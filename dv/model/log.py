@@ -77,8 +77,30 @@ class LogEntry:
             op=(head0 >> 11) & 7,
             bg=(head0 >> 14) & 7,
             walk=(head0 >> 24) & 0xFF,
-            fail_bits=fail,
+            fail_bits=fail & ((1 << 144) - 1),
         )
+
+    @classmethod
+    def coerce(cls, other):
+        """A LogEntry from another entry object or a dict with the same field names."""
+        if isinstance(other, cls):
+            return other
+        if isinstance(other, dict):
+            return cls(**{f.name: int(other[f.name]) for f in fields(cls)})
+        return cls(**{f.name: int(getattr(other, f.name)) for f in fields(cls)})
 
     def as_dict(self):
         return {f.name: getattr(self, f.name) for f in fields(self)}
+
+    def diff(self, expected):
+        return [
+            f"{f.name}: expected {getattr(expected, f.name):#x}, seen {getattr(self, f.name):#x}"
+            for f in fields(self)
+            if getattr(self, f.name) != getattr(expected, f.name)
+        ]
+
+    def __str__(self):
+        return (
+            f"macro {self.macro} stamp {self.stamp} addr {self.addr} row {self.row} col {self.col} "
+            f"elem {self.elem} op {self.op} bg {self.bg} walk {self.walk} fail {self.fail_bits:#x}"
+        )
