@@ -1,0 +1,4 @@
+dv/tb/gmb_tb_pkg.sv
+dv/tb/gmb_sram_model.sv
+dv/tb/gmb_efuse_model.sv
+dv/tb/gmb_tb_safety.sv

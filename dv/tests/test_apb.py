@@ -1,0 +1,613 @@
+import sys
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+
+import cocotb  # noqa: E402
+from cocotb.triggers import FallingEdge, RisingEdge, Timer  # noqa: E402
+
+from env import RegStatus  # noqa: E402
+from env.faults import Fault, FaultKind  # noqa: E402
+from env.resets import ALL_CTRL  # noqa: E402
+from env.safety import (  # noqa: E402
+    ERR_BAD_VALUE,
+    ERR_FUSE_BUSY,
+    ERR_LOG_EMPTY,
+    ERR_PROG_LOCKED,
+    ERR_READ_ONLY,
+    ERR_RUN_ACTIVE,
+    ERR_UNMAPPED,
+    REG,
+    SafetyBench,
+)
+from env.predict import model_faults  # noqa: E402
+from model import MacroSetup, RunSettings  # noqa: E402
+from model.powerup import run_powerup  # noqa: E402
+
+TABLE = "safety"
+REG_ID_VALUE = 0x474D4231
+MARCH_CM = [0x00000222, 0x00000C40, 0x00000940, 0x00000C41, 0x00000941, 0x00000022]
+
+# controller 0 holds the power-up macro s0; it stays in functional reset unless a test
+# releases it, so that no power-up run starts behind the register tests
+HELD = 0x01
+RELEASED = ALL_CTRL & ~HELD
+RUN_MACRO = 3
+
+WRITE_ONLY = ("RUN_CTRL", "LOG_POP", "FUSE_CMD", "SAFETY_CLEAR")
+READ_ONLY = (
+    ["ID", "CONFIG", "RUN_STATUS", "RUN_CYCLES", "LOG_STATUS", "REPAIR_STATUS", "REPAIR_ROWS", "REPAIR_COLS",
+     "FUSE_STATUS", "FUSE_COUNT", "SAFETY_STATUS", "FAULT_INFO", "FAULT_WHERE", "ONLINE_COUNT", "ONLINE_STATUS"]
+    + [f"MACRO_DONE{i}" for i in range(4)]
+    + [f"MACRO_FAIL{i}" for i in range(4)]
+    + [f"UNREPAIRABLE{i}" for i in range(4)]
+    + [f"LOG_HEAD{i}" for i in range(8)]
+    + [f"CTRL_STATUS{i}" for i in range(8)]
+)
+UNMAPPED = (0x001, 0x002, 0x003, 0x008, 0x00C, 0x03C, 0x06A, 0x068, 0x06C, 0x07C, 0x0BF, 0x0EC, 0x0F0, 0x0FC,
+            0x114, 0x118, 0x11C, 0x138 + 8, 0x14C, 0x150, 0x400, 0x800, 0xFFC)
+
+
+def address(name):
+    """Register address by name, indexed names included (RUN_SEL2, LOG_HEAD7, ...)."""
+    if name in REG:
+        return REG[name]
+    for base in ("RUN_SEL", "MACRO_DONE", "MACRO_FAIL", "LOG_HEAD", "CTRL_STATUS", "UNREPAIRABLE", "ONLINE_MACRO"):
+        if name.startswith(base) and name[len(base):].isdigit():
+            return REG[base + "0"] + 4 * int(name[len(base):])
+    raise KeyError(name)
+
+
+def present_bits(bench, word_index):
+    count = len(bench.table)
+    return ((1 << count) - 1) >> (32 * word_index) & 0xFFFF_FFFF
+
+
+def reset_values(bench):
+    values = {
+        "ID": REG_ID_VALUE,
+        "CONFIG": len(bench.table) | (8 << 8) | (1 << 12) | (bench.log_depth << 16) | (bench.link_stages << 24),
+        "RUN_CFG": 0,
+        "RUN_RANGE": 0x3FFF0000,
+        "BUDGET": 0xFFFF,
+        "RUN_STATUS": 0,
+        "RUN_CYCLES": 0,
+        "ERR": 0,
+        "PROG_SEL": 0,
+        "PROG_DATA": MARCH_CM[0],
+        "LOG_SEL": 0,
+        "LOG_STATUS": 0,
+        "REPAIR_SEL": 0,
+        "REPAIR_ROWS": 0,
+        "REPAIR_COLS": 0,
+        "SAFETY_STATUS": 0,
+        "FAULT_SEL": 0,
+        "FAULT_INFO": 0,
+        "FAULT_WHERE": 0,
+        "ONLINE_CTRL": 0,
+        "ONLINE_WORDS": 16,
+        "ONLINE_INTERVAL": 4096,
+        "ONLINE_TIMEOUT": 256,
+        "ONLINE_SEL": 0,
+        "ONLINE_COUNT": 0,
+        "ONLINE_STATUS": 0,
+    }
+    for name in WRITE_ONLY:
+        values[name] = 0
+    for index in range(4):
+        for base in ("RUN_SEL", "MACRO_DONE", "MACRO_FAIL", "UNREPAIRABLE", "ONLINE_MACRO"):
+            values[f"{base}{index}"] = 0
+    for index in range(8):
+        values[f"LOG_HEAD{index}"] = 0
+        values[f"CTRL_STATUS{index}"] = 0
+    return values
+
+
+async def bring_up(dut, release=RELEASED, **kwargs):
+    bench = SafetyBench(dut, TABLE, watchdog_cycles=kwargs.pop("watchdog_cycles", 600_000), **kwargs)
+    await bench.start(release=release)
+    return bench
+
+
+async def check_reset_values(bench, when):
+    for name, value in reset_values(bench).items():
+        data, error = await bench.apb.read(address(name))
+        bench.scoreboard.check_equal(f"PSLVERR reading {name} {when}", int(error), 0)
+        bench.scoreboard.check_equal(f"{name} {when}", data, value)
+
+
+@cocotb.test()
+async def register_reset_values(dut):
+    """Every register reads its reset value over APB after power-on and again after rst_n
+    alone; the TAP reads the same values."""
+    bench = await bring_up(dut)
+    await check_reset_values(bench, "after power-on")
+    for name in ("ID", "CONFIG", "ONLINE_WORDS", "ONLINE_INTERVAL", "ONLINE_TIMEOUT", "RUN_RANGE"):
+        bench.scoreboard.check_equal(f"{name} through the TAP", await bench.reg.read(address(name)),
+                                     reset_values(bench)[name])
+
+    # change what can be changed, then rst_n alone puts it back
+    await bench.write(address("RUN_CFG"), 5)
+    await bench.write(address("BUDGET"), 77)
+    await bench.write(address("ONLINE_WORDS"), 3)
+    await bench.write(address("ONLINE_INTERVAL"), 99)
+    await bench.write(address("FAULT_SEL"), 6)
+    await bench.write(address("PROG_SEL"), 0x25)
+    await bench.apb.write(0x008, 1)
+    await bench.resets.pulse_rst()
+    await bench.clk_cycles(8)
+    bench.forget_settings()
+    await check_reset_values(bench, "after rst_n")
+    bench.finish()
+
+
+@cocotb.test()
+async def read_write_registers(dut):
+    """Read-write registers keep what is written in their fields and read 0 in reserved
+    bits; bits of absent macros read 0."""
+    bench = await bring_up(dut)
+    fields = {
+        "RUN_RANGE": 0x3FFF3FFF,
+        "BUDGET": 0xFFFF,
+        "PROG_SEL": 0x7F,
+        "LOG_SEL": 0x7,
+        "REPAIR_SEL": 0x7F,
+        "FAULT_SEL": 0x7,
+        "ONLINE_INTERVAL": 0xFFFFFF,
+        "ONLINE_TIMEOUT": 0xFFFF,
+        "ONLINE_SEL": 0x7,
+        "ONLINE_CTRL": 0xFF,
+    }
+    for index in range(4):
+        fields[f"RUN_SEL{index}"] = present_bits(bench, index)
+        fields[f"ONLINE_MACRO{index}"] = present_bits(bench, index)
+    for name, mask in fields.items():
+        for value in (0xFFFF_FFFF, 0, bench.rng.getrandbits(32), 0xA5A5_5A5A):
+            await bench.write(address(name), value)
+            bench.scoreboard.check_equal(f"{name} after writing {value:#010x}", await bench.read(address(name)),
+                                         value & mask)
+    await bench.write(address("ONLINE_CTRL"), 0)
+
+    # RUN_CFG: every legal ALGO and BG, reserved bits above bit 14
+    for algo in range(3):
+        for bg in range(6):
+            value = algo | (bg << 2) | (bench.rng.getrandbits(8) << 5) | (bench.rng.getrandbits(2) << 13)
+            await bench.write(address("RUN_CFG"), value | 0xFFFF_8000)
+            bench.scoreboard.check_equal(f"RUN_CFG {value:#x}", await bench.read(address("RUN_CFG")), value)
+
+    # ONLINE_WORDS over its legal range
+    for words in (1, 2, 16, 63, 64):
+        await bench.write(address("ONLINE_WORDS"), words)
+        bench.scoreboard.check_equal(f"ONLINE_WORDS {words}", await bench.read(address("ONLINE_WORDS")), words)
+
+    # the program store of an idle controller through PROG_SEL and PROG_DATA
+    words = [bench.rng.getrandbits(24) << 8 | (2 << 5) | bench.rng.choice((0, 1, 2)) for _ in range(8)]
+    for index, word in enumerate(words):
+        await bench.write(address("PROG_SEL"), index | (4 << 4))
+        await bench.write(address("PROG_DATA"), word)
+    for index, word in enumerate(words):
+        await bench.write(address("PROG_SEL"), index | (4 << 4))
+        bench.scoreboard.check_equal(f"store 4 element {index}", await bench.read(address("PROG_DATA")), word)
+    await bench.write(address("PROG_SEL"), 8 | (4 << 4))
+    await bench.write(address("PROG_DATA"), 0xFFFF_FFF3)
+    bench.scoreboard.check_equal("store 4 element count", await bench.read(address("PROG_DATA")) & 0xF, 3)
+
+    # ERR is write one to clear
+    await bench.apb.read(0x008)
+    await bench.apb.write(address("ID"), 0)
+    bench.scoreboard.check_equal("ERR with two errors", await bench.read(address("ERR")), ERR_UNMAPPED | ERR_READ_ONLY)
+    await bench.write(address("ERR"), ERR_READ_ONLY)
+    bench.scoreboard.check_equal("ERR after clearing one bit", await bench.read(address("ERR")), ERR_UNMAPPED)
+    await bench.write(address("ERR"), 0)
+    bench.scoreboard.check_equal("ERR after writing 0", await bench.read(address("ERR")), ERR_UNMAPPED)
+    await bench.write(address("ERR"), 0xFFFF_FFFF)
+    bench.scoreboard.check_equal("ERR after clearing", await bench.read(address("ERR")), 0)
+    bench.finish()
+
+
+@cocotb.test()
+async def read_only_and_write_only(dut):
+    """A write to a read-only register fails with READ_ONLY and changes nothing; a read of a
+    write-only register returns 0 without an error."""
+    bench = await bring_up(dut)
+    for name in READ_ONLY:
+        before = await bench.read(address(name))
+        await bench.expect_error(ERR_READ_ONLY, address(name), write=True, data=0x5A5A_5A5A)
+        bench.scoreboard.check_equal(f"{name} after a refused write", await bench.read(address(name)), before)
+    for name in WRITE_ONLY:
+        data, error = await bench.apb.read(address(name))
+        bench.scoreboard.check_equal(f"PSLVERR reading {name}", int(error), 0)
+        bench.scoreboard.check_equal(f"read of {name}", data, 0)
+    bench.scoreboard.check_equal("ERR after the reads", await bench.read(address("ERR")), 0)
+    bench.finish()
+
+
+@cocotb.test()
+async def error_responses(dut):
+    """Every error case gives PSLVERR with PREADY, PRDATA 0, exactly its ERR bit, and no
+    change; the checks come in the order of the register block."""
+    bench = await bring_up(dut)
+    for where in UNMAPPED:
+        await bench.expect_error(ERR_UNMAPPED, where)
+        await bench.expect_error(ERR_UNMAPPED, where, write=True, data=0xFFFF_FFFF)
+        await bench.expect_error(ERR_UNMAPPED, where, write=True, data=1, strb=0x3, what=f"partial write 0x{where:03x}")
+
+    # a partial write: address checks first, then BAD_VALUE, and nothing changes
+    await bench.expect_error(ERR_READ_ONLY, address("ID"), write=True, data=1, strb=0x1, what="partial write of ID")
+    await bench.write(address("BUDGET"), 0x1234)
+    for strb in range(15):
+        await bench.expect_error(ERR_BAD_VALUE, address("BUDGET"), write=True, data=0xBEEF, strb=strb,
+                                 what=f"write of BUDGET with PSTRB {strb:#x}")
+    bench.scoreboard.check_equal("BUDGET after partial writes", await bench.read(address("BUDGET")), 0x1234)
+    await bench.expect_error(ERR_BAD_VALUE, address("RUN_CTRL"), write=True, data=1, strb=0x1,
+                             what="partial write of START")
+    bench.scoreboard.check_equal("RUN_STATUS after a partial START", await bench.read(address("RUN_STATUS")), 0)
+
+    # bad values
+    await bench.write(address("RUN_CFG"), 1 | (2 << 2))
+    for value in (3, 6 << 2, 7 << 2, 3 | (7 << 2)):
+        await bench.expect_error(ERR_BAD_VALUE, address("RUN_CFG"), write=True, data=value)
+    bench.scoreboard.check_equal("RUN_CFG after BAD_VALUE", await bench.read(address("RUN_CFG")), 1 | (2 << 2))
+    await bench.write(address("ONLINE_WORDS"), 9)
+    for value in (0, 65, 127, 0x80):
+        await bench.expect_error(ERR_BAD_VALUE, address("ONLINE_WORDS"), write=True, data=value)
+    bench.scoreboard.check_equal("ONLINE_WORDS after BAD_VALUE", await bench.read(address("ONLINE_WORDS")), 9)
+    for value in (0, 5, 6, 7):
+        await bench.expect_error(ERR_BAD_VALUE, address("FUSE_CMD"), write=True, data=value)
+    await bench.write(address("PROG_SEL"), 2 | (3 << 4))
+    for word in (0x00000000, 0x000000E0, 0x00000CE0, 0x000000E1):
+        await bench.expect_error(ERR_BAD_VALUE, address("PROG_DATA"), write=True, data=word)
+    bench.scoreboard.check_equal("store 3 element 2", await bench.read(address("PROG_DATA")), MARCH_CM[2])
+    await bench.write(address("PROG_SEL"), 8 | (3 << 4))
+    for count in (0, 9, 15):
+        await bench.expect_error(ERR_BAD_VALUE, address("PROG_DATA"), write=True, data=count)
+    bench.scoreboard.check_equal("store 3 count", await bench.read(address("PROG_DATA")) & 0xF, 6)
+    await bench.write(address("PROG_SEL"), 11 | (3 << 4))
+    await bench.expect_error(ERR_BAD_VALUE, address("PROG_DATA"), write=True, data=MARCH_CM[0])
+    bench.scoreboard.check_equal("PROG_DATA at index 11", await bench.read(address("PROG_DATA")), 0)
+    await bench.write(address("RUN_SEL0"), 1 << RUN_MACRO)
+    await bench.write(address("RUN_RANGE"), 5 | (4 << 16))
+    await bench.expect_error(ERR_BAD_VALUE, address("RUN_CTRL"), write=True, data=1, what="START with ROW_FIRST > ROW_LAST")
+    bench.scoreboard.check_equal("RUN_STATUS after refused START", await bench.read(address("RUN_STATUS")), 0)
+    await bench.write(address("RUN_RANGE"), 0x3FFF0000)
+
+    # empty log
+    await bench.write(address("LOG_SEL"), 1)
+    await bench.expect_error(ERR_LOG_EMPTY, address("LOG_POP"), write=True, data=0)
+
+    # a run keeps START, FUSE_CMD and the program store of its controller locked
+    ctrl = bench.table[RUN_MACRO]["ctrl"]
+    await bench.write(address("RUN_CFG"), 0 | (4 << 2) | (8 << 5))
+    await bench.write(address("RUN_CTRL"), 1)
+    await bench.expect_error(ERR_RUN_ACTIVE, address("RUN_CTRL"), write=True, data=1, what="START during a run")
+    await bench.expect_error(ERR_RUN_ACTIVE, address("FUSE_CMD"), write=True, data=1, what="FUSE_CMD during a run")
+    await bench.expect_error(ERR_RUN_ACTIVE, address("FUSE_CMD"), write=True, data=6,
+                             what="bad FUSE_CMD during a run")
+    await bench.expect_error(ERR_BAD_VALUE, address("RUN_CTRL"), write=True, data=1, strb=0x7,
+                             what="partial START during a run")
+    await bench.write(address("PROG_SEL"), 1 | (ctrl << 4))
+    await bench.expect_error(ERR_PROG_LOCKED, address("PROG_DATA"), write=True, data=0x00000940,
+                             what="program write to a busy controller")
+    bench.scoreboard.check_equal("store of the busy controller", await bench.read(address("PROG_DATA")), MARCH_CM[1])
+    await bench.write(address("RUN_CTRL"), 2)
+    await bench.wait_done(max_cycles=20_000)
+    await bench.clk_cycles(20)
+
+    # the fuse controller busy with a load refuses START and FUSE_CMD
+    await bench.write(address("RUN_CFG"), 0)
+    results = await bench.apb.burst([(True, address("FUSE_CMD"), 1, 0xF, 0), (True, address("RUN_CTRL"), 1, 0xF, 0),
+                                     (True, address("FUSE_CMD"), 1, 0xF, 0), (True, address("FUSE_CMD"), 9, 0xF, 0)])
+    bench.scoreboard.check_equal("LOAD accepted", results[0][1], False)
+    bench.scoreboard.check_equal("START while the fuse controller loads", results[1][1], True)
+    bench.scoreboard.check_equal("FUSE_CMD while the fuse controller loads", results[2][1], True)
+    bench.scoreboard.check_equal("bad FUSE_CMD while the fuse controller loads", results[3][1], True)
+    bench.scoreboard.check_equal("ERR after the refused commands", await bench.read(address("ERR")), ERR_FUSE_BUSY)
+    await bench.write(address("ERR"), 0xFF)
+    bench.finish()
+
+
+@cocotb.test()
+async def back_to_back_and_wait_states(dut):
+    """Random transfers with no idle cycle between them, then with random gaps, random
+    PPROT and accesses that hold off the next one (program writes, pops of an empty log);
+    every read returns the last value written."""
+    bench = await bring_up(dut)
+    rng = bench.rng
+    registers = {"RUN_RANGE": 0x3FFF3FFF, "BUDGET": 0xFFFF, "ONLINE_INTERVAL": 0xFFFFFF, "ONLINE_TIMEOUT": 0xFFFF,
+                 "FAULT_SEL": 7, "LOG_SEL": 7, "ONLINE_SEL": 7, "RUN_SEL1": 0, "REPAIR_SEL": 0x7F}
+    shadow = {name: await bench.read(address(name)) for name in registers}
+    latencies = {}
+    for round_index in range(24):
+        transfers = []
+        expected = []
+        for _ in range(rng.randint(2, 12)):
+            name = rng.choice(sorted(registers))
+            prot = rng.randrange(8)
+            kind = rng.random()
+            if kind < 0.4:
+                value = rng.getrandbits(32)
+                transfers.append((True, address(name), value, 0xF, prot))
+                shadow[name] = value & registers[name]
+                expected.append((f"write {name}", False, None))
+            elif kind < 0.85:
+                transfers.append((False, address(name), 0, 0xF, prot))
+                expected.append((f"read {name}", False, shadow[name]))
+            elif kind < 0.93:
+                transfers.append((True, address("LOG_POP"), 0, 0xF, prot))
+                expected.append(("pop of an empty log", True, None))
+            else:
+                transfers.append((True, address("PROG_DATA"), MARCH_CM[0], 0xF, prot))
+                expected.append(("program write", False, None))
+        if round_index % 2:
+            await bench.clk_cycles(rng.randint(0, 5))
+            results = await bench.apb.burst(transfers)
+        else:
+            results = []
+            for transfer in transfers:
+                for _ in range(rng.randint(0, 3)):
+                    await RisingEdge(dut.clk)
+                start = bench.cycle()
+                results += await bench.apb.burst([transfer])
+                latency = bench.apb.last.cycle - start
+                latencies[latency] = latencies.get(latency, 0) + 1
+        for (what, error, value), (data, seen_error) in zip(expected, results):
+            bench.scoreboard.check_equal(f"round {round_index} {what}: PSLVERR", seen_error, error)
+            if value is not None:
+                bench.scoreboard.check_equal(f"round {round_index} {what}", data, value)
+        await bench.write(address("ERR"), 0xFF)
+    bench.log.info("clk cycles from the setup phase to the completion: %s", dict(sorted(latencies.items())))
+    bench.finish()
+
+
+@cocotb.test()
+async def strobes_and_protection(dut):
+    """Reads ignore PSTRB, partial writes are refused, and every PPROT value reaches every
+    register."""
+    bench = await bring_up(dut)
+    await bench.write(address("ONLINE_INTERVAL"), 0x123456)
+    for strb in range(16):
+        dut.PSTRB.value = strb
+        await bench.apb.wait_all()
+        bench.apb.queue(False, address("ONLINE_INTERVAL"))
+        ((data, error),) = await bench.apb.wait_all()
+        bench.scoreboard.check_equal(f"read with PSTRB {strb:#x}", (data, error), (0x123456, False))
+    for prot in range(8):
+        value = bench.rng.getrandbits(16)
+        _, error = await bench.apb.write(address("BUDGET"), value, prot=prot)
+        bench.scoreboard.check_equal(f"write with PPROT {prot}", error, False)
+        data, error = await bench.apb.read(address("BUDGET"), prot=prot)
+        bench.scoreboard.check_equal(f"read with PPROT {prot}", (data, error), (value, False))
+        data, error = await bench.apb.read(address("SAFETY_STATUS"), prot=prot)
+        bench.scoreboard.check_equal(f"SAFETY_STATUS with PPROT {prot}", error, False)
+        data, error = await bench.apb.write(address("ID"), 0, prot=prot)
+        bench.scoreboard.check_equal(f"refused write with PPROT {prot}", error, True)
+    await bench.write(address("ERR"), 0xFF)
+    bench.finish()
+
+
+@cocotb.test()
+async def tap_and_apb_together(dut):
+    """The TAP hammers its registers while APB hammers others, both at full rate, so that
+    requests meet in one cycle many times; each side reads exactly what it wrote and every
+    response is its own. With a program write from both sides, the store ends with the
+    value of whichever was performed last, and neither response is lost."""
+    bench = await bring_up(dut, tck_period_ps=300)
+    rng = bench.rng
+    stop = False
+    tap_errors = []
+
+    async def tap_side():
+        count = 0
+        while not stop:
+            value = rng.getrandbits(32) & 0x3FFF3FFF
+            await bench.reg.write(address("RUN_RANGE"), value)
+            seen = await bench.reg.read(address("RUN_RANGE"))
+            if seen != value:
+                tap_errors.append((value, seen))
+            count += 1
+        return count
+
+    task = cocotb.start_soon(tap_side())
+    apb_count = 0
+    for _ in range(300):
+        value = rng.getrandbits(24)
+        results = await bench.apb.burst([(True, address("ONLINE_INTERVAL"), value, 0xF, 0),
+                                         (False, address("ONLINE_INTERVAL"), 0, 0xF, 0),
+                                         (False, address("ID"), 0, 0xF, 0)])
+        bench.scoreboard.check_equal("APB responses beside the TAP", results,
+                                     [(0, False), (value, False), (REG_ID_VALUE, False)])
+        apb_count += 1
+    stop = True
+    tap_count = await task
+    bench.scoreboard.check_equal("TAP read-backs beside APB", tap_errors, [])
+    bench.log.info("%d TAP write-read pairs beside %d APB bursts", tap_count, apb_count)
+
+    # the same register from both sides, the APB write swept over the TAP write
+    orders = {}
+    await bench.write(address("PROG_SEL"), 0 | (6 << 4))
+    for offset in range(40):
+        await bench.write(address("PROG_DATA"), MARCH_CM[0])
+        tap_value, apb_value = 0x00011C40, 0x00022940
+        tap_task = cocotb.start_soon(bench.reg.write(address("PROG_DATA"), tap_value))
+        await bench.clk_cycles(offset)
+        _, error = await bench.apb.write(address("PROG_DATA"), apb_value)
+        await tap_task
+        bench.scoreboard.check_equal(f"APB program write at offset {offset}", error, False)
+        bench.scoreboard.check_equal(f"TAP status at offset {offset}", bench.reg.last_status, RegStatus.READY)
+        final = await bench.read(address("PROG_DATA"))
+        if final not in (tap_value, apb_value):
+            bench.scoreboard.error(f"offset {offset}: store holds {final:#x}")
+        orders[offset] = "tap last" if final == tap_value else "apb last"
+    bench.log.info("order by offset: %s", orders)
+    bench.finish()
+
+
+@cocotb.test()
+async def access_around_reset(dut):
+    """PREADY stays low while rst_n is asserted and a transfer started in reset is performed
+    after it; a transfer whose setup phase is the first cycle after rst_n ends is performed
+    too, as is one in progress when rst_n is asserted."""
+    bench = await bring_up(dut)
+    ready_in_reset = []
+
+    async def watch_ready():
+        while True:
+            await FallingEdge(dut.clk)
+            if int(dut.rst_n.value) == 0 and str(dut.PREADY.value) == "1":
+                ready_in_reset.append(bench.cycle())
+
+    watcher = cocotb.start_soon(watch_ready())
+
+    # a write issued in reset waits and is performed after it
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    await bench.clk_cycles(3)
+    write = cocotb.start_soon(bench.apb.write(address("ONLINE_TIMEOUT"), 0x4321))
+    await bench.clk_cycles(20)
+    bench.scoreboard.check_equal("transfer done while rst_n is asserted", write.done(), False)
+    await Timer(700, unit="ps")
+    dut.rst_n.value = 1
+    _, error = await write
+    bench.scoreboard.check_equal("PSLVERR of the write issued in reset", error, False)
+    bench.scoreboard.check_equal("ONLINE_TIMEOUT after the write issued in reset",
+                                 await bench.read(address("ONLINE_TIMEOUT")), 0x4321)
+
+    # setup phase in the first cycle after rst_n ends
+    for hold in (2, 5):
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 0
+        await bench.clk_cycles(hold)
+        await FallingEdge(dut.clk)
+        bench.apb.queue(True, address("ONLINE_INTERVAL"), 0x777 + hold)
+        bench.apb.queue(False, address("ONLINE_INTERVAL"))
+        dut.rst_n.value = 1
+        results = await bench.apb.wait_all()
+        bench.scoreboard.check_equal(f"accesses right after rst_n ({hold} cycles)", results,
+                                     [(0, False), (0x777 + hold, False)])
+
+    # rst_n in the access phase of a write
+    for offset in (0, 1):
+        bench.apb.queue(True, address("BUDGET"), 0x3300 + offset)
+        await RisingEdge(dut.clk)
+        for _ in range(offset + 1):
+            await FallingEdge(dut.clk)
+        dut.rst_n.value = 0
+        reset_at = bench.cycle()
+        await bench.clk_cycles(4)
+        await Timer(500, unit="ps")
+        dut.rst_n.value = 1
+        ((_, error),) = await bench.apb.wait_all()
+        bench.scoreboard.check_equal(f"PSLVERR of the write in progress at rst_n ({offset})", error, False)
+        # a write that completed before the reset is undone by it, one that waited is performed after it
+        expected = 0xFFFF if bench.apb.last.cycle < reset_at else 0x3300 + offset
+        bench.scoreboard.check_equal(f"BUDGET after the write in progress at rst_n ({offset})",
+                                     await bench.read(address("BUDGET")), expected)
+    watcher.cancel()
+    bench.scoreboard.check_equal("clk cycles with PREADY high in rst_n", ready_in_reset, [])
+    bench.forget_settings()
+    bench.finish()
+
+
+@cocotb.test()
+async def start_right_after_abort(dut):
+    """START through APB right after ABORT, back to back: refused with RUN_ACTIVE while
+    RUN_STATUS.ACTIVE is held for 2L + 4 cycles, then accepted, and the new run gives the
+    model's log and RUN_CYCLES."""
+    bench = await bring_up(dut)
+    macro = RUN_MACRO
+    ctrl = bench.table[macro]["ctrl"]
+    order = bench.addresses(macro)
+    faults = {macro: [Fault(FaultKind.STUCK, order[p], 1, value=1) for p in range(6)]}
+    settings = RunSettings(algo=0, bg=0, select=frozenset({macro}))
+    prediction = bench.predict(settings, faults)
+    hold = 2 * bench.link_stages + 4
+    for delay in (60, 300, 700, 1100):
+        await bench.prepare(settings, faults)
+        await bench.write(address("RUN_CTRL"), 1)
+        await bench.clk_cycles(delay)
+        transfers = [(True, address("RUN_CTRL"), 2, 0xF, 0)]
+        for _ in range(hold + 6):
+            transfers += [(False, address("RUN_STATUS"), 0, 0xF, 0), (True, address("RUN_CTRL"), 1, 0xF, 0)]
+        abort_at = bench.cycle()
+        results = await bench.apb.burst(transfers)
+        accepted = None
+        for index in range(1, len(results), 2):
+            status, _ = results[index]
+            _, refused = results[index + 1]
+            if not refused:
+                accepted = index
+                bench.scoreboard.check_equal(f"ACTIVE before the accepted START (ABORT at {delay})", status & 1, 0)
+                break
+            bench.scoreboard.check_equal(f"ACTIVE before a refused START (ABORT at {delay})", status & 1, 1)
+        if accepted is None:
+            bench.scoreboard.error(f"ABORT at {delay}: no START accepted in {len(results)} transfers")
+            await bench.write(address("RUN_CTRL"), 1)
+        else:
+            bench.scoreboard.check_equal(f"START refused right after ABORT at {delay}", accepted > 1, True)
+        bench.scoreboard.check_equal(f"ERR after the refused STARTs (ABORT at {delay})",
+                                     await bench.read(address("ERR")), ERR_RUN_ACTIVE)
+        await bench.write(address("ERR"), 0xFF)
+        bench.log.info("ABORT at %d clk, run restarted %d clk later", delay, bench.cycle() - abort_at)
+        await bench.wait_done(max_cycles=100_000)
+        seen = await bench.read_results([ctrl], method="regs")
+        # entries of the aborted run that reached the log before the ABORT stay ahead of the new ones
+        expected = prediction.logs[ctrl]
+        seen["logs"][ctrl] = seen["logs"][ctrl][max(0, len(seen["logs"][ctrl]) - len(expected)):]
+        bench.scoreboard.compare_result(prediction, seen)
+        bench.check_status(seen, prediction)
+    bench.finish()
+
+
+@cocotb.test()
+async def fault_report_and_clear(dut):
+    """A fault found by the power-up run of controller 0 raises safety_error[0] only and
+    records cause 1, its macro, element and logical address; SAFETY_CLEAR of another
+    controller changes nothing, of controller 0 clears it; rst_n clears it too."""
+    bench = await bring_up(dut)
+    macro = 0
+    order = bench.addresses(macro)
+    faults = {macro: [Fault(FaultKind.STUCK, order[37], 3, value=1), Fault(FaultKind.STUCK, order[50], 0, value=1)]}
+    await bench.set_faults(faults)
+    setups = {macro: MacroSetup(faults=model_faults(faults[macro]))}
+    prediction = run_powerup(bench.mtable, {0}, 0xFFFF, bench.link_stages, setups)
+    record = prediction.fault_records()[0]
+    bench.scoreboard.check_equal("safety_error before the power-up run", int(dut.safety_error.value), 0)
+    dut.func_rst_n.value = ALL_CTRL
+    status = await bench.wait_powerup([0], restart=True)
+    bench.scoreboard.check_equal("SAFETY_STATUS after a failing power-up run", status.word,
+                                 prediction.safety_error_bits() | (prediction.done_bits() << 8)
+                                 | (prediction.pass_bits() << 16))
+    bench.scoreboard.check_equal("safety_error", int(dut.safety_error.value), 0x01)
+    for ctrl in range(8):
+        info, where = await bench.fault_record(ctrl)
+        if ctrl == 0:
+            bench.scoreboard.check_equal("FAULT_INFO of controller 0", info, record.info_word())
+            bench.scoreboard.check_equal("FAULT_WHERE of controller 0", where, record.where)
+        else:
+            bench.scoreboard.check_equal(f"fault record of controller {ctrl}", (info, where), (0, 0))
+    tap_status = await bench.reg.read(address("SAFETY_STATUS"))
+    bench.scoreboard.check_equal("SAFETY_STATUS through the TAP", tap_status, status.word)
+    seen = await bench.read_results([0], method="regs")
+    bench.scoreboard.compare_result(prediction.run, seen)
+
+    await bench.write(address("SAFETY_CLEAR"), 0xFE)
+    bench.scoreboard.check_equal("safety_error after clearing others", int(dut.safety_error.value), 0x01)
+    info, _ = await bench.fault_record(0)
+    bench.scoreboard.check_equal("FAULT_INFO after clearing others", info, record.info_word())
+    await bench.write(address("SAFETY_CLEAR"), 0x01)
+    await bench.clk_cycles(2)
+    bench.scoreboard.check_equal("safety_error after SAFETY_CLEAR", int(dut.safety_error.value), 0)
+    bench.scoreboard.check_equal("fault record after SAFETY_CLEAR", await bench.fault_record(0), (0, 0))
+    bench.scoreboard.check_equal("SAFETY_ERROR after SAFETY_CLEAR", (await bench.safety_status()).safety_error, 0)
+
+    # a second power-up run raises it again, and rst_n clears it
+    await bench.resets.pulse_func(0x01)
+    await bench.wait_powerup([0], restart=True)
+    bench.scoreboard.check_equal("safety_error after the second run", int(dut.safety_error.value), 0x01)
+    await bench.resets.pulse_rst()
+    await bench.clk_cycles(4)
+    bench.scoreboard.check_equal("safety_error after rst_n", int(dut.safety_error.value), 0)
+    bench.scoreboard.check_equal("fault record after rst_n", await bench.fault_record(0), (0, 0))
+    bench.forget_settings()
+    await bench.set_faults({})
+    bench.finish()
