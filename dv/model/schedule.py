@@ -19,8 +19,9 @@ def weight_return(finish, link_stages):
     return finish + 2 * link_stages + 2
 
 
-def schedule(plans, budget, link_stages):
-    """Start cycles of every lane under the start rule, plans keyed by macro index."""
+def schedule(plans, budget, link_stages, strict=False):
+    """Start cycles of every lane under the start rule, plans keyed by macro index. With
+    strict, only the first pending macro in rank order may start (the power-up run)."""
     pending = sorted(plans, key=lambda index: (plans[index].macro.rank, index))
     started = []
     timings = {}
@@ -31,6 +32,8 @@ def schedule(plans, budget, link_stages):
         for index in pending:
             if min(plans[index].macro.weight, budget) <= free:
                 chosen = index
+                break
+            if strict:
                 break
 
         if chosen is None:
