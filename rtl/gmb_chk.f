@@ -12,3 +12,5 @@ rtl/gmb_lane_chk.sv
 rtl/gmb_collar_chk.sv
 rtl/gmb_mem_wrap_chk.sv
 rtl/gmb_mem_wrap_bind.sv
+rtl/gmb_online_chk.sv
+rtl/gmb_online_bind.sv

@@ -9,6 +9,8 @@ module gmb_collar
     input logic win_rst_n,
 
     input logic wrap_collar_hold,
+    input logic win_req,
+    input logic win_gnt,
     input gmb_win_down_t win_collar,
     output gmb_win_up_t collar_win,
 
@@ -52,7 +54,13 @@ module gmb_collar
   localparam int unsigned RETURN_COUNT_W = $clog2(RETURN_DEPTH + 1);
 
   logic test_mode_q;
+  logic test_wait_q;
   logic flush;
+
+  logic win_open;
+  logic win_hold;
+  logic win_stall_q;
+  logic win_stall;
 
   logic test_valid_q;
   logic test_ce;
@@ -73,25 +81,66 @@ module gmb_collar
 
   assign flush = wrap_collar_run_clear | wrap_collar_abort;
 
-  // test mode
+  // test mode, entered once no online window holds the macro
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       test_mode_q <= 1'b0;
     end else if (wrap_collar_abort || wrap_collar_finish) begin
       test_mode_q <= 1'b0;
-    end else if (wrap_collar_run_clear) begin
+    end else if ((wrap_collar_run_clear || test_wait_q) && !win_hold) begin
       test_mode_q <= 1'b1;
     end
   end
 
   assign collar_wrap_test_mode = test_mode_q;
-  assign func_stall = test_mode_q | wrap_collar_hold;
+  assign func_stall = test_mode_q | test_wait_q | win_stall | wrap_collar_hold;
 
-  // online window path, built by the online engine work
-  logic unused_win;
+  // Online window. The stall follows win_req and win_gnt at the ports, while the window
+  // bus, LINK_STAGES behind the engine, opens inside the stall and closes with it at the
+  // latest. The window flops are on win_rst_n so that a window outlives either reset.
+  if (SAFETY) begin : g_window
+    logic [READ_LAT-1:0] win_read_q;
 
-  assign unused_win = ^{win_rst_n, win_collar};
-  assign collar_win = '0;
+    assign win_open  = win_collar.open;
+    assign win_hold  = win_req & (win_gnt | win_stall_q);
+    assign win_stall = win_stall_q & win_req;
+
+    always_ff @(posedge clk or negedge win_rst_n) begin
+      if (!win_rst_n) begin
+        win_stall_q <= 1'b0;
+        win_read_q  <= '0;
+      end else begin
+        win_stall_q   <= win_hold;
+        win_read_q[0] <= win_open & win_collar.ce & ~win_collar.we;
+        for (int unsigned stage = 1; stage < READ_LAT; stage++) begin
+          win_read_q[stage] <= win_read_q[stage-1];
+        end
+      end
+    end
+
+    // a run cleared during a window waits for its release to enter test mode
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        test_wait_q <= 1'b0;
+      end else if (wrap_collar_abort || wrap_collar_finish || !win_hold) begin
+        test_wait_q <= 1'b0;
+      end else if (wrap_collar_run_clear) begin
+        test_wait_q <= 1'b1;
+      end
+    end
+
+    assign collar_win.rdata = win_read_q[READ_LAT-1] ? DATA_W'(mem_rdata[WIDTH-1:0]) : '0;
+  end else begin : g_no_window
+    logic unused_win;
+
+    assign unused_win = ^{win_rst_n, win_req, win_gnt, win_collar};
+    assign win_open = 1'b0;
+    assign win_hold = 1'b0;
+    assign win_stall_q = 1'b0;
+    assign win_stall = 1'b0;
+    assign test_wait_q = 1'b0;
+    assign collar_win = '0;
+  end
 
   // Test port. An operation issued in run cycle i is held here and reaches the macro in
   // the next run cycle, so the macro sees test operations only in run cycles.
@@ -118,11 +167,27 @@ module gmb_collar
   assign test_ce = test_valid_q & wrap_collar_run_en;
 
   // pin mux
-  assign mem_ce = func_stall ? test_ce : func_ce;
-  assign mem_we = func_stall ? test_we_q : func_we;
-  assign mem_addr = func_stall ? test_addr_q : (func_addr & ADDR_MASK);
-  assign mem_wdata = func_stall ? test_wdata_q : (func_wdata & WIDTH_MASK);
-  assign mem_mask = func_stall ? WIDTH_MASK : (func_mask & WIDTH_MASK);
+  always_comb begin
+    if (win_open) begin
+      mem_ce = win_collar.ce;
+      mem_we = win_collar.we;
+      mem_addr = win_collar.addr & ADDR_MASK;
+      mem_wdata = win_collar.wdata & WIDTH_MASK;
+      mem_mask = WIDTH_MASK;
+    end else if (func_stall) begin
+      mem_ce = test_ce;
+      mem_we = test_we_q;
+      mem_addr = test_addr_q;
+      mem_wdata = test_wdata_q;
+      mem_mask = WIDTH_MASK;
+    end else begin
+      mem_ce = func_ce;
+      mem_we = func_we;
+      mem_addr = func_addr & ADDR_MASK;
+      mem_wdata = func_wdata & WIDTH_MASK;
+      mem_mask = func_mask & WIDTH_MASK;
+    end
+  end
   assign func_rdata = mem_rdata & WIDTH_MASK;
 
   // read return, clk time

@@ -6,10 +6,17 @@ module gmb_collar_chk
     input logic clk,
     // verilator lint_off SYNCASYNCNET
     input logic rst_n,
+    input logic win_rst_n,
     // verilator lint_on SYNCASYNCNET
     input logic run_en,
     input logic flush,
     input logic test_mode_q,
+    input logic test_wait_q,
+    input logic hold,
+    input logic win_req,
+    input logic win_gnt,
+    input logic win_stall_q,
+    input gmb_win_down_t win_collar,
     input logic test_valid_q,
     input logic test_we_q,
     input logic [ADDR_W-1:0] test_addr_q,
@@ -31,16 +38,19 @@ module gmb_collar_chk
   localparam int unsigned READ_LAT = (CFG.read_latency == 2'd2) ? 2 : 1;
   localparam int unsigned WIDTH = (CFG.width == '0) ? 1 : int'(CFG.width);
   localparam logic [DATA_W-1:0] WIDTH_MASK = DATA_W'({WIDTH{1'b1}});
+  localparam int unsigned ADDR_BITS = clog2_min1(int'(CFG.depth));
+  localparam logic [ADDR_W-1:0] ADDR_MASK = ADDR_W'({ADDR_BITS{1'b1}});
   localparam int unsigned RETURN_DEPTH = READ_LAT + 1;
 
   // isolation: in test mode the pins carry the test port only; address and data are
   // compared only with chip enable, because the test port's data flops are not reset
   assert property (@(posedge clk) disable iff (!rst_n)
-      func_stall |-> mem_ce == (test_valid_q && run_en))
+      func_stall && !win_collar.open |-> mem_ce == (test_valid_q && run_en))
   else $error("functional chip enable reaches the macro pins in test mode");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      func_stall && mem_ce |-> mem_we == test_we_q && mem_addr == test_addr_q &&
+      func_stall && !win_collar.open && mem_ce |->
+      mem_we == test_we_q && mem_addr == test_addr_q &&
       mem_wdata == test_wdata_q && mem_mask == WIDTH_MASK)
   else $error("functional input reaches the macro pins in test mode");
 
@@ -48,7 +58,8 @@ module gmb_collar_chk
   else $error("test operation outside test mode");
 
   // one pin operation per issued operation, only in run cycles
-  assert property (@(posedge clk) disable iff (!rst_n) func_stall && mem_ce |-> run_en)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      func_stall && !win_collar.open && mem_ce |-> run_en)
   else $error("test chip enable outside a run cycle");
 
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -66,6 +77,33 @@ module gmb_collar_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       test_valid_q && run_en && !lane_collar_ce |=> !test_valid_q)
   else $error("test operation repeated");
+
+  // online window: stall from the cycle after the grant until the release, pins from
+  // the window bus only while its open bit is set
+  assert property (@(posedge clk) disable iff (!win_rst_n) win_req && win_gnt |=> win_stall_q)
+  else $error("granted window does not stall the owner");
+
+  assert property (@(posedge clk) disable iff (!win_rst_n)
+      win_stall_q |-> func_stall == (win_req || test_mode_q || test_wait_q || hold))
+  else $error("window stall does not end with the release");
+
+  assert property (@(posedge clk) disable iff (!win_rst_n)
+      win_collar.open |-> win_stall_q && win_req && func_stall)
+  else $error("window bus open outside the window's stall");
+
+  assert property (@(posedge clk) disable iff (!win_rst_n)
+      win_collar.open |-> mem_ce == win_collar.ce && !test_valid_q)
+  else $error("macro pins not from the window bus while it is open");
+
+  assert property (@(posedge clk) disable iff (!win_rst_n)
+      win_collar.open && win_collar.ce |-> mem_we == win_collar.we &&
+      mem_addr == (win_collar.addr & ADDR_MASK) && mem_mask == WIDTH_MASK &&
+      (!win_collar.we || mem_wdata == (win_collar.wdata & WIDTH_MASK)))
+  else $error("window operation altered on the macro pins");
+
+  assert property (@(posedge clk) disable iff (!rst_n || !win_rst_n)
+      !(test_mode_q && (win_stall_q || win_collar.open)))
+  else $error("macro in test mode and in an online window at once");
 
   // read return buffer
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -195,6 +195,8 @@ module gmb_core
         .func_mask(func_mask[macro]),
         .func_rdata(func_rdata[macro]),
         .func_stall(func_stall[macro]),
+        .win_req(win_req[macro]),
+        .win_gnt(win_gnt[macro]),
         .mem_ce(mem_ce[macro]),
         .mem_we(mem_we[macro]),
         .mem_addr(mem_addr[macro]),

@@ -333,6 +333,7 @@ module gmb_hub
       ) u_online (
           .clk(clk),
           .rst_n(hub_rst_n),
+          .func_rst_n(hub_func_rst_n[ctrl]),
           .win_rst_n(hub_win_rst_n[ctrl]),
           .access_online_cfg(access_online_cfg),
           .sched_online_active(sched_access_status.active),

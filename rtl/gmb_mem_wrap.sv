@@ -23,6 +23,8 @@ module gmb_mem_wrap
     input logic [DATA_W-1:0] func_mask,
     output logic [DATA_W-1:0] func_rdata,
     output logic func_stall,
+    input logic win_req,
+    input logic win_gnt,
 
     output logic mem_ce,
     output logic mem_we,
@@ -357,6 +359,8 @@ module gmb_mem_wrap
       .rst_n(rst_n),
       .win_rst_n(win_rst_n),
       .wrap_collar_hold(wrap_collar_hold),
+      .win_req(win_req),
+      .win_gnt(win_gnt),
       .win_collar(hub_wrap_win),
       .collar_win(wrap_hub_win),
       .wrap_collar_run_en(run_en),

@@ -22,6 +22,9 @@ rtl/gmb_scheduler.sv
 rtl/gmb_fuse_ctrl.sv
 rtl/gmb_powerup.sv
 rtl/gmb_fault_report.sv
+rtl/gmb_online_pkg.sv
+rtl/gmb_online_seq.sv
+rtl/gmb_online_sig.sv
 rtl/gmb_online.sv
 rtl/gmb_hub.sv
 rtl/gmb_data_gen.sv
