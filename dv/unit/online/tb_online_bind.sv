@@ -1,0 +1,32 @@
+bind gmb_collar gmb_collar_chk #(
+    .CFG(CFG)
+) u_collar_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .win_rst_n(win_rst_n),
+    .run_en(wrap_collar_run_en),
+    .flush(flush),
+    .test_mode_q(test_mode_q),
+    .test_wait_q(test_wait_q),
+    .hold(wrap_collar_hold),
+    .win_req(win_req),
+    .win_gnt(win_gnt),
+    .win_stall_q(win_stall_q),
+    .win_collar(win_collar),
+    .test_valid_q(test_valid_q),
+    .test_we_q(test_we_q),
+    .test_addr_q(test_addr_q),
+    .test_wdata_q(test_wdata_q),
+    .lane_collar_ce(lane_collar_ce),
+    .func_stall(func_stall),
+    .mem_ce(mem_ce),
+    .mem_we(mem_we),
+    .mem_addr(mem_addr),
+    .mem_wdata(mem_wdata),
+    .mem_mask(mem_mask),
+    .return_valid(return_valid),
+    .return_push(return_push),
+    .return_pop(return_pop),
+    .return_bypass(return_bypass),
+    .return_count(4'(return_count_q))
+);
