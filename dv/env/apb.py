@@ -3,7 +3,7 @@ from collections import deque
 from dataclasses import dataclass
 
 import cocotb
-from cocotb.triggers import FallingEdge, Timer
+from cocotb.triggers import Event, FallingEdge, Timer
 from cocotb.utils import get_sim_time
 from cocotbext.apb import Apb4Bus, ApbHost
 
@@ -32,15 +32,22 @@ class Apb:
         self.host.log.setLevel(logging.WARNING)
         self.responses = deque()
         self.pending = 0
+        self.unsampled = 0
         self.last = None
+        self.wake = Event()
         self.task = cocotb.start_soon(self._monitor())
 
     async def _monitor(self):
+        # samples only while a transfer is out, so an idle port costs no simulation time
         dut = self.dut
         while True:
+            if not self.unsampled:
+                self.wake.clear()
+                await self.wake.wait()
             await FallingEdge(dut.clk)
             if not (_one(dut.PSEL) and _one(dut.PENABLE) and _one(dut.PREADY)):
                 continue
+            self.unsampled -= 1
             value = dut.PRDATA.value
             data = int(value) if value.is_resolvable else None
             error = dut.PSLVERR.value
@@ -59,6 +66,8 @@ class Apb:
         else:
             self.host.read_nowait(address, prot=prot)
         self.pending += 1
+        self.unsampled += 1
+        self.wake.set()
 
     async def wait_all(self):
         count = self.pending

@@ -1,14 +1,16 @@
 import random
 
 import cocotb
-from cocotb.triggers import ClockCycles, FallingEdge, Timer
+from cocotb.triggers import ClockCycles, FallingEdge, Timer, ValueChange
+from cocotb.utils import get_sim_time
 
 from .apb import Apb
 from .bench import Bench
-from .clocks import start_clocks
+from .clocks import CLK_PERIOD_PS, start_clocks
 from .faults import PROGRAMMED
 from .functional import DATA_W, _bit, _field
 from .pkg import CONST
+from .log import LogEntry
 from .resets import ALL_CTRL
 
 CTRL_NUM = 8
@@ -68,11 +70,13 @@ class Granter:
         self.delay[macro] = delay
 
     async def _run(self):
+        # polls every cycle only while a request or a grant is up
         dut = self.dut
-        cycle = 0
         while True:
+            if not self.requested and not self.gnt:
+                await ValueChange(dut.win_req)
             await FallingEdge(dut.clk)
-            cycle += 1
+            cycle = _cycle()
             text = str(dut.win_req.value)
             gnt = self.gnt
             for macro in range(self.count):
@@ -172,6 +176,43 @@ class SafetyBench(Bench):
         self.scoreboard.check_equal(f"ERR after {what}", await self.read(REG["ERR"]), bit)
         await self.write(REG["ERR"], 0xFFFF_FFFF)
 
+    async def drain_apb(self, ctrl, limit=None):
+        """Pops the entries of one controller's log through LOG_HEAD and LOG_POP over APB."""
+        entries = []
+        await self.write(REG["LOG_SEL"], ctrl)
+        heads = [(False, REG["LOG_HEAD0"] + 4 * i, 0, 0xF, 0) for i in range(8)]
+        while limit is None or len(entries) < limit:
+            words = [data for data, _ in await self.apb.burst(heads)]
+            if not words[0] & 1:
+                if any(words):
+                    self.scoreboard.error(f"empty LOG_HEAD of controller {ctrl} reads {words}")
+                break
+            entries.append(LogEntry.from_head_words(words))
+            await self.write(REG["LOG_POP"], 0)
+        return entries
+
+    async def read_results(self, drain_ctrls=(), method="apb"):
+        """Logs, MACRO_DONE, MACRO_FAIL, RUN_CYCLES and RUN_STATUS over APB, which is far
+        quicker than the TAP; method tdr or regs reads them through the TAP instead."""
+        if method != "apb":
+            return await super().read_results(drain_ctrls, method)
+        seen = {"logs": {ctrl: await self.drain_apb(ctrl) for ctrl in drain_ctrls}}
+        words = await self.apb.burst(
+            [(False, REG["MACRO_DONE0"] + 4 * i, 0, 0xF, 0) for i in range(4)]
+            + [(False, REG["MACRO_FAIL0"] + 4 * i, 0, 0xF, 0) for i in range(4)]
+            + [(False, REG["RUN_CYCLES"], 0, 0xF, 0), (False, REG["RUN_STATUS"], 0, 0xF, 0)]
+        )
+        if any(error for _, error in words):
+            self.scoreboard.error("PSLVERR reading the run results")
+        values = [data for data, _ in words]
+        seen["macro_done"] = values[0:4]
+        seen["macro_fail"] = values[4:8]
+        seen["run_cycles"] = values[8]
+        seen["run_status"] = values[9]
+        seen["ctrl_done"] = int(self.dut.ctrl_done.value)
+        seen["ctrl_pass"] = int(self.dut.ctrl_pass.value)
+        return seen
+
     async def safety_status(self):
         return SafetyStatus(await self.read(REG["SAFETY_STATUS"]))
 
@@ -254,3 +295,7 @@ class SafetyBench(Bench):
         await self.write(REG["ONLINE_SEL"], ctrl)
         word = await self.read(REG["ONLINE_COUNT"])
         return word & 0xFFFF, word >> 16
+
+
+def _cycle():
+    return int(get_sim_time("ps")) // CLK_PERIOD_PS

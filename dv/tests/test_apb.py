@@ -549,7 +549,7 @@ async def start_right_after_abort(dut):
         await bench.write(address("ERR"), 0xFF)
         bench.log.info("ABORT at %d clk, run restarted %d clk later", delay, bench.cycle() - abort_at)
         await bench.wait_done(max_cycles=100_000)
-        seen = await bench.read_results([ctrl], method="regs")
+        seen = await bench.read_results([ctrl], method="apb")
         # entries of the aborted run that reached the log before the ABORT stay ahead of the new ones
         expected = prediction.logs[ctrl]
         seen["logs"][ctrl] = seen["logs"][ctrl][max(0, len(seen["logs"][ctrl]) - len(expected)):]
@@ -587,7 +587,7 @@ async def fault_report_and_clear(dut):
             bench.scoreboard.check_equal(f"fault record of controller {ctrl}", (info, where), (0, 0))
     tap_status = await bench.reg.read(address("SAFETY_STATUS"))
     bench.scoreboard.check_equal("SAFETY_STATUS through the TAP", tap_status, status.word)
-    seen = await bench.read_results([0], method="regs")
+    seen = await bench.read_results([0], method="apb")
     bench.scoreboard.compare_result(prediction.run, seen)
 
     await bench.write(address("SAFETY_CLEAR"), 0xFE)

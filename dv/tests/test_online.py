@@ -1,0 +1,560 @@
+import sys
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+
+import cocotb  # noqa: E402
+from cocotb.triggers import FallingEdge, Timer  # noqa: E402
+
+from env.faults import Fault, FaultKind  # noqa: E402
+from env.functional import DATA_W, _bit, _field  # noqa: E402
+from env.online import WindowTracker  # noqa: E402
+from env.predict import model_faults  # noqa: E402
+from env.resets import ALL_CTRL  # noqa: E402
+from env.safety import REG, SafetyBench  # noqa: E402
+from model import MacroMemory, RunSettings  # noqa: E402
+from model.online import Engine, fault_info_word, offline_limit, transparent_window, window_addresses  # noqa: E402
+
+TABLE = "safety"
+# controller 0 holds the power-up macro and stays in functional reset
+RELEASED = ALL_CTRL & ~0x01
+ONLINE_MACROS = (2, 3, 4, 5)
+FUNC_MASK = 0x5
+INTERVAL = 200
+TIMEOUT = 256
+# the model's clk of the reads in a window with a retention fault, long after the last write
+LATE = 1 << 40
+
+FAMILIES = (
+    FaultKind.STUCK,
+    FaultKind.TRANS_UP,
+    FaultKind.TRANS_DOWN,
+    FaultKind.CFIN_RISE,
+    FaultKind.CFIN_FALL,
+    FaultKind.CFID_RISE,
+    FaultKind.CFID_FALL,
+    FaultKind.AD_ALIAS,
+    FaultKind.AD_MULTI,
+    FaultKind.READ_DESTRUCTIVE,
+    FaultKind.RETENTION,
+)
+
+
+def ctrl_of(bench, macro):
+    return bench.table[macro]["ctrl"]
+
+
+async def bring_up(dut, **kwargs):
+    bench = SafetyBench(dut, TABLE, watchdog_cycles=kwargs.pop("watchdog_cycles", 600_000), **kwargs)
+    await bench.start(release=RELEASED)
+    return bench
+
+
+class Online:
+    """The online engines as the tests drive them, beside the model's window order and a
+    Python copy of every online macro."""
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.engines = {ctrl: Engine(bench.mtable, ctrl) for ctrl in range(8)}
+        self.memories = {}
+        self.tracker = WindowTracker(bench, ONLINE_MACROS)
+        self.windows = {ctrl: 0 for ctrl in range(8)}
+
+    async def load(self, macro, faults=()):
+        """Random contents through the back door and a model memory that holds them."""
+        bench = self.bench
+        words = bench.random_words(macro)
+        self.memories[macro] = MacroMemory(bench.mtable[macro], faults=model_faults(faults), initial=words)
+        await bench.load_words(macro, self.memories[macro].words)
+
+    async def set_faults(self, macro, faults):
+        bench = self.bench
+        await bench.set_faults({macro: faults} if faults else {})
+        memory = self.memories[macro]
+        self.memories[macro] = MacroMemory(bench.mtable[macro], faults=model_faults(faults), initial=list(memory.words))
+        # a stuck cell holds its value in the stored word as well
+        for fault in faults:
+            if fault.kind == FaultKind.STUCK:
+                await bench.faults.poke(macro, fault.addr_a, self.memories[macro].words[fault.addr_a])
+
+    async def window(self, macro, words, timeout=TIMEOUT, max_cycles=20_000):
+        """Enables the engine of the macro's controller for this macro alone, waits for one
+        window to be released, disables the engine and returns (trace, model window)."""
+        bench = self.bench
+        ctrl = ctrl_of(bench, macro)
+        expected = self.engines[ctrl].take({macro}, words)
+        seen_before = len(self.tracker.opened(macro))
+        await bench.online_setup(enable=1 << ctrl, words=words, interval=INTERVAL, timeout=timeout, macros=(macro,))
+        waited = 0
+        while True:
+            opened = self.tracker.opened(macro)
+            if len(opened) > seen_before and opened[seen_before].stall_fall is not None:
+                break
+            waited += 16
+            if waited > max_cycles:
+                bench.scoreboard.error(f"macro {macro}: no window released after {waited} clk")
+                await bench.write(REG["ONLINE_CTRL"], 0)
+                return None, expected
+            await bench.clk_cycles(16)
+        await bench.write(REG["ONLINE_CTRL"], 0)
+        self.windows[ctrl] += 1
+        return self.tracker.opened(macro)[seen_before], expected
+
+    def check_ops(self, trace, macro, expected, outcome, what):
+        """The engine's pin operations against the model's: order, addresses and write data."""
+        bench = self.bench
+        seen = [(write, addr, data if write else None) for _, write, addr, data in trace.ops]
+        model = [(a.write, a.addr, a.data if a.write else None) for a in outcome.accesses]
+        if seen != model:
+            first = next((i for i, (s, m) in enumerate(zip(seen, model)) if s != m), min(len(seen), len(model)))
+            bench.scoreboard.error(
+                f"{what}: {len(seen)} pin operations, model {len(model)}, first difference at {first}: "
+                f"seen {seen[first] if first < len(seen) else None}, "
+                f"model {model[first] if first < len(model) else None}"
+            )
+        bench.scoreboard.check_equal(f"{what}: window of macro {macro}", trace.addresses(expected.length),
+                                     window_addresses(bench.mtable[macro], expected.start, expected.length))
+
+    async def check_contents(self, macro, addresses, what):
+        bench = self.bench
+        memory = self.memories[macro]
+        seen = await bench.dump_words(macro, addresses)
+        wrong = [(a, s, memory.words[a]) for a, s in zip(addresses, seen) if s != memory.words[a]]
+        if wrong:
+            bench.scoreboard.error(f"{what}: {len(wrong)} words differ after the window, first (addr, seen, "
+                                   f"model) {wrong[0]}")
+
+
+def touched(faults, addresses):
+    extra = set(addresses)
+    for fault in faults:
+        extra.update((fault.addr_a, fault.addr_v))
+    return sorted(extra)
+
+
+def fault_in(bench, rng, macro, kind, addresses):
+    """One fault of a family with its aggressor or cell in the window; the victim or second
+    address is in the window or anywhere in the macro. A retention cell here holds for no
+    clk cycle at all, so that its reads do not depend on the engine's timing."""
+    entry = bench.table[macro]
+    width = entry["width"]
+    inside = rng.choice(addresses)
+    anywhere = rng.choice(addresses) if rng.random() < 0.5 else rng.randrange(entry["depth"])
+    while kind in (FaultKind.AD_ALIAS, FaultKind.AD_MULTI) and anywhere == inside:
+        anywhere = rng.randrange(entry["depth"])
+    bit_a, bit_v = rng.randrange(width), rng.randrange(width)
+    if FaultKind.CFIN_RISE <= kind <= FaultKind.CFID_FALL and (anywhere, bit_v) == (inside, bit_a):
+        bit_v = (bit_a + 1) % width
+    return Fault(kind, inside, bit_a, anywhere, bit_v, rng.randint(0, 1), 0)
+
+
+@cocotb.test()
+async def windows_with_faults(dut):
+    """Windows on macros of several depths, widths, column muxes and both read latencies,
+    good and with every fault family inside: the pin operations are the model's, a mismatch
+    is reported exactly when the model predicts one, with its fault record, and every word
+    holds what the model holds after the window."""
+    bench = await bring_up(dut)
+    online = Online(bench)
+    rng = bench.rng
+    predicted = {True: 0, False: 0}
+    for macro in ONLINE_MACROS:
+        await online.load(macro)
+        ctrl = ctrl_of(bench, macro)
+        words = 64 if macro == 5 else 16
+        cases = [None] + list(FAMILIES) + [rng.choice(FAMILIES) for _ in range(3)]
+        for kind in cases:
+            engine = online.engines[ctrl]
+            start = engine.positions.get(macro, 0)
+            length = min(words, bench.table[macro]["depth"] - start)
+            addresses = window_addresses(bench.mtable[macro], start, length)
+            faults = [] if kind is None else [fault_in(bench, rng, macro, kind, addresses)]
+            what = f"macro {macro} window at {start} with {kind.name if kind is not None else 'no fault'}"
+            await online.set_faults(macro, faults)
+            now = LATE if kind == FaultKind.RETENTION else 0
+            outcome = transparent_window(online.memories[macro], addresses, now=now)
+            trace, expected = await online.window(macro, words)
+            if trace is None:
+                continue
+            predicted[outcome.mismatch] += 1
+            online.check_ops(trace, macro, expected, outcome, what)
+            error = (int(dut.safety_error.value) >> ctrl) & 1
+            bench.scoreboard.check_equal(f"{what}: safety_error", error, int(outcome.mismatch))
+            info, where = await bench.fault_record(ctrl)
+            if outcome.mismatch:
+                bench.scoreboard.check_equal(f"{what}: FAULT_INFO", info,
+                                             fault_info_word(macro, outcome.mismatch_elem))
+                bench.scoreboard.check_equal(f"{what}: FAULT_WHERE", where, start)
+                await bench.write(REG["SAFETY_CLEAR"], 1 << ctrl)
+            else:
+                bench.scoreboard.check_equal(f"{what}: fault record", (info, where), (0, 0))
+            await online.check_contents(macro, touched(faults, addresses), what)
+            count, timeouts = await bench.online_count(ctrl)
+            bench.scoreboard.check_equal(f"{what}: ONLINE_COUNT", (count, timeouts), (online.windows[ctrl], 0))
+            bench.log.info("%s: mismatch %s (element %s), offline %s clk", what, outcome.mismatch,
+                           outcome.mismatch_elem, trace.offline)
+        await online.set_faults(macro, [])
+    bench.log.info("windows with a predicted mismatch %d, without %d", predicted[True], predicted[False])
+    online.tracker.stop()
+    bench.finish()
+
+
+@cocotb.test()
+async def window_order_and_short_last_window(dut):
+    """Two macros of one controller take turns, each macro's windows follow each other, the
+    last window of a depth that is not a multiple of W is short and the next starts at 0."""
+    bench = await bring_up(dut)
+    online = Online(bench)
+    macros = (2, 3)
+    ctrl = ctrl_of(bench, macros[0])
+    for macro in macros:
+        await online.load(macro)
+    words = 64
+    engine = online.engines[ctrl]
+    expected = [engine.take(set(macros), words) for _ in range(10)]
+    await bench.online_setup(enable=1 << ctrl, words=words, interval=INTERVAL, timeout=TIMEOUT, macros=macros)
+    waited = 0
+    while len([t for t in online.tracker.opened() if t.stall_fall is not None]) < len(expected) and waited < 60_000:
+        await bench.clk_cycles(64)
+        waited += 64
+    await bench.write(REG["ONLINE_CTRL"], 0)
+    await bench.clk_cycles(1000)
+    traces = [t for t in online.tracker.opened() if t.stall_fall is not None]
+    seen = []
+    for trace in traces[:len(expected)]:
+        addresses = trace.addresses(words)
+        macro_table = bench.mtable[trace.macro]
+        starts = [s for s in range(0, macro_table.depth, words) if window_addresses(macro_table, s, words) == addresses]
+        seen.append((trace.macro, starts[0] if starts else None, len(addresses)))
+    bench.scoreboard.check_equal("windows in order", seen, [(w.macro, w.start, w.length) for w in expected])
+    count, _ = await bench.online_count(ctrl)
+    bench.scoreboard.check_equal("ONLINE_COUNT.WINDOWS", count, len(traces))
+    status = await bench.read(REG["ONLINE_STATUS"])
+    if traces:
+        bench.scoreboard.check_equal("ONLINE_STATUS.MACRO of the last window", (status >> 4) & 0x7F, traces[-1].macro)
+    for trace in traces:
+        limit = offline_limit(len(trace.addresses(words)))
+        if trace.offline is None or trace.offline > limit:
+            bench.scoreboard.error(f"window of macro {trace.macro}: offline {trace.offline} clk, limit {limit}")
+    for macro in macros:
+        await online.check_contents(macro, list(range(bench.table[macro]["depth"])), f"macro {macro}")
+    online.tracker.stop()
+    bench.finish()
+
+
+@cocotb.test()
+async def offline_time(dut):
+    """func_stall of a window of W words stays high at most 16W + 32 clk cycles, for W of 1,
+    16 and 64 at read latency 1 and 2."""
+    bench = await bring_up(dut)
+    online = Online(bench)
+    figures = []
+    for macro in (2, 3):
+        await online.load(macro)
+        for words in (1, 16, 64):
+            for _ in range(2):
+                trace, expected = await online.window(macro, words)
+                if trace is None:
+                    continue
+                limit = offline_limit(expected.length)
+                figures.append((macro, bench.table[macro]["read_latency"], words, expected.length, trace.offline,
+                                limit))
+                if trace.offline is None or trace.offline > limit:
+                    bench.scoreboard.error(f"macro {macro} W {words}: offline {trace.offline} clk, limit {limit}")
+                bench.scoreboard.check_equal(f"macro {macro} W {words}: stall and request fall together",
+                                             trace.req_fall, trace.stall_fall)
+        await online.check_contents(macro, list(range(bench.table[macro]["depth"])), f"macro {macro}")
+    for macro, latency, words, length, offline, limit in figures:
+        bench.log.info("offline time: macro %d RL %d W %d (%d words): %s clk, limit 16W + 32 = %d", macro, latency,
+                       words, length, offline, limit)
+    online.tracker.stop()
+    bench.finish()
+
+
+async def reset_in_element(bench, online, macro, words, element, kind):
+    """Opens a window, asserts the reset kind a few operations into element (-1 is the
+    prediction pass), and checks the restore, the stall and the owner's held read."""
+    dut = bench.dut
+    ctrl = ctrl_of(bench, macro)
+    what = f"{kind} in element {element}"
+    before = len(online.tracker.opened(macro))
+    await bench.online_setup(enable=1 << ctrl, words=words, interval=INTERVAL, timeout=TIMEOUT, macros=(macro,))
+    threshold = 3 if element < 0 else words + 2 * words * element + 3
+    waited = 0
+    while True:
+        opened = online.tracker.opened(macro)
+        if len(opened) > before and len(opened[before].ops) >= threshold:
+            break
+        waited += 1
+        if waited > 20_000:
+            bench.scoreboard.error(f"{what}: the window did not reach element {element}")
+            await bench.write(REG["ONLINE_CTRL"], 0)
+            return
+        await FallingEdge(dut.clk)
+    trace = online.tracker.opened(macro)[before]
+    addresses = trace.addresses(words)
+    reader = cocotb.start_soon(bench.func.read(macro, addresses[0]))
+    await Timer(700, unit="ps")
+    if kind in ("rst_n", "both"):
+        dut.rst_n.value = 0
+    if kind in ("func_rst_n", "both"):
+        dut.func_rst_n.value = RELEASED & ~(1 << ctrl)
+    await bench.clk_cycles(4)
+    dut.rst_n.value = 1
+    dut.func_rst_n.value = RELEASED
+    waited = 0
+    while trace.stall_fall is None and waited < 5000:
+        await FallingEdge(dut.clk)
+        waited += 1
+    await bench.write(REG["ONLINE_CTRL"], 0)
+    held, data = await reader
+    owner_done = bench.cycle()
+    memory = online.memories[macro]
+    seen = await bench.dump_words(macro, addresses)
+    if kind == "both":
+        mask = bench.mtable[macro].width_mask
+        odd = [a for a, s in zip(addresses, seen) if s not in (memory.words[a], memory.words[a] ^ mask)]
+        bench.scoreboard.check_equal(f"{what}: words neither kept nor complemented", odd, [])
+        for address, word in zip(addresses, seen):
+            if word is not None:
+                memory.words[address] = word
+    else:
+        wrong = [(a, s, memory.words[a]) for a, s in zip(addresses, seen) if s != memory.words[a]]
+        bench.scoreboard.check_equal(f"{what}: words not restored", wrong, [])
+        if trace.stall_fall is None:
+            bench.scoreboard.error(f"{what}: window never released")
+        else:
+            bench.scoreboard.check_equal(f"{what}: owner read completed after the release",
+                                         owner_done >= trace.stall_fall, True)
+        bench.scoreboard.check_equal(f"{what}: owner read data", data, memory.words[addresses[0]])
+        bench.scoreboard.check_equal(f"{what}: owner stalled", held > 0, True)
+    bench.scoreboard.check_equal(f"{what}: safety_error", int(dut.safety_error.value), 0)
+    await bench.clk_cycles(40)
+    count, _ = await bench.online_count(ctrl)
+    if kind == "func_rst_n":
+        bench.scoreboard.check_equal(f"{what}: windows counted", count, online.windows[ctrl])
+    else:
+        online.windows = {c: 0 for c in range(8)}
+        bench.forget_settings()
+    bench.log.info("%s: window at address %s released %s clk after the reset", what, addresses[:1], waited)
+
+
+@cocotb.test()
+async def resets_in_each_element(dut):
+    """rst_n alone, func_rst_n alone and both together in the prediction pass and in each
+    element: the engine restores every word it wrote and releases the window, the owner stays
+    stalled until then; with both resets every word is its old value or its complement."""
+    bench = await bring_up(dut, watchdog_cycles=900_000)
+    online = Online(bench)
+    macro = 2
+    await online.load(macro)
+    for kind in ("rst_n", "func_rst_n", "both"):
+        for element in range(-1, 5):
+            await reset_in_element(bench, online, macro, 16, element, kind)
+    online.tracker.stop()
+    bench.finish()
+
+
+class PinLeak:
+    """Flags a write with the functional mask on the macro's pins."""
+
+    def __init__(self, bench, macro):
+        self.bench = bench
+        self.macro = macro
+        self.leaks = []
+        self.task = cocotb.start_soon(self._run())
+
+    async def _run(self):
+        dut = self.bench.dut
+        while True:
+            await FallingEdge(dut.clk)
+            if _bit(dut.mem_ce.value, self.macro) == 1 and _bit(dut.mem_we.value, self.macro) == 1:
+                if _field(dut.mem_mask.value, self.macro, DATA_W) == FUNC_MASK:
+                    self.leaks.append(self.bench.cycle())
+
+
+@cocotb.test()
+async def functional_burst_in_window(dut):
+    """A burst of functional writes and reads in the middle of a window is held: nothing
+    reaches the macro before the release, then every access completes in order with the
+    right data."""
+    bench = await bring_up(dut)
+    online = Online(bench)
+    macro = 3
+    await online.load(macro)
+    ctrl = ctrl_of(bench, macro)
+    words = 64
+    await bench.online_setup(enable=1 << ctrl, words=words, interval=INTERVAL, timeout=TIMEOUT, macros=(macro,))
+    waited = 0
+    while not online.tracker.opened(macro) or len(online.tracker.opened(macro)[0].ops) < 300:
+        await FallingEdge(dut.clk)
+        waited += 1
+        if waited > 20_000:
+            bench.scoreboard.error("no window opened")
+            bench.finish()
+            return
+    trace = online.tracker.opened(macro)[0]
+    leak = PinLeak(bench, macro)
+    memory = online.memories[macro]
+    addresses = trace.addresses(words)
+    width = bench.table[macro]["width"]
+    plan = []
+    for step in range(6):
+        address = bench.rng.choice(addresses)
+        value = bench.rng.getrandbits(width) if step % 2 == 0 else None
+        plan.append((address, value))
+
+    results = []
+    for address, value in plan:
+        if value is not None:
+            await bench.func.write(macro, address, value, mask=FUNC_MASK)
+            results.append((address, value, None, bench.cycle()))
+        else:
+            _, data = await bench.func.read(macro, address)
+            results.append((address, None, data, bench.cycle()))
+    await bench.write(REG["ONLINE_CTRL"], 0)
+    leak.task.cancel()
+    bench.scoreboard.check_equal("functional writes on the pins during the window",
+                                 [c for c in leak.leaks if trace.stall_fall is None or c < trace.stall_fall], [])
+    for address, value, data, cycle in results:
+        if trace.stall_fall is None or cycle < trace.stall_fall:
+            bench.scoreboard.error(f"access to word {address} completed at {cycle}, release at {trace.stall_fall}")
+        if value is not None:
+            memory.words[address] = (memory.words[address] & ~FUNC_MASK) | (value & FUNC_MASK)
+        else:
+            bench.scoreboard.check_equal(f"functional read of word {address}", data, memory.words[address])
+    await online.check_contents(macro, list(range(bench.table[macro]["depth"])), "after the burst")
+    bench.scoreboard.check_equal("safety_error", int(dut.safety_error.value), 0)
+    online.tracker.stop()
+    bench.finish()
+
+
+@cocotb.test()
+async def grants(dut):
+    """A grant that never comes is a counted timeout and no fault; a late grant and a grant
+    dropped in mid-window give normal windows; func_stall rises in the cycle after the
+    grant is first high."""
+    bench = await bring_up(dut)
+    online = Online(bench)
+    macro = 4
+    ctrl = ctrl_of(bench, macro)
+    await online.load(macro)
+    timeout = 40
+
+    bench.granter.set_delay(macro, None)
+    await bench.online_setup(enable=1 << ctrl, words=16, interval=INTERVAL, timeout=timeout, macros=(macro,))
+    await bench.clk_cycles(3 * (timeout + INTERVAL) + 60)
+    await bench.write(REG["ONLINE_CTRL"], 0)
+    await bench.clk_cycles(timeout + 10)
+    requests = [t for t in online.tracker.traces if t.macro == macro]
+    count, timeouts = await bench.online_count(ctrl)
+    bench.scoreboard.check_equal("windows without a grant", count, 0)
+    bench.scoreboard.check_equal("timeouts counted", timeouts, len(requests))
+    bench.scoreboard.check_equal("stall without a grant", [t.stall_rise for t in requests], [None] * len(requests))
+    if not requests:
+        bench.scoreboard.error("no window requested")
+    for trace in requests:
+        if trace.req_fall is not None and abs(trace.req_fall - trace.req - timeout) > 3:
+            bench.scoreboard.error(f"request up {trace.req_fall - trace.req} clk, ONLINE_TIMEOUT {timeout}")
+    bench.scoreboard.check_equal("safety_error after timeouts", int(dut.safety_error.value), 0)
+    bench.log.info("%d requests timed out", len(requests))
+    # a window that timed out is skipped: the next request takes the window after it
+    for _ in requests:
+        online.engines[ctrl].take({macro}, 16)
+
+    for delay, drop in ((timeout - 6, None), (2, 30)):
+        bench.granter.set_delay(macro, delay)
+        if drop is not None:
+            bench.granter.drop_after[macro] = drop
+        start = online.engines[ctrl].positions.get(macro, 0)
+        addresses = window_addresses(bench.mtable[macro], start, min(16, bench.table[macro]["depth"] - start))
+        outcome = transparent_window(online.memories[macro], addresses)
+        trace, expected = await online.window(macro, 16, timeout=timeout)
+        bench.granter.drop_after.pop(macro, None)
+        if trace is None:
+            continue
+        what = f"grant after {delay} clk" + (f", dropped after {drop}" if drop else "")
+        online.check_ops(trace, macro, expected, outcome, what)
+        granted = [c for kind, m, c in bench.granter.events if kind == "gnt" and m == macro]
+        if granted and trace.stall_rise is not None:
+            bench.scoreboard.check_equal(f"{what}: stall rise after the grant", trace.stall_rise - granted[-1], 1)
+        await online.check_contents(macro, addresses, what)
+        bench.scoreboard.check_equal(f"{what}: safety_error", int(dut.safety_error.value), 0)
+    count, timeouts = await bench.online_count(ctrl)
+    bench.scoreboard.check_equal("windows after the late and dropped grants", count, 2)
+    online.tracker.stop()
+    bench.finish()
+
+
+@cocotb.test()
+async def start_and_abort_during_window(dut):
+    """START from the TAP and from APB while a window is open is accepted, and no macro
+    enters test mode before the window is released; ABORT from either side leaves the
+    window alone, which completes, is counted and restores its words."""
+    bench = await bring_up(dut)
+    online = Online(bench)
+    macro = 5
+    other = 2
+    ctrl = ctrl_of(bench, macro)
+    settings = RunSettings(algo=1, bg=0, select=frozenset({macro, other}))
+    counted = 0
+    for start_side, abort in (("tap", False), ("apb", False), ("apb", True), ("tap", True)):
+        what = f"START from {start_side}" + (" then ABORT" if abort else "")
+        await bench.prepare(settings)
+        await online.load(macro)
+        before = len(online.tracker.opened(macro))
+        await bench.online_setup(enable=1 << ctrl, words=64, interval=INTERVAL, timeout=TIMEOUT, macros=(macro,))
+        waited = 0
+        while len(online.tracker.opened(macro)) <= before or len(online.tracker.opened(macro)[before].ops) < 20:
+            await FallingEdge(dut.clk)
+            waited += 1
+            if waited > 20_000:
+                break
+        if waited > 20_000:
+            bench.scoreboard.error(f"{what}: no window opened")
+            continue
+        trace = online.tracker.opened(macro)[before]
+        if start_side == "tap":
+            await bench.reg.write(REG["RUN_CTRL"], 1)
+        else:
+            await bench.write(REG["RUN_CTRL"], 1)
+        started = bench.cycle()
+        if abort:
+            if start_side == "tap":
+                await bench.write(REG["RUN_CTRL"], 2)
+            else:
+                await bench.reg.write(REG["RUN_CTRL"], 2)
+        acted = bench.cycle()
+        await bench.write(REG["ONLINE_CTRL"], 0)
+        if trace.stall_fall is not None and trace.stall_fall <= acted:
+            bench.scoreboard.error(f"{what}: the window was released at {trace.stall_fall}, before the START or "
+                                   f"ABORT completed at {acted}")
+        addresses = trace.addresses(64)
+        other_stall = None
+        while trace.stall_fall is None:
+            await FallingEdge(dut.clk)
+            if other_stall is None and _bit(dut.func_stall.value, other) == 1:
+                other_stall = bench.cycle()
+        counted += 1
+        bench.log.info("%s: START done at %d, window released at %d", what, started, trace.stall_fall)
+        if other_stall is not None:
+            bench.scoreboard.error(f"{what}: macro {other} in test mode at {other_stall}, window released at "
+                                   f"{trace.stall_fall}")
+        if abort:
+            await bench.clk_cycles(50)
+            memory = online.memories[macro]
+            seen = await bench.dump_words(macro, addresses)
+            wrong = [a for a, s in zip(addresses, seen) if s != memory.words[a]]
+            bench.scoreboard.check_equal(f"{what}: words not restored", wrong, [])
+            await bench.wait_done(max_cycles=20_000)
+        else:
+            result = bench.predict(settings)
+            await bench.wait_done(max_cycles=200_000)
+            seen = await bench.read_results(sorted({ctrl_of(bench, other), ctrl}), method="apb")
+            bench.scoreboard.compare_result(result, seen)
+        count, _ = await bench.online_count(ctrl)
+        bench.scoreboard.check_equal(f"{what}: windows counted", count, counted)
+        bench.scoreboard.check_equal(f"{what}: safety_error", int(dut.safety_error.value), 0)
+    online.tracker.stop()
+    bench.finish()

@@ -1,0 +1,399 @@
+import sys
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+
+import cocotb  # noqa: E402
+from cocotb.triggers import FallingEdge, ValueChange  # noqa: E402
+
+from env.faults import Fault, FaultKind  # noqa: E402
+from env.functional import DATA_W, _bit, _field  # noqa: E402
+from env.predict import model_faults  # noqa: E402
+from env.resets import ALL_CTRL  # noqa: E402
+from env.safety import ERR_RUN_ACTIVE, REG, SafetyBench  # noqa: E402
+from model import MacroSetup, RunSettings  # noqa: E402
+from model.powerup import BOUND_FACTOR, run_powerup  # noqa: E402
+
+TABLE = "powerup32"
+BUDGET_RESET = 120
+# controllers 6 and 7 hold only small macros, so their power-up runs are short
+SHORT = 6
+OTHER_SHORT = 7
+FUNC_MASK = 0x5
+# clk cycles by which the release of one held macro may trail that of another, beyond the
+# difference of their weight returns
+RELEASE_SLACK = 256
+
+
+class StallWatch:
+    """Records the clk cycle of every rise and fall of each func_stall bit."""
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.dut = bench.dut
+        self.count = len(bench.table)
+        self.rises = {m: [] for m in range(self.count)}
+        self.falls = {m: [] for m in range(self.count)}
+        self.last = self._bits()
+        self.task = cocotb.start_soon(self._run())
+
+    def _bits(self):
+        text = str(self.dut.func_stall.value)
+        return [text[len(text) - 1 - m] for m in range(self.count)]
+
+    async def _run(self):
+        while True:
+            await ValueChange(self.dut.func_stall)
+            await FallingEdge(self.dut.clk)
+            bits = self._bits()
+            cycle = self.bench.cycle()
+            for macro in range(self.count):
+                if bits[macro] != self.last[macro]:
+                    (self.rises if bits[macro] == "1" else self.falls)[macro].append(cycle)
+            self.last = bits
+
+    def stop(self):
+        self.task.cancel()
+
+
+class PinLeak:
+    """Flags a write with the functional mask on a macro's pins while its stall is high."""
+
+    def __init__(self, bench, macros):
+        self.bench = bench
+        self.macros = macros
+        self.leaks = []
+        self.task = cocotb.start_soon(self._run())
+
+    async def _run(self):
+        dut = self.bench.dut
+        while True:
+            await FallingEdge(dut.clk)
+            for macro in self.macros:
+                if _bit(dut.mem_ce.value, macro) == 1 and _bit(dut.func_stall.value, macro) == 1:
+                    if _bit(dut.mem_we.value, macro) == 1 and _field(dut.mem_mask.value, macro, DATA_W) == FUNC_MASK:
+                        self.leaks.append((macro, self.bench.cycle()))
+
+    def stop(self):
+        self.task.cancel()
+
+
+def ctrl_mask(*ctrls):
+    return sum(1 << c for c in ctrls)
+
+
+async def bring_up(dut, release, wait_powerup=True, **kwargs):
+    bench = SafetyBench(dut, TABLE, watchdog_cycles=kwargs.pop("watchdog_cycles", 400_000), **kwargs)
+    await bench.start(release=release, wait_powerup=wait_powerup)
+    return bench
+
+
+def predict(bench, due, faults=None):
+    setups = {m: MacroSetup(faults=model_faults(f)) for m, f in (faults or {}).items()}
+    return run_powerup(bench.mtable, set(due), BUDGET_RESET, bench.link_stages, setups)
+
+
+async def check_results(bench, prediction, what):
+    """Logs of the run's controllers entry by entry, MACRO_DONE, MACRO_FAIL, RUN_CYCLES,
+    ctrl_done, ctrl_pass and SAFETY_STATUS against the model."""
+    seen = await bench.read_results(prediction.ctrls, method="apb")
+    before = len(bench.scoreboard.errors)
+    bench.scoreboard.compare_result(prediction.run, seen)
+    status = await bench.safety_status()
+    bench.scoreboard.check_equal(f"{what}: SAFETY_STATUS.POWERUP_DONE", status.powerup_done, prediction.done_bits())
+    bench.scoreboard.check_equal(f"{what}: SAFETY_STATUS.POWERUP_PASS", status.powerup_pass, prediction.pass_bits())
+    bench.scoreboard.check_equal(f"{what}: SAFETY_STATUS.POWERUP_ACTIVE", status.powerup_active, 0)
+    bench.scoreboard.check_equal(f"{what}: SAFETY_STATUS.SAFETY_ERROR", status.safety_error,
+                                 prediction.safety_error_bits())
+    bench.scoreboard.check_equal(f"{what}: safety_error", int(bench.dut.safety_error.value),
+                                 prediction.safety_error_bits())
+    if len(bench.scoreboard.errors) > before:
+        bench.log.error("%s: %d differences from the model", what, len(bench.scoreboard.errors) - before)
+    return seen
+
+
+def check_releases(bench, watch, prediction, what):
+    """Every held macro is released once, in the order of its weight return and at the same
+    offset from it."""
+    offsets = {}
+    for macro, lane in prediction.run.lanes.items():
+        falls = watch.falls[macro]
+        if len(falls) != 1:
+            bench.scoreboard.error(f"{what}: func_stall of macro {macro} fell {len(falls)} times")
+            continue
+        offsets[macro] = falls[0] - lane.weight_return
+    if not offsets:
+        return None
+    base = min(offsets.values())
+    for macro in sorted(offsets, key=lambda m: prediction.run.lanes[m].start):
+        lane = prediction.run.lanes[macro]
+        bench.log.info("%s: macro %d starts %d, returns %d, released %d", what, macro, lane.start,
+                       lane.weight_return, lane.weight_return + offsets[macro])
+    late = {m: o - base for m, o in offsets.items() if o - base > RELEASE_SLACK}
+    bench.scoreboard.check_equal(f"{what}: releases later than the weight return", late, {})
+    return base
+
+
+@cocotb.test()
+async def powerup_run_after_power_on(dut):
+    """Power-on with every func_rst_n: the power-up run over the 32-macro mix gives the
+    model's log, results and run cycle count, releases each macro when its weight returns,
+    and ends within 1.10 times the lower bound after the reset."""
+    bench = SafetyBench(dut, TABLE, watchdog_cycles=400_000)
+    prediction = predict(bench, range(8))
+    watch = StallWatch(bench)
+    await bench.start(release=ALL_CTRL, wait_powerup=False)
+    await bench.wait_powerup(prediction.ctrls, max_cycles=300_000, step=1024)
+
+    rises = {}
+    previous = 0
+    for cycle, value in bench.done_events:
+        if value is None:
+            continue
+        for ctrl in range(8):
+            if (value >> ctrl) & 1 and not (previous >> ctrl) & 1:
+                rises[ctrl] = cycle
+        previous = value
+    if len(rises) != 8:
+        bench.scoreboard.error(f"ctrl_done rose for controllers {sorted(rises)} only")
+    last = max(rises.values(), default=bench.cycle())
+    measured = last - bench.reset_end
+    limit = BOUND_FACTOR * prediction.bound
+    bench.log.info(
+        "power-up run of %d macros: end of reset to the last ctrl_done %d clk, lower bound %.0f, "
+        "1.10 times the bound %.0f, ratio %.4f, model run %d run cycles",
+        len(prediction.run.lanes), measured, prediction.bound, limit, measured / prediction.bound,
+        prediction.run_cycles,
+    )
+    if measured > limit:
+        bench.scoreboard.error(f"power-up run took {measured} clk, more than {limit:.0f}")
+    await check_results(bench, prediction, "power-up run")
+    offset = check_releases(bench, watch, prediction, "power-up run")
+    bench.log.info("macros released %s clk after their weight return in run cycles", offset)
+    watch.stop()
+    bench.finish()
+
+
+@cocotb.test()
+async def rst_n_alone_keeps_owners_running(dut):
+    """rst_n alone while the owners of controller 6 run starts no power-up run, raises no
+    stall and changes no memory word."""
+    bench = await bring_up(dut, ctrl_mask(SHORT))
+    macros = bench.table.ctrl_macros(SHORT)
+    contents = {}
+    for macro in macros:
+        contents[macro] = bench.random_words(macro)
+        await bench.load_words(macro, contents[macro])
+    watch = StallWatch(bench)
+
+    async def owner():
+        reads = []
+        for step in range(40):
+            macro = macros[step % len(macros)]
+            address = bench.rng.randrange(bench.table[macro]["depth"])
+            held, data = await bench.func.read(macro, address)
+            reads.append((macro, address, held, data))
+        return reads
+
+    task = cocotb.start_soon(owner())
+    await bench.clk_cycles(10)
+    await bench.resets.pulse_rst(cycles=6)
+    reads = await task
+    await bench.clk_cycles(2000)
+    bench.forget_settings()
+    for macro, address, held, data in reads:
+        bench.scoreboard.check_equal(f"functional read of macro {macro} word {address} around rst_n", data,
+                                     contents[macro][address])
+        bench.scoreboard.check_equal(f"stall of macro {macro} around rst_n", held, 0)
+    status = await bench.safety_status()
+    bench.scoreboard.check_equal("SAFETY_STATUS after rst_n alone", status.word, 0)
+    bench.scoreboard.check_equal("RUN_STATUS after rst_n alone", await bench.read(REG["RUN_STATUS"]), 0)
+    for macro in macros:
+        bench.scoreboard.check_equal(f"func_stall rises of macro {macro} after rst_n alone", watch.rises[macro], [])
+        bench.scoreboard.check_equal(f"contents of macro {macro} after rst_n alone", await bench.dump_words(macro),
+                                     contents[macro])
+    watch.stop()
+    bench.finish()
+
+
+@cocotb.test()
+async def func_rst_n_then_rst_n(dut):
+    """func_rst_n of controller 6 followed by rst_n: controller 6 alone runs its power-up
+    test, from scratch when rst_n cuts the run, and controller 7 is left alone."""
+    bench = await bring_up(dut, ctrl_mask(SHORT, OTHER_SHORT))
+    prediction = predict(bench, {SHORT})
+    watch = StallWatch(bench)
+    await bench.resets.pulse_func(ctrl_mask(SHORT))
+    await bench.resets.pulse_rst()
+    bench.forget_settings()
+    await bench.wait_powerup([SHORT], restart=True)
+    await check_results(bench, prediction, "after func_rst_n then rst_n")
+
+    # rst_n in the middle of the run: it starts again after the reset
+    await bench.resets.pulse_func(ctrl_mask(SHORT))
+    waited = 0
+    while not (await bench.safety_status()).powerup_active:
+        waited += 1
+        if waited > 2000:
+            bench.scoreboard.error("no power-up run after func_rst_n of controller 6")
+            break
+    await bench.clk_cycles(prediction.run_cycles // 3)
+    await bench.resets.pulse_rst()
+    bench.forget_settings()
+    await bench.wait_powerup([SHORT], restart=True)
+    await check_results(bench, prediction, "after rst_n cut the power-up run")
+    for macro in bench.table.ctrl_macros(OTHER_SHORT):
+        bench.scoreboard.check_equal(f"func_stall rises of macro {macro} of controller 7", watch.rises[macro], [])
+    watch.stop()
+    bench.finish()
+
+
+@cocotb.test()
+async def functional_write_held_until_tested(dut):
+    """A functional write to a macro waiting for its power-up test is held with func_stall
+    high and reaches the macro only after its own test has returned its weight."""
+    bench = await bring_up(dut, 0, wait_powerup=False)
+    macros = bench.table.ctrl_macros(SHORT)
+    prediction = predict(bench, {SHORT})
+    leak = PinLeak(bench, macros)
+    watch = StallWatch(bench)
+    for macro in macros:
+        bench.scoreboard.check_equal(f"func_stall of macro {macro} in functional reset", bench.stall(macro), 1)
+
+    writes = {}
+    for macro in macros:
+        address = bench.rng.randrange(bench.table[macro]["depth"])
+        value = bench.rng.getrandbits(bench.table[macro]["width"]) | 1
+        writes[macro] = (address, value, cocotb.start_soon(bench.func.write(macro, address, value, mask=FUNC_MASK)))
+    await bench.clk_cycles(50)
+    for macro, (_, _, task) in writes.items():
+        bench.scoreboard.check_equal(f"write to macro {macro} before the release", task.done(), False)
+    await FallingEdge(dut.clk)
+    dut.func_rst_n.value = ctrl_mask(SHORT)
+    await bench.wait_powerup([SHORT], restart=True)
+    for macro, (address, value, task) in writes.items():
+        await task
+        word = await bench.faults.peek(macro, address)
+        bench.scoreboard.check_equal(f"macro {macro} word {address} after the held write", word, value & FUNC_MASK)
+        bench.scoreboard.check_equal(f"func_stall of macro {macro} after its test", bench.stall(macro), 0)
+    check_releases(bench, watch, prediction, "held writes")
+    bench.scoreboard.check_equal("functional writes on the pins while held", leak.leaks, [])
+    await check_results(bench, prediction, "power-up run with held writes")
+    leak.stop()
+    watch.stop()
+    bench.finish()
+
+
+@cocotb.test()
+async def fault_at_powerup(dut):
+    """Faults found by the power-up run of controllers 6 and 7 in controller 6 only raise
+    safety_error[6] with its first log entry as the fault record; SAFETY_CLEAR clears it."""
+    bench = await bring_up(dut, 0, wait_powerup=False)
+    macros = bench.table.ctrl_macros(SHORT)
+    first, second = macros[0], macros[-1]
+    order_first = bench.addresses(first)
+    order_second = bench.addresses(second)
+    faults = {
+        first: [Fault(FaultKind.STUCK, order_first[len(order_first) // 2], 1, value=1)],
+        second: [Fault(FaultKind.TRANS_DOWN, order_second[3], 0), Fault(FaultKind.STUCK, order_second[9], 2, value=0)],
+    }
+    await bench.set_faults(faults)
+    prediction = predict(bench, {SHORT, OTHER_SHORT}, faults)
+    await FallingEdge(dut.clk)
+    dut.func_rst_n.value = ctrl_mask(SHORT, OTHER_SHORT)
+    await bench.wait_powerup([SHORT, OTHER_SHORT], restart=True)
+    await check_results(bench, prediction, "failing power-up run")
+    records = prediction.fault_records()
+    bench.scoreboard.check_equal("controllers with a fault record", sorted(records), [SHORT])
+    for ctrl in range(8):
+        info, where = await bench.fault_record(ctrl)
+        if ctrl in records:
+            bench.scoreboard.check_equal(f"FAULT_INFO of controller {ctrl}", info, records[ctrl].info_word())
+            bench.scoreboard.check_equal(f"FAULT_WHERE of controller {ctrl}", where, records[ctrl].where)
+        else:
+            bench.scoreboard.check_equal(f"fault record of controller {ctrl}", (info, where), (0, 0))
+    bench.log.info("fault record of controller 6: %s", records.get(SHORT))
+
+    await bench.write(REG["SAFETY_CLEAR"], ctrl_mask(SHORT))
+    await bench.clk_cycles(2)
+    bench.scoreboard.check_equal("safety_error after SAFETY_CLEAR", int(dut.safety_error.value), 0)
+    bench.scoreboard.check_equal("fault record after SAFETY_CLEAR", await bench.fault_record(SHORT), (0, 0))
+    await bench.set_faults({})
+    bench.finish()
+
+
+@cocotb.test()
+async def start_while_due(dut):
+    """A software START issued around the end of func_rst_n of controller 6: refused with
+    RUN_ACTIVE once the controller is due and out of functional reset, and the power-up
+    run always follows."""
+    bench = await bring_up(dut, ctrl_mask(OTHER_SHORT))
+    prediction = predict(bench, {SHORT})
+    run_macro = bench.table.ctrl_macros(OTHER_SHORT)[0]
+    settings = RunSettings(algo=1, bg=0, select=frozenset({run_macro}))
+    await bench.configure(settings)
+    outcomes = {}
+    for offset in range(-4, 12):
+        await FallingEdge(dut.clk)
+        dut.func_rst_n.value = ctrl_mask(OTHER_SHORT)
+        await bench.clk_cycles(20)
+        # release controller 6 and write START offset clk cycles later (before it when negative)
+        if offset < 0:
+            bench.apb.queue(True, REG["RUN_CTRL"], 1)
+            await bench.clk_cycles(-offset)
+            dut.func_rst_n.value = ctrl_mask(SHORT, OTHER_SHORT)
+        else:
+            dut.func_rst_n.value = ctrl_mask(SHORT, OTHER_SHORT)
+            await bench.clk_cycles(offset)
+            bench.apb.queue(True, REG["RUN_CTRL"], 1)
+        ((_, refused),) = await bench.apb.wait_all()
+        outcomes[offset] = "refused" if refused else "accepted"
+        if refused:
+            bench.scoreboard.check_equal(f"ERR after START at offset {offset}", await bench.read(REG["ERR"]),
+                                         ERR_RUN_ACTIVE)
+            await bench.write(REG["ERR"], 0xFF)
+        elif offset >= 6:
+            bench.scoreboard.error(f"START {offset} clk after controller 6 left functional reset was accepted")
+        await bench.wait_powerup([SHORT], restart=True)
+        await check_results(bench, prediction, f"power-up run after START at offset {offset}")
+    bench.log.info("START around the end of func_rst_n: %s", outcomes)
+    bench.finish()
+
+
+@cocotb.test()
+async def abort_releases_held_macros(dut):
+    """ABORT of the power-up run releases every macro it held, ends the run, clears the due
+    flags so that no power-up run follows, and a software START is accepted after it."""
+    bench = await bring_up(dut, ALL_CTRL, wait_powerup=False)
+    prediction = predict(bench, range(8))
+    waited = 0
+    while not (await bench.safety_status()).powerup_active:
+        waited += 1
+        if waited > 5000:
+            bench.scoreboard.error("no power-up run after power-on")
+            break
+    await bench.clk_cycles(6000)
+    stalled = sum(1 for m in range(len(bench.table)) if bench.stall(m) == 1)
+    bench.log.info("%d macros held when the ABORT is written", stalled)
+    await bench.write(REG["RUN_CTRL"], 2)
+    await bench.clk_cycles(40)
+    for macro in range(len(bench.table)):
+        bench.scoreboard.check_equal(f"func_stall of macro {macro} after ABORT", bench.stall(macro), 0)
+    status = await bench.read(REG["RUN_STATUS"])
+    bench.scoreboard.check_equal("RUN_STATUS after ABORT", status & 0x7, 0x4)
+    unfinished = {bench.table[m]["ctrl"] for m, lane in prediction.run.lanes.items() if lane.weight_return > 8000}
+    passed = int(dut.ctrl_pass.value)
+    for ctrl in sorted(unfinished):
+        bench.scoreboard.check_equal(f"ctrl_pass of controller {ctrl} after ABORT", (passed >> ctrl) & 1, 0)
+    await bench.clk_cycles(3000)
+    safety = await bench.safety_status()
+    bench.scoreboard.check_equal("POWERUP_ACTIVE after ABORT", safety.powerup_active, 0)
+    bench.scoreboard.check_equal("func_stall after ABORT", int(dut.func_stall.value), 0)
+    settings = RunSettings(algo=1, bg=0, select=frozenset(bench.table.ctrl_macros(OTHER_SHORT)))
+    await bench.prepare(settings)
+    await bench.write(REG["RUN_CTRL"], 1)
+    result = bench.predict(settings)
+    await bench.wait_done(max_cycles=50_000)
+    seen = await bench.read_results([OTHER_SHORT], method="apb")
+    bench.scoreboard.compare_result(result, seen)
+    bench.finish()
