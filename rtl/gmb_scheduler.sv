@@ -89,7 +89,8 @@ module gmb_scheduler
     RUN_CLEAR = 3'd1,
     RUN_LOAD  = 3'd2,
     RUN_CYCLE = 3'd3,
-    RUN_DRAIN = 3'd4
+    RUN_DRAIN = 3'd4,
+    RUN_WAIT  = 3'd5
   } run_state_e;
 
   run_state_e state_q;
@@ -100,6 +101,7 @@ module gmb_scheduler
   gmb_settings_t settings_q;
   macro_vec_t sel_q;
   logic [BUDGET_W-1:0] budget_q;
+  logic powerup_q;
   logic aborted_q;
 
   // run progress
@@ -130,6 +132,11 @@ module gmb_scheduler
   logic [WEIGHT_W-1:0] return_weight_s1;
 
   logic cmd_start;
+  logic powerup_start;
+  logic run_start;
+  logic wait_enter;
+  gmb_run_cmd_t start_cmd;
+  logic unused_start_cmd;
   logic cmd_abort;
   logic abort_take;
   logic stop_seen;
@@ -148,6 +155,7 @@ module gmb_scheduler
   logic run_en;
   logic start_fire;
   logic decision_change;
+  macro_vec_t pending_by_rank;
   macro_vec_t fit_by_rank;
   macro_vec_t fit_d;
   macro_vec_t winner_by_rank;
@@ -172,23 +180,38 @@ module gmb_scheduler
     end
   end
 
-  assign stop_seen  = |fifo_low_seen;
-  assign cmd_start  = access_sched_cmd.start && !access_sched_cmd.run_abort;
-  assign cmd_abort  = access_sched_cmd.run_abort;
+  assign stop_seen = |fifo_low_seen;
+  assign cmd_abort = access_sched_cmd.run_abort;
   assign abort_take = cmd_abort && (state_q != RUN_IDLE);
+
+  // the power-up command wins over a software START in the same cycle
+  assign cmd_start = access_sched_cmd.start && !access_sched_cmd.run_abort;
+  assign powerup_start = powerup_sched_cmd.start;
+  assign run_start = cmd_start || powerup_start;
+  assign start_cmd = powerup_start ? powerup_sched_cmd : access_sched_cmd;
+  assign unused_start_cmd = ^{start_cmd.start, start_cmd.run_abort};
+
+  // a START while an online window is open clears the results at once, then waits in
+  // RUN_WAIT with no macro in test mode until every window has been released
+  assign wait_enter = (state_q == RUN_IDLE) && run_start && online_sched_busy;
 
   // run state
   always_comb begin
     state_d = state_q;
     case (state_q)
       RUN_IDLE: begin
-        if (cmd_start) begin
+        if (run_start) begin
+          state_d = online_sched_busy ? RUN_WAIT : RUN_CLEAR;
+        end
+      end
+      RUN_WAIT: begin
+        if (!online_sched_busy) begin
           state_d = RUN_CLEAR;
         end
       end
       RUN_CLEAR: state_d = RUN_LOAD;
       RUN_LOAD: begin
-        if (&ctrl_sched_load_done) begin
+        if (&ctrl_sched_load_done && !online_sched_busy) begin
           state_d = RUN_CYCLE;
         end
       end
@@ -235,11 +258,13 @@ module gmb_scheduler
       settings_q <= '0;
       sel_q <= '0;
       budget_q <= '0;
-    end else if ((state_q == RUN_IDLE) && cmd_start) begin
-      algo_q <= access_sched_cmd.algo;
-      settings_q <= access_sched_cmd.settings;
-      sel_q <= access_sched_cmd.sel[NUM_MACROS-1:0];
-      budget_q <= access_sched_cmd.budget;
+      powerup_q <= 1'b0;
+    end else if ((state_q == RUN_IDLE) && run_start) begin
+      algo_q <= start_cmd.algo;
+      settings_q <= start_cmd.settings;
+      sel_q <= start_cmd.sel[NUM_MACROS-1:0];
+      budget_q <= start_cmd.budget;
+      powerup_q <= powerup_start;
     end
   end
 
@@ -280,20 +305,22 @@ module gmb_scheduler
   assign decision_ready = decision_current || !(|pending_q);
   assign run_over = !(|pending_q) && !(|charged_q) && !return_valid_s1;
   assign run_en = (state_q == RUN_CYCLE) && !cmd_abort && !stop_seen && !return_busy &&
-      decision_ready && !run_over;
+      decision_ready && !run_over && !online_sched_busy;
   assign start_fire = run_en && decision_current && winner_valid_s2;
 
   // start decision, stage 1: pending macros in rank order whose effective weight fits.
   // min(weight, budget) fits the free budget when the weight fits or nothing is charged.
   always_comb begin
     for (int unsigned position = 0; position < NUM_MACROS; position++) begin
-      fit_by_rank[position] = pending_q[START_ORDER[position]] &&
+      pending_by_rank[position] = pending_q[START_ORDER[position]];
+      fit_by_rank[position] = pending_by_rank[position] &&
           ((BUDGET_W'(MACRO_CFG[START_ORDER[position]].weight) <= free_q) ||
            (free_q == budget_q));
     end
   end
 
-  assign fit_d = fit_by_rank;
+  // a power-up run offers only the first pending macro, which then starts or blocks
+  assign fit_d = powerup_q ? (fit_by_rank & first_one(pending_by_rank)) : fit_by_rank;
 
   // stage 2: the first fit in rank order
   assign winner_by_rank = first_one(fit_s1);
@@ -351,6 +378,8 @@ module gmb_scheduler
       pending_q  <= '0;
       charged_q  <= '0;
       finished_q <= '0;
+    end else if (wait_enter) begin
+      macro_done_q <= '0;
     end else if (state_q == RUN_CLEAR) begin
       free_q <= budget_q;
       pending_q <= sel_q;
@@ -401,7 +430,7 @@ module gmb_scheduler
 
   always_comb begin
     for (int unsigned ctrl = 0; ctrl < CTRL_NUM; ctrl++) begin
-      ctrl_left[ctrl]   = |((pending_q | charged_q) & CTRL_MACROS[ctrl]);
+      ctrl_left[ctrl] = |((pending_q | charged_q) & CTRL_MACROS[ctrl]);
       ctrl_failed[ctrl] = |(macro_fail_q & CTRL_MACROS[ctrl]);
       ctrl_verdict[ctrl] = &(verdict_seen | ~(sel_q & CTRL_MACROS[ctrl]));
     end
@@ -420,7 +449,7 @@ module gmb_scheduler
       drained_q <= ctrl_sched_drained;
       stopped_q <= (state_q == RUN_CYCLE) && stop_seen;
       abort_q   <= abort_take;
-      if (state_q == RUN_CLEAR) begin
+      if ((state_q == RUN_CLEAR) || wait_enter) begin
         macro_fail_q <= '0;
         ctrl_done_q <= '0;
         ctrl_pass_q <= '0;
@@ -458,7 +487,7 @@ module gmb_scheduler
   assign sched_ctrl_settings = settings_q;
   assign sched_ctrl_abort = abort_q || (abort_wait_q != '0);
 
-  assign sched_powerup_run = 1'b0;
+  assign sched_powerup_run = powerup_q && (state_q != RUN_IDLE);
   assign sched_hub_ctrl_done = ctrl_done_q;
   assign sched_hub_ctrl_pass = ctrl_pass_q;
 

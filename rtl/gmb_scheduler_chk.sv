@@ -1,7 +1,8 @@
 module gmb_scheduler_chk
   import gmb_pkg::*;
 #(
-    parameter int unsigned NUM_MACROS  = 1,
+    parameter int unsigned NUM_MACROS = 1,
+    parameter gmb_macro_cfg_t [NUM_MACROS-1:0] MACRO_CFG = '0,
     parameter int unsigned LINK_STAGES = 1
 ) (
     input logic clk,
@@ -27,8 +28,40 @@ module gmb_scheduler_chk
     input logic [CTRL_NUM-1:0] ctrl_done,
     input logic active,
     input logic running,
-    input logic aborted
+    input logic aborted,
+    input logic powerup
 );
+
+  typedef logic [NUM_MACROS-1:0][NUM_MACROS-1:0] macro_sets_t;
+
+  // macros ahead of each macro in (rank, macro index) order
+  function automatic macro_sets_t ahead_sets();
+    macro_sets_t ahead = '0;
+    for (int unsigned macro = 0; macro < NUM_MACROS; macro++) begin
+      for (int unsigned other = 0; other < NUM_MACROS; other++) begin
+        ahead[macro][other] = (MACRO_CFG[other].rank < MACRO_CFG[macro].rank) ||
+            ((MACRO_CFG[other].rank == MACRO_CFG[macro].rank) && (other < macro));
+      end
+    end
+    return ahead;
+  endfunction
+
+  localparam macro_sets_t AHEAD = ahead_sets();
+
+  // the first pending macro in start order and whether its effective weight fits
+  logic [NUM_MACROS-1:0] head;
+  logic head_fits;
+
+  always_comb begin
+    head = '0;
+    head_fits = 1'b0;
+    for (int unsigned macro = 0; macro < NUM_MACROS; macro++) begin
+      if (pending[macro] && ((pending & AHEAD[macro]) == '0)) begin
+        head[macro] = 1'b1;
+        head_fits   = (BUDGET_W'(MACRO_CFG[macro].weight) <= free) || (free == budget);
+      end
+    end
+  end
 
   // macros started since the last run_clear
   logic [NUM_MACROS-1:0] started_q;
@@ -65,6 +98,15 @@ module gmb_scheduler_chk
         ((run_cycle_low - finish_low[macro]) <= STAMP_LOW_W'(2 * LINK_STAGES)));
   end
 
+  // a power-up run starts the head of the start order as soon as it fits, and nothing else
+  strict_start_is_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (powerup && start_fire) |-> ((lane_start & ~head) == '0));
+
+  strict_head_starts_when_it_fits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (powerup && run_en && head_fits && (pending != '0)) |-> start_fire);
+
   // budget
   free_within_budget :
   assert property (@(posedge clk) disable iff (!rst_n) running |-> (free <= budget));
@@ -93,6 +135,7 @@ endmodule
 
 bind gmb_scheduler gmb_scheduler_chk #(
     .NUM_MACROS (NUM_MACROS),
+    .MACRO_CFG  (MACRO_CFG),
     .LINK_STAGES(LINK_STAGES)
 ) u_scheduler_chk (
     .clk(clk),
@@ -116,5 +159,6 @@ bind gmb_scheduler gmb_scheduler_chk #(
     .ctrl_done(ctrl_done_q),
     .active(sched_access_status.active),
     .running(state_q == RUN_CYCLE),
-    .aborted(aborted_q)
+    .aborted(aborted_q),
+    .powerup(powerup_q)
 );

@@ -2,7 +2,10 @@
 """Write a MACRO_CFG table package and its JSON twin from a macro list."""
 
 import argparse
+import heapq
 import json
+import math
+import random
 import sys
 from pathlib import Path
 
@@ -13,6 +16,19 @@ LANES_PER_CTRL = 16
 MACRO_MAX = 128
 SCR_ROW_BITS_MAX = 8
 COL_W = 3
+BUDGET_MAX = 0xFFFF
+BUDGET_DEFAULT = 0xFFFF
+LINK_STAGES_DEFAULT = 1
+
+# a March C- lane returns its weight 10N + RL + 2L + 9 run cycles after its start:
+# first operation at s + 2, finish RL + 6 after the last one, return 2L + 2 after that
+MARCH_CM_OPS = 10
+LANE_FIXED = 9
+POWERUP_SLACK = 1.10
+
+# tables up to this size are always refined by single moves
+REFINE_MAX = 48
+ANNEAL_STEPS = 60000
 
 FIELDS = (
     "ctrl",
@@ -115,7 +131,137 @@ def sv_entry(macro):
     )
 
 
-def write_sv(path, name, macros, source):
+def lane_time(macro, link_stages):
+    """Run cycles from a power-up lane's start to its weight return."""
+    return MARCH_CM_OPS * macro["depth"] + macro["read_latency"] + 2 * link_stages + LANE_FIXED
+
+
+def effective_weight(macro, budget):
+    return min(macro["weight"], budget)
+
+
+def strict_run(order, times, weights, budget):
+    """Run end of the power-up run when the macros start strictly in the given order."""
+    running = []
+    free = budget
+    cycle = 0
+    end = 0
+    for index in order:
+        weight = weights[index]
+        while running and running[0][0] <= cycle:
+            free += heapq.heappop(running)[1]
+        while weight > free:
+            cycle = running[0][0]
+            while running and running[0][0] <= cycle:
+                free += heapq.heappop(running)[1]
+        done = cycle + times[index]
+        heapq.heappush(running, (done, weight))
+        free -= weight
+        end = max(end, done)
+        cycle += 1
+    return end
+
+
+def lower_bound(indices, times, weights, budget):
+    longest = max(times[i] for i in indices)
+    if budget == 0:
+        return longest
+    return max(longest, sum(times[i] * weights[i] for i in indices) / budget)
+
+
+def improve(order, cost):
+    """Move single macros to other places while that shortens the run."""
+    best = cost(order)
+    improved = True
+    while improved:
+        improved = False
+        for source in range(len(order)):
+            for target in range(len(order)):
+                if source == target:
+                    continue
+                trial = list(order)
+                trial.insert(target, trial.pop(source))
+                value = cost(trial)
+                if value < best:
+                    order, best, improved = trial, value, True
+    return order, best
+
+
+def anneal(order, cost, rng, steps):
+    """Simulated annealing over moves and swaps, from a fixed seed so the ranks repeat."""
+    current = list(order)
+    current_cost = cost(current)
+    best, best_cost = list(current), current_cost
+    start_temp = 0.02 * current_cost
+    for step in range(steps):
+        temp = start_temp * (1.0 - step / steps) + 1e-9
+        trial = list(current)
+        first, second = rng.sample(range(len(trial)), 2)
+        if rng.random() < 0.5:
+            trial.insert(second, trial.pop(first))
+        else:
+            trial[first], trial[second] = trial[second], trial[first]
+        value = cost(trial)
+        if value <= current_cost or rng.random() < math.exp((current_cost - value) / temp):
+            current, current_cost = trial, value
+            if value < best_cost:
+                best, best_cost = list(trial), value
+    return best, best_cost
+
+
+def powerup_order(macros, budget, link_stages):
+    """Start order of the power-up macros: the best of a few sorted orders, refined by
+    single moves and annealing."""
+    indices = [i for i, m in enumerate(macros) if m["powerup"]]
+    times = {i: lane_time(macros[i], link_stages) for i in range(len(macros))}
+    weights = {i: effective_weight(macros[i], budget) for i in range(len(macros))}
+    if not indices:
+        return [], 0, 0
+
+    def cost(order):
+        return strict_run(order, times, weights, budget)
+
+    keys = (
+        lambda i: (-times[i], -weights[i], i),
+        lambda i: (-times[i] * weights[i], -times[i], i),
+        lambda i: (-weights[i], -times[i], i),
+    )
+    candidates = [sorted(indices, key=key) for key in keys]
+    order = min(candidates, key=cost)
+    bound = lower_bound(indices, times, weights, budget)
+    limit = POWERUP_SLACK * bound
+    small = len(indices) <= REFINE_MAX
+    if small or cost(order) > limit:
+        order, _ = improve(order, cost)
+
+    # small tables are annealed for margin, larger ones only when they miss the limit
+    seeds = []
+    if len(indices) > 1 and cost(order) > bound:
+        if cost(order) > limit:
+            seeds = [order] + candidates
+        elif small:
+            seeds = [order]
+    rng = random.Random(1)
+    for seed in seeds:
+        trial, _ = anneal(seed, cost, rng, ANNEAL_STEPS)
+        trial, _ = improve(trial, cost)
+        if cost(trial) < cost(order):
+            order = trial
+        if cost(order) <= bound:
+            break
+    return order, cost(order), bound
+
+
+def assign_ranks(macros, budget, link_stages):
+    order, run_end, bound = powerup_order(macros, budget, link_stages)
+    rest = [i for i, m in enumerate(macros) if not m["powerup"]]
+    rest.sort(key=lambda i: (-lane_time(macros[i], link_stages), i))
+    for rank, index in enumerate(order + rest):
+        macros[index]["rank"] = rank
+    return run_end, bound
+
+
+def write_sv(path, name, macros, budget, source):
     lines = [
         f"// generated by scripts/gmb_table.py from {source}, do not edit",
         f"package gmb_table_{name}_pkg;",
@@ -123,6 +269,7 @@ def write_sv(path, name, macros, source):
         "  import gmb_pkg::*;",
         "",
         f"  localparam int unsigned NUM_MACROS = {len(macros)};",
+        f"  localparam logic [BUDGET_W-1:0] BUDGET_RESET = 16'h{budget:04X};",
         "",
         "  localparam gmb_macro_cfg_t [NUM_MACROS-1:0] MACRO_CFG = '{",
     ]
@@ -138,6 +285,17 @@ def main():
     parser.add_argument("--name", required=True)
     parser.add_argument("--sv-dir", type=Path, required=True)
     parser.add_argument("--json-dir", type=Path, required=True)
+    parser.add_argument(
+        "--link-stages",
+        type=int,
+        default=LINK_STAGES_DEFAULT,
+        help="LINK_STAGES assumed for the power-up run time",
+    )
+    parser.add_argument(
+        "--budget",
+        type=lambda text: int(text, 0),
+        help="reset budget, in place of the list's budget key",
+    )
     args = parser.parse_args()
 
     spec = yaml.safe_load(args.macro_list.read_text())
@@ -148,12 +306,28 @@ def main():
         if sum(m["ctrl"] == ctrl for m in macros) > LANES_PER_CTRL:
             fail(f"controller {ctrl} serves more than {LANES_PER_CTRL} macros")
 
-    for index, macro in enumerate(macros):
-        macro["rank"] = index
+    budget = args.budget if args.budget is not None else int(spec.get("budget", BUDGET_DEFAULT))
+    if not 0 <= budget <= BUDGET_MAX:
+        fail("budget must be 0 to 0xFFFF")
+    if not 0 <= args.link_stages <= 3:
+        fail("link stages must be 0 to 3")
+
+    run_end, bound = assign_ranks(macros, budget, args.link_stages)
+    if any(m["powerup"] for m in macros):
+        ratio = run_end / bound
+        print(
+            f"gmb_table: {args.name}: power-up run {run_end} run cycles, "
+            f"lower bound {bound:.0f}, ratio {ratio:.4f} (limit {POWERUP_SLACK:.2f})"
+        )
+        if run_end > POWERUP_SLACK * bound:
+            fail(f"{args.name}: no start order keeps the power-up run within "
+                 f"{POWERUP_SLACK:.2f} times its lower bound")
+    else:
+        print(f"gmb_table: {args.name}: no power-up macro")
 
     source = args.macro_list.as_posix()
-    write_sv(args.sv_dir / f"gmb_table_{args.name}_pkg.sv", args.name, macros, source)
-    table = {"name": args.name, "source": source, "macros": macros}
+    write_sv(args.sv_dir / f"gmb_table_{args.name}_pkg.sv", args.name, macros, budget, source)
+    table = {"name": args.name, "source": source, "budget": budget, "macros": macros}
     (args.json_dir / f"{args.name}.json").write_text(json.dumps(table, indent=1) + "\n")
 
 
