@@ -34,6 +34,7 @@ class Apb:
         self.pending = 0
         self.unsampled = 0
         self.last = None
+        self.history = []
         self.wake = Event()
         self.task = cocotb.start_soon(self._monitor())
 
@@ -76,6 +77,7 @@ class Apb:
         results = await self._collect(count)
         if results:
             self.last = results[-1]
+        self.history = (self.history + results)[-256:]
         return [(r.data, r.error) for r in results]
 
     async def access(self, address, write=False, data=0, strb=ALL_BYTES, prot=0):

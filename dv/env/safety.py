@@ -150,6 +150,10 @@ class SafetyBench(Bench):
         if wait_powerup and ctrls:
             await self.wait_powerup(ctrls, max_powerup_cycles)
 
+    async def clk_cycles(self, count):
+        if count > 0:
+            await super().clk_cycles(count)
+
     def powerup_ctrls(self, mask):
         return sorted({m["ctrl"] for m in self.table.macros if m.get("powerup", 1) and (mask >> m["ctrl"]) & 1})
 
@@ -239,7 +243,9 @@ class SafetyBench(Bench):
             if not status.powerup_active and (status.powerup_done & mask) == mask:
                 return status
             if waited > max_cycles:
-                raise TimeoutError(f"power-up run of controllers {mask:#04x} not done after {waited} clk: {status}")
+                run_status = await self.read(REG["RUN_STATUS"])
+                raise TimeoutError(f"power-up run of controllers {mask:#04x} not done after {waited} clk: {status}, "
+                                   f"RUN_STATUS {run_status:#010x}")
             await self.clk_cycles(step)
             waited += step
 

@@ -45,7 +45,7 @@ READ_ONLY = (
     + [f"CTRL_STATUS{i}" for i in range(8)]
 )
 UNMAPPED = (0x001, 0x002, 0x003, 0x008, 0x00C, 0x03C, 0x06A, 0x068, 0x06C, 0x07C, 0x0BF, 0x0EC, 0x0F0, 0x0FC,
-            0x114, 0x118, 0x11C, 0x138 + 8, 0x14C, 0x150, 0x400, 0x800, 0xFFC)
+            0x114, 0x118, 0x11C, 0x14A, 0x14C, 0x150, 0x400, 0x800, 0xFFC)
 
 
 def address(name):
@@ -530,6 +530,7 @@ async def start_right_after_abort(dut):
             transfers += [(False, address("RUN_STATUS"), 0, 0xF, 0), (True, address("RUN_CTRL"), 1, 0xF, 0)]
         abort_at = bench.cycle()
         results = await bench.apb.burst(transfers)
+        results_cycles = [response.cycle for response in bench.apb.history[-len(results):]]
         accepted = None
         for index in range(1, len(results), 2):
             status, _ = results[index]
@@ -547,7 +548,9 @@ async def start_right_after_abort(dut):
         bench.scoreboard.check_equal(f"ERR after the refused STARTs (ABORT at {delay})",
                                      await bench.read(address("ERR")), ERR_RUN_ACTIVE)
         await bench.write(address("ERR"), 0xFF)
-        bench.log.info("ABORT at %d clk, run restarted %d clk later", delay, bench.cycle() - abort_at)
+        if accepted is not None:
+            bench.log.info("ABORT %d clk after START: %d STARTs refused, the next accepted %d clk after the burst "
+                           "began", delay, (accepted - 1) // 2, results_cycles[accepted + 1] - abort_at)
         await bench.wait_done(max_cycles=100_000)
         seen = await bench.read_results([ctrl], method="apb")
         # entries of the aborted run that reached the log before the ABORT stay ahead of the new ones

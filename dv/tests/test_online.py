@@ -487,11 +487,20 @@ async def grants(dut):
     bench.finish()
 
 
+async def run_status_when(bench, bit, limit=2000):
+    """Polls RUN_STATUS over APB until bit is set; returns the clk cycle or None."""
+    for _ in range(limit):
+        if (await bench.read(REG["RUN_STATUS"])) >> bit & 1:
+            return bench.cycle()
+    return None
+
+
 @cocotb.test()
 async def start_and_abort_during_window(dut):
     """START from the TAP and from APB while a window is open is accepted, and no macro
     enters test mode before the window is released; ABORT from either side leaves the
-    window alone, which completes, is counted and restores its words."""
+    window alone, which completes, is counted and restores its words. A TAP access is
+    launched as the window opens and its effect is seen through RUN_STATUS over APB."""
     bench = await bring_up(dut)
     online = Online(bench)
     macro = 5
@@ -506,41 +515,47 @@ async def start_and_abort_during_window(dut):
         before = len(online.tracker.opened(macro))
         await bench.online_setup(enable=1 << ctrl, words=64, interval=INTERVAL, timeout=TIMEOUT, macros=(macro,))
         waited = 0
-        while len(online.tracker.opened(macro)) <= before or len(online.tracker.opened(macro)[before].ops) < 20:
+        while len(online.tracker.opened(macro)) <= before and waited < 20_000:
             await FallingEdge(dut.clk)
             waited += 1
-            if waited > 20_000:
-                break
-        if waited > 20_000:
+        if waited >= 20_000:
             bench.scoreboard.error(f"{what}: no window opened")
             continue
         trace = online.tracker.opened(macro)[before]
+
+        tap_task = None
         if start_side == "tap":
-            await bench.reg.write(REG["RUN_CTRL"], 1)
+            tap_task = cocotb.start_soon(bench.reg.write(REG["RUN_CTRL"], 1))
         else:
             await bench.write(REG["RUN_CTRL"], 1)
-        started = bench.cycle()
+        started = await run_status_when(bench, 0)
+        aborted = None
         if abort:
             if start_side == "tap":
                 await bench.write(REG["RUN_CTRL"], 2)
             else:
-                await bench.reg.write(REG["RUN_CTRL"], 2)
-        acted = bench.cycle()
+                tap_task = cocotb.start_soon(bench.reg.write(REG["RUN_CTRL"], 2))
+            aborted = await run_status_when(bench, 2)
         await bench.write(REG["ONLINE_CTRL"], 0)
-        if trace.stall_fall is not None and trace.stall_fall <= acted:
-            bench.scoreboard.error(f"{what}: the window was released at {trace.stall_fall}, before the START or "
-                                   f"ABORT completed at {acted}")
-        addresses = trace.addresses(64)
+        acted = aborted if abort else started
+        if acted is None or (trace.stall_fall is not None and trace.stall_fall <= acted):
+            bench.scoreboard.error(f"{what}: the window was released at {trace.stall_fall}, the run state changed "
+                                   f"at {acted}")
+
         other_stall = None
         while trace.stall_fall is None:
             await FallingEdge(dut.clk)
             if other_stall is None and _bit(dut.func_stall.value, other) == 1:
                 other_stall = bench.cycle()
+        if tap_task is not None:
+            await tap_task
         counted += 1
-        bench.log.info("%s: START done at %d, window released at %d", what, started, trace.stall_fall)
+        bench.log.info("%s: window open at %d, run active at %s, aborted at %s, window released at %d", what,
+                       trace.stall_rise, started, aborted, trace.stall_fall)
         if other_stall is not None:
             bench.scoreboard.error(f"{what}: macro {other} in test mode at {other_stall}, window released at "
                                    f"{trace.stall_fall}")
+        addresses = trace.addresses(64)
         if abort:
             await bench.clk_cycles(50)
             memory = online.memories[macro]

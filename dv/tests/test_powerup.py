@@ -20,6 +20,8 @@ BUDGET_RESET = 120
 SHORT = 6
 OTHER_SHORT = 7
 FUNC_MASK = 0x5
+# clk cycles to wait for the power-up run of controllers 6 and 7, some ten times its length
+SHORT_RUN_LIMIT = 20_000
 # clk cycles by which the release of one held macro may trail that of another, beyond the
 # difference of their weight returns
 RELEASE_SLACK = 256
@@ -83,8 +85,8 @@ def ctrl_mask(*ctrls):
 
 
 async def bring_up(dut, release, wait_powerup=True, **kwargs):
-    bench = SafetyBench(dut, TABLE, watchdog_cycles=kwargs.pop("watchdog_cycles", 400_000), **kwargs)
-    await bench.start(release=release, wait_powerup=wait_powerup)
+    bench = SafetyBench(dut, TABLE, watchdog_cycles=kwargs.pop("watchdog_cycles", 60_000), **kwargs)
+    await bench.start(release=release, wait_powerup=wait_powerup, max_powerup_cycles=SHORT_RUN_LIMIT)
     return bench
 
 
@@ -134,12 +136,23 @@ def check_releases(bench, watch, prediction, what):
     return base
 
 
+async def busy_while_running(bench, expected, what, limit=2000):
+    """Waits for the power-up run to start and checks RUN_STATUS.CTRL_BUSY in it."""
+    for _ in range(limit):
+        status = await bench.safety_status()
+        if status.powerup_active:
+            busy = (await bench.read(REG["RUN_STATUS"])) >> 24
+            bench.scoreboard.check_equal(f"{what}: controllers busy in the power-up run", busy, expected)
+            return
+    bench.scoreboard.error(f"{what}: no power-up run started")
+
+
 @cocotb.test()
 async def powerup_run_after_power_on(dut):
     """Power-on with every func_rst_n: the power-up run over the 32-macro mix gives the
     model's log, results and run cycle count, releases each macro when its weight returns,
     and ends within 1.10 times the lower bound after the reset."""
-    bench = SafetyBench(dut, TABLE, watchdog_cycles=400_000)
+    bench = SafetyBench(dut, TABLE, watchdog_cycles=250_000)
     prediction = predict(bench, range(8))
     watch = StallWatch(bench)
     await bench.start(release=ALL_CTRL, wait_powerup=False)
@@ -226,7 +239,8 @@ async def func_rst_n_then_rst_n(dut):
     await bench.resets.pulse_func(ctrl_mask(SHORT))
     await bench.resets.pulse_rst()
     bench.forget_settings()
-    await bench.wait_powerup([SHORT], restart=True)
+    await busy_while_running(bench, ctrl_mask(SHORT), "after func_rst_n then rst_n")
+    await bench.wait_powerup([SHORT], SHORT_RUN_LIMIT, restart=True)
     await check_results(bench, prediction, "after func_rst_n then rst_n")
 
     # rst_n in the middle of the run: it starts again after the reset
@@ -240,7 +254,7 @@ async def func_rst_n_then_rst_n(dut):
     await bench.clk_cycles(prediction.run_cycles // 3)
     await bench.resets.pulse_rst()
     bench.forget_settings()
-    await bench.wait_powerup([SHORT], restart=True)
+    await bench.wait_powerup([SHORT], SHORT_RUN_LIMIT, restart=True)
     await check_results(bench, prediction, "after rst_n cut the power-up run")
     for macro in bench.table.ctrl_macros(OTHER_SHORT):
         bench.scoreboard.check_equal(f"func_stall rises of macro {macro} of controller 7", watch.rises[macro], [])
@@ -270,7 +284,7 @@ async def functional_write_held_until_tested(dut):
         bench.scoreboard.check_equal(f"write to macro {macro} before the release", task.done(), False)
     await FallingEdge(dut.clk)
     dut.func_rst_n.value = ctrl_mask(SHORT)
-    await bench.wait_powerup([SHORT], restart=True)
+    await bench.wait_powerup([SHORT], SHORT_RUN_LIMIT, restart=True)
     for macro, (address, value, task) in writes.items():
         await task
         word = await bench.faults.peek(macro, address)
@@ -301,7 +315,7 @@ async def fault_at_powerup(dut):
     prediction = predict(bench, {SHORT, OTHER_SHORT}, faults)
     await FallingEdge(dut.clk)
     dut.func_rst_n.value = ctrl_mask(SHORT, OTHER_SHORT)
-    await bench.wait_powerup([SHORT, OTHER_SHORT], restart=True)
+    await bench.wait_powerup([SHORT, OTHER_SHORT], SHORT_RUN_LIMIT, restart=True)
     await check_results(bench, prediction, "failing power-up run")
     records = prediction.fault_records()
     bench.scoreboard.check_equal("controllers with a fault record", sorted(records), [SHORT])
@@ -327,7 +341,7 @@ async def start_while_due(dut):
     """A software START issued around the end of func_rst_n of controller 6: refused with
     RUN_ACTIVE once the controller is due and out of functional reset, and the power-up
     run always follows."""
-    bench = await bring_up(dut, ctrl_mask(OTHER_SHORT))
+    bench = await bring_up(dut, ctrl_mask(OTHER_SHORT), watchdog_cycles=150_000)
     prediction = predict(bench, {SHORT})
     run_macro = bench.table.ctrl_macros(OTHER_SHORT)[0]
     settings = RunSettings(algo=1, bg=0, select=frozenset({run_macro}))
@@ -354,7 +368,7 @@ async def start_while_due(dut):
             await bench.write(REG["ERR"], 0xFF)
         elif offset >= 6:
             bench.scoreboard.error(f"START {offset} clk after controller 6 left functional reset was accepted")
-        await bench.wait_powerup([SHORT], restart=True)
+        await bench.wait_powerup([SHORT], SHORT_RUN_LIMIT, restart=True)
         await check_results(bench, prediction, f"power-up run after START at offset {offset}")
     bench.log.info("START around the end of func_rst_n: %s", outcomes)
     bench.finish()
@@ -364,7 +378,7 @@ async def start_while_due(dut):
 async def abort_releases_held_macros(dut):
     """ABORT of the power-up run releases every macro it held, ends the run, clears the due
     flags so that no power-up run follows, and a software START is accepted after it."""
-    bench = await bring_up(dut, ALL_CTRL, wait_powerup=False)
+    bench = await bring_up(dut, ALL_CTRL, wait_powerup=False, watchdog_cycles=120_000)
     prediction = predict(bench, range(8))
     waited = 0
     while not (await bench.safety_status()).powerup_active:
