@@ -170,14 +170,16 @@ def spare_memory(macro, state, faults=(), initial=None, spare_stuck=(), initial_
     from .memory import MacroMemory
 
     class SpareMemory(MacroMemory):
-        """Memory behind repair outputs given slot by slot: a spare column takes its data bit
-        in a spare row too, and spare storage can hold stuck cells."""
+        """Memory behind repair outputs given slot by slot, with stuck cells in spare storage.
+        A data bit under a spare column in a row under a spare row is held where the two
+        spares cross, a cell of neither."""
 
         def __init__(self):
             self.state = state
             self.row_index = {slot: j for j, slot in enumerate(k for k, (e, _) in enumerate(state.rows) if e)}
             self.col_index = {slot: j for j, slot in enumerate(k for k, (e, _) in enumerate(state.cols) if e)}
             self.spare_stuck = tuple(spare_stuck)
+            self.cross = {}
             super().__init__(macro, faults, initial, state.repair(), initial_write_clk)
 
         @property
@@ -186,9 +188,10 @@ def spare_memory(macro, state, faults=(), initial=None, spare_stuck=(), initial_
 
         def write(self, addr, data, now=0):
             super().write(addr, data, now)
-            if addr in self.spare_row_of:
-                for k, bit in enumerate(self.repair.cols):
-                    self.spare_col_bits[k][addr] = (data >> bit) & 1
+            k = self.spare_row_of.get(addr)
+            if k is not None:
+                for c, bit in enumerate(self.repair.cols):
+                    self.cross[(k, c, addr % macro.col_mux)] = (data >> bit) & 1
 
         def _stuck(self, addr, row_index, column, word, known):
             for fault in self.spare_stuck:
@@ -212,17 +215,19 @@ def spare_memory(macro, state, faults=(), initial=None, spare_stuck=(), initial_
         def _read_word(self, addr, now):
             word, known = super()._read_word(addr, now)
             k = self.spare_row_of.get(addr)
-            if k is not None:
-                word, known = self._stuck(addr, k, False, word, known)
-                for c, bit in enumerate(self.repair.cols):
-                    cell = 1 << bit
-                    stored = self.spare_col_bits[c].get(addr)
-                    word &= ~cell
-                    if stored is None:
-                        known &= ~cell
-                    else:
-                        word |= stored << bit
-                        known |= cell
-            return self._stuck(addr, k, True, word, known)
+            if k is None:
+                return self._stuck(addr, None, True, word, known)
+            word, known = self._stuck(addr, k, False, word, known)
+            # a data bit under a spare column lies where the spare row crosses it
+            for c, bit in enumerate(self.repair.cols):
+                cell = 1 << bit
+                stored = self.cross.get((k, c, addr % macro.col_mux))
+                word &= ~cell
+                if stored is None:
+                    known &= ~cell
+                else:
+                    word |= stored << bit
+                    known |= cell
+            return word, known
 
     return SpareMemory()

@@ -212,18 +212,31 @@ def test_with_new_fills_free_slots():
         start.with_new(rows=(8, 9))
 
 
-def test_spare_memory_column_in_spare_row(table):
+def test_spare_memory_crossing_cells(table):
     macro = table[2]
     row = 5
     state = SpareState(((True, row), (False, 0)), ((True, 3), (False, 0)))
     addr = macro.logical(row, 2)
-    memory = spare_memory(macro, state, spare_stuck=(SpareStuck(False, 0, addr, 3, 1), SpareStuck(False, 0, addr, 6, 1)))
+    stuck = (SpareStuck(False, 0, addr, 3, 1), SpareStuck(False, 0, addr, 6, 1), SpareStuck(True, 0, addr, 3, 1))
+    memory = spare_memory(macro, state, spare_stuck=stuck)
     memory.write(addr, 0)
-    # the spare column takes bit 3 in the spare row, so only the stuck cell at bit 6 shows
+    # bit 3 of the spare row lies where it crosses the spare column, so only bit 6 shows
     assert memory.read(addr) == 1 << 6
     other = macro.logical(row, 1)
     memory.write(other, 0)
     assert memory.read(other) == 0
+
+
+def test_spare_row_covers_a_fail_in_a_spare_column(table):
+    macro = table[2]
+    addr = macro.logical(9, 0)
+    stuck = (SpareStuck(True, 1, addr, 40, 1),)
+    memory = spare_memory(macro, SpareState(((False, 0), (False, 0)), ((False, 0), (True, 40))), spare_stuck=stuck)
+    memory.write(addr, 0)
+    assert memory.read(addr) == 1 << 40
+    memory = spare_memory(macro, SpareState(((True, 9), (False, 0)), ((False, 0), (True, 40))), spare_stuck=stuck)
+    memory.write(addr, 0)
+    assert memory.read(addr) == 0
 
 
 def test_spare_memory_stuck_column_cell(table):

@@ -53,6 +53,8 @@ module gmb_sram_model
   word_t mem[DEPTH];
   word_t spare_row_mem[SPARE_ROW_NUM][COL_MUX];
   logic spare_col_mem[SPARE_COL_NUM][DEPTH];
+  // cells where a spare row crosses a spare column
+  logic spare_cross_mem[SPARE_ROW_NUM][SPARE_COL_NUM][COL_MUX];
 
   // stuck cells of spare storage, written by the tests through the hierarchy: entry i is
   // bits 26i+25:26i, valid, column, slot, logical address, data bit and value
@@ -109,7 +111,7 @@ module gmb_sram_model
   endfunction
 
   // a spare row cell is named by its slot, the logical column of the address and the bit, a
-  // spare column cell by its slot and the logical address
+  // spare column cell by its slot and the logical address; crossing cells have no faults
   task automatic force_spare(int unsigned address, int row_slot, bit column, inout word_t data);
     logic [SPARE_FAULT_W-1:0] entry;
     int unsigned slot;
@@ -221,10 +223,12 @@ module gmb_sram_model
     if (row_slot >= 0) begin
       spare_row_mem[row_slot][address&(COL_MUX-1)] =
           (spare_row_mem[row_slot][address&(COL_MUX-1)] & ~enable) | (data & enable);
-      // a spare column keeps its data bit in a spare row too
+      // a data bit under a spare column lies where the spare row crosses it
       for (int unsigned b = 0; b < WIDTH; b++) begin
         col_slot = spare_col_hit(b);
-        if (col_slot >= 0 && enable[b] === 1'b1) spare_col_mem[col_slot][address] = data[b];
+        if (col_slot >= 0 && enable[b] === 1'b1) begin
+          spare_cross_mem[row_slot][col_slot][address&(COL_MUX-1)] = data[b];
+        end
       end
       return;
     end
@@ -256,9 +260,8 @@ module gmb_sram_model
       force_spare(address, row_slot, 1'b0, data);
       for (b = 0; b < WIDTH; b++) begin
         col_slot = spare_col_hit(b);
-        if (col_slot >= 0) data[b] = spare_col_mem[col_slot][address];
+        if (col_slot >= 0) data[b] = spare_cross_mem[row_slot][col_slot][address&(COL_MUX-1)];
       end
-      force_spare(address, row_slot, 1'b1, data);
       return;
     end
 
@@ -303,6 +306,11 @@ module gmb_sram_model
       end
       for (int k = 0; k < SPARE_COL_NUM; k++) begin
         for (int unsigned a = 0; a < DEPTH; a++) spare_col_mem[k][a] = 1'bx;
+      end
+      for (int k = 0; k < SPARE_ROW_NUM; k++) begin
+        for (int j = 0; j < SPARE_COL_NUM; j++) begin
+          for (int c = 0; c < COL_MUX; c++) spare_cross_mem[k][j][c] = 1'bx;
+        end
       end
     end else if (bd_fill) begin
       for (int unsigned a = 0; a < DEPTH; a++) mem[a] = bd_wdata[WIDTH-1:0];
