@@ -12,5 +12,7 @@ rtl/gmb_lane_chk.sv
 rtl/gmb_collar_chk.sv
 rtl/gmb_mem_wrap_chk.sv
 rtl/gmb_mem_wrap_bind.sv
+rtl/gmb_apb_chk.sv
+rtl/gmb_safety_bind.sv
 rtl/gmb_online_chk.sv
 rtl/gmb_online_bind.sv
