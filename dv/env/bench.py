@@ -7,7 +7,7 @@ from cocotb.triggers import FallingEdge, Timer, ValueChange
 from cocotb.utils import get_sim_time
 
 from .clocks import CLK_PERIOD_PS, TCK_PERIOD_PS, start_clocks
-from .faults import FaultPort
+from .faults import FaultPort, fill_words
 from .functional import FuncDriver
 from .fuse import FusePort
 from .log import LogDrain
@@ -56,6 +56,7 @@ class Bench:
         self.programs = {}
         self.faulty = set()
         self.settings_written = {}
+        self._fills = {}
 
     # bring-up
     async def start(self):
@@ -123,12 +124,30 @@ class Bench:
             await self.faults.program(macro, entries)
         self.faulty = {m for m, entries in faults.items() if entries}
 
+    def fill_seed(self, macro):
+        return random.Random(f"contents {self.seed} {macro}").getrandbits(64)
+
+    def start_contents(self, settings, initial=None):
+        """Words of each selected macro at START: its seeded fill, under the words of initial
+        that are not None."""
+        contents = {}
+        for macro in sorted(m for m in settings.select if m < len(self.table)):
+            if macro not in self._fills:
+                entry = self.table[macro]
+                self._fills[macro] = fill_words(self.fill_seed(macro), entry["depth"], entry["width"])
+            words = list(self._fills[macro])
+            for address, word in enumerate((initial or {}).get(macro) or []):
+                if word is not None:
+                    words[address] = word
+            contents[macro] = words
+        return contents
+
     async def prepare(self, settings, faults=None, initial=None):
-        """Fault tables, memory contents and run settings for the next START. The selected
-        macros start from X, as the model's memories start unknown."""
+        """Fault tables, memory contents and run settings for the next START. Every selected
+        macro starts from the same seeded contents in every run, which the model is given."""
         await self.set_faults(faults or {})
         for macro in sorted(settings.select):
-            await self.faults.forget(macro)
+            await self.faults.fill_seeded(macro, self.fill_seed(macro))
         for macro, words in (initial or {}).items():
             for address, word in enumerate(words):
                 if word is not None:
@@ -200,6 +219,7 @@ class Bench:
     def predict(self, settings, faults=None, initial=None, clk_offset=0):
         from .predict import predict
 
+        initial = self.start_contents(settings, initial)
         return predict(self.table, settings, self.link_stages, faults, initial, clk_offset)
 
     async def run_and_check(self, settings, faults=None, method="tdr", max_cycles=None, initial=None):

@@ -46,6 +46,22 @@ class Fault:
 # macros whose fault table holds an entry, over every test of one simulation
 PROGRAMMED = set()
 
+MASK64 = (1 << 64) - 1
+
+
+def fill_mix(seed, index):
+    z = (seed + (index + 1) * 0x9E37_79B9_7F4A_7C15) & MASK64
+    z = ((z ^ (z >> 30)) * 0xBF58_476D_1CE4_E5B9) & MASK64
+    z = ((z ^ (z >> 27)) * 0x94D0_49BB_1331_11EB) & MASK64
+    return z ^ (z >> 31)
+
+
+def fill_words(seed, depth, width):
+    """Contents that a seeded fill leaves in an SRAM model, word by word."""
+    chunks = range((width + 63) // 64)
+    mask = (1 << width) - 1
+    return [sum(fill_mix(seed, 4 * address + k) << (64 * k) for k in chunks) & mask for address in range(depth)]
+
 
 class FaultPort:
     """Writes the SRAM models' fault tables and their backdoor through the testbench ports."""
@@ -111,6 +127,19 @@ class FaultPort:
         await RisingEdge(dut.clk)
         await FallingEdge(dut.clk)
         dut.tb_bd_fill.value = 0
+
+    async def fill_seeded(self, macro, seed):
+        """Every word of the macro from fill_words(seed, ...): bd_fill and bd_we together."""
+        dut = self.dut
+        await FallingEdge(dut.clk)
+        dut.tb_bd_macro.value = macro
+        dut.tb_bd_wdata.value = seed & MASK64
+        dut.tb_bd_fill.value = 1
+        dut.tb_bd_we.value = 1
+        await RisingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+        dut.tb_bd_fill.value = 0
+        dut.tb_bd_we.value = 0
 
     async def forget(self, macro):
         """Every word and spare of the macro back to X, as the model's unknown start."""

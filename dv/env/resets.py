@@ -1,4 +1,6 @@
+import cocotb
 from cocotb.triggers import ClockCycles, FallingEdge, Timer
+from cocotb.utils import get_sim_time
 
 CTRL_NUM = 8
 ALL_CTRL = (1 << CTRL_NUM) - 1
@@ -9,9 +11,19 @@ class Resets:
         self.dut = dut
 
     def hold_all(self):
-        self.dut.rst_n.value = 0
-        self.dut.func_rst_n.value = 0
-        self.dut.trst_n.value = 0
+        level = 0
+        if get_sim_time("ps") == 0:
+            # a two-state simulator has no X to 0 edge at time 0, and the asynchronous flops
+            # would keep their start values, so the resets rise at time 0 and fall 1 ps in
+            level = 1
+            cocotb.start_soon(self._fall())
+        self.dut.rst_n.value = level
+        self.dut.func_rst_n.value = ALL_CTRL * level
+        self.dut.trst_n.value = level
+
+    async def _fall(self):
+        await Timer(1, unit="ps")
+        self.hold_all()
 
     async def release_all(self, cycles=8):
         await ClockCycles(self.dut.clk, cycles)

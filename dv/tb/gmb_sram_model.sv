@@ -60,7 +60,7 @@ module gmb_sram_model
   // bits 26i+25:26i, valid, column, slot, logical address, data bit and value
   localparam int unsigned SPARE_FAULTS = 4;
   localparam int unsigned SPARE_FAULT_W = 3 + ADDR_W + BIT_IDX_W + 1;
-  logic [SPARE_FAULTS-1:0][SPARE_FAULT_W-1:0] spare_faults = '0;
+  logic [SPARE_FAULTS-1:0][SPARE_FAULT_W-1:0] spare_faults  /* verilator public_flat_rw */ = '0;
 
   // fault table
   gmb_fault_t faults[FAULT_SLOTS];
@@ -75,11 +75,29 @@ module gmb_sram_model
   logic read_valid_q1 = 1'b0;
   logic read_valid_q2 = 1'b0;
 
+  // contents from a 64-bit seed, the same in every simulator and in dv/env: 64-bit chunk k
+  // of word a is splitmix64 of the seed and 4a + k
+  function automatic logic [63:0] fill_mix(logic [63:0] seed, logic [63:0] index);
+    logic [63:0] z;
+    z = seed + (index + 64'd1) * 64'h9E37_79B9_7F4A_7C15;
+    z = (z ^ (z >> 30)) * 64'hBF58_476D_1CE4_E5B9;
+    z = (z ^ (z >> 27)) * 64'h94D0_49BB_1331_11EB;
+    return z ^ (z >> 31);
+  endfunction
+
+  function automatic word_t fill_word(logic [63:0] seed, int unsigned address);
+    logic [4*64-1:0] chunks;
+    for (int k = 0; k < 4; k++) chunks[64*k+:64] = fill_mix(seed, 64'(4 * address + k));
+    return chunks[WIDTH-1:0];
+  endfunction
+
+  // the array starts from the contents of seed 0, so that no simulator reads X before a write
   initial begin
     for (int i = 0; i < FAULT_SLOTS; i++) begin
       faults[i] = '0;
       retention_time[i] = 0;
     end
+    for (int unsigned a = 0; a < DEPTH; a++) mem[a] = fill_word(64'd0, a);
   end
 
   // address map
@@ -312,6 +330,8 @@ module gmb_sram_model
           for (int c = 0; c < COL_MUX; c++) spare_cross_mem[k][j][c] = 1'bx;
         end
       end
+    end else if (bd_fill && bd_we) begin
+      for (int unsigned a = 0; a < DEPTH; a++) mem[a] = fill_word(bd_wdata[63:0], a);
     end else if (bd_fill) begin
       for (int unsigned a = 0; a < DEPTH; a++) mem[a] = bd_wdata[WIDTH-1:0];
     end else if (bd_we && bd_addr < DEPTH) begin

@@ -12,6 +12,7 @@ import model  # noqa: E402
 from env.clocks import CLK_PERIOD_PS, start_clk  # noqa: E402
 from env.faults import Fault, FaultKind, FaultPort  # noqa: E402
 from env.functional import _field  # noqa: E402
+from env.simulator import four_state_only  # noqa: E402
 from env.table import load_table  # noqa: E402
 
 TABLE = "small"
@@ -88,7 +89,10 @@ def random_fault(rng, macro, window):
     )
 
 
+# the check that rdata is X outside its read cycle needs four-state values: a model that
+# drove stale data there would pass on a two-state simulator
 @cocotb.test()
+@four_state_only("rdata outside its read cycle is checked to be X")
 async def read_latency_and_x(dut):
     """A read returns its word RL - 1 edges after it is sampled, for one cycle, and X otherwise."""
     table, _, pins, port = await setup(dut)
@@ -199,6 +203,9 @@ async def random_faults(dut):
     await random_ops(dut, 12, True, False, operations=3000)
 
 
+# spare rows and columns start unknown in the model, and a read of one that was never
+# written is expected to be X
 @cocotb.test()
+@four_state_only("a spare read before its first write is expected to be X")
 async def random_faults_repaired(dut):
     await random_ops(dut, 13, True, True, operations=3000)
