@@ -62,6 +62,8 @@ class Granter:
         self.requested = {}
         self.granted = {}
         self.events = []
+        # called with the macro in the falling edge that raises its grant
+        self.on_grant = None
         dut.win_gnt.value = 0
         self.task = cocotb.start_soon(self._run())
 
@@ -91,6 +93,8 @@ class Granter:
                         self.granted[macro] = cycle
                         gnt |= 1 << macro
                         self.events.append(("gnt", macro, cycle))
+                        if self.on_grant is not None:
+                            self.on_grant(macro)
                     drop = self.drop_after.get(macro)
                     if drop is not None and macro in self.granted and cycle - self.granted[macro] >= drop:
                         gnt &= ~(1 << macro)

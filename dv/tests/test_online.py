@@ -483,6 +483,46 @@ async def grants(dut):
         bench.scoreboard.check_equal(f"{what}: safety_error", int(dut.safety_error.value), 0)
     count, timeouts = await bench.online_count(ctrl)
     bench.scoreboard.check_equal("windows after the late and dropped grants", count, 2)
+
+    # a functional write presented in the cycle in which the grant is first high is performed
+    bench.granter.set_delay(macro, 3)
+    start = online.engines[ctrl].positions.get(macro, 0)
+    addresses = window_addresses(bench.mtable[macro], start, min(16, bench.table[macro]["depth"] - start))
+    target = addresses[5]
+    value = bench.rng.getrandbits(bench.table[macro]["width"])
+    func = bench.func
+    presented = []
+
+    def present(granted_macro):
+        if granted_macro != macro or presented:
+            return
+        func.ce |= 1 << macro
+        func.we |= 1 << macro
+        func.addr[macro] = target
+        func.wdata[macro] = value
+        func.mask[macro] = (1 << DATA_W) - 1
+        func._drive()
+        presented.append(bench.cycle())
+
+    async def withdraw():
+        while not presented:
+            await FallingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+        func.ce &= ~(1 << macro)
+        func.we &= ~(1 << macro)
+        func._drive()
+
+    bench.granter.on_grant = present
+    withdrawing = cocotb.start_soon(withdraw())
+    memory = online.memories[macro]
+    memory.write(target, value)
+    outcome = transparent_window(memory, addresses)
+    trace, expected = await online.window(macro, 16)
+    await withdrawing
+    bench.granter.on_grant = None
+    if trace is not None:
+        online.check_ops(trace, macro, expected, outcome, "write in the grant cycle")
+        await online.check_contents(macro, addresses, "write in the grant cycle")
     online.tracker.stop()
     bench.finish()
 
@@ -571,5 +611,70 @@ async def start_and_abort_during_window(dut):
         count, _ = await bench.online_count(ctrl)
         bench.scoreboard.check_equal(f"{what}: windows counted", count, counted)
         bench.scoreboard.check_equal(f"{what}: safety_error", int(dut.safety_error.value), 0)
+    online.tracker.stop()
+    bench.finish()
+
+
+@cocotb.test()
+async def clear_meets_new_fault(dut):
+    """SAFETY_CLEAR swept over the cycle in which a window reports a new mismatch: a clear
+    before or with the new fault leaves the new fault recorded and safety_error high, a
+    later clear leaves nothing, and the old fault is never what remains."""
+    bench = await bring_up(dut)
+    online = Online(bench)
+    macro = 4
+    ctrl = ctrl_of(bench, macro)
+    words = 16
+    depth = bench.table[macro]["depth"]
+    faults = []
+    for start in range(0, depth, words):
+        address = window_addresses(bench.mtable[macro], start, words)[3]
+        faults.append(Fault(FaultKind.STUCK, address, 0, value=1))
+    await online.load(macro)
+    await online.set_faults(macro, faults)
+    await bench.write(REG["FAULT_SEL"], ctrl)
+
+    trace, expected = await online.window(macro, words)
+    if trace is None:
+        bench.finish()
+        return
+    duration = trace.stall_fall - trace.stall_rise
+    outcomes = {}
+    for offset in list(range(-24, -8, 4)) + list(range(-8, 6)):
+        old = expected.start
+        if not (int(dut.safety_error.value) >> ctrl) & 1:
+            bench.scoreboard.error(f"offset {offset}: no fault pending before the window")
+        before = len(online.tracker.opened(macro))
+        expected = online.engines[ctrl].take({macro}, words)
+        await bench.online_setup(enable=1 << ctrl, words=words, interval=INTERVAL, timeout=TIMEOUT, macros=(macro,))
+        while len(online.tracker.opened(macro)) <= before:
+            await FallingEdge(dut.clk)
+        await bench.clk_cycles(duration + offset - 3)
+        await bench.write(REG["SAFETY_CLEAR"], 1 << ctrl)
+        cleared_at = bench.cycle()
+        while online.tracker.opened(macro)[before].stall_fall is None:
+            await FallingEdge(dut.clk)
+        await bench.write(REG["ONLINE_CTRL"], 0)
+        await bench.clk_cycles(8)
+        error = (int(dut.safety_error.value) >> ctrl) & 1
+        where = await bench.read(REG["FAULT_WHERE"])
+        info = await bench.read(REG["FAULT_INFO"])
+        release = online.tracker.opened(macro)[before].stall_fall
+        if error and where == expected.start and info & 1:
+            outcomes[offset] = "new fault kept"
+        elif not error and info == 0:
+            outcomes[offset] = "cleared"
+            # the next step needs a fault pending
+            trace, expected = await online.window(macro, words)
+        else:
+            outcomes[offset] = f"error {error} FAULT_INFO {info:#x} FAULT_WHERE {where} (old window {old})"
+            bench.scoreboard.error(f"SAFETY_CLEAR at {cleared_at}, window released at {release}: "
+                                   f"{outcomes[offset]}")
+        online.windows[ctrl] += 1
+    bench.log.info("SAFETY_CLEAR against a new fault, by offset from the expected release: %s", outcomes)
+    kinds = list(outcomes.values())
+    if "cleared" not in kinds or "new fault kept" not in kinds:
+        bench.scoreboard.error(f"the sweep did not reach both sides of the new fault: {outcomes}")
+    await online.set_faults(macro, [])
     online.tracker.stop()
     bench.finish()

@@ -229,11 +229,23 @@ async def rst_n_alone_keeps_owners_running(dut):
     bench.finish()
 
 
+async def abort_first_run(bench):
+    """Aborts the power-up run that power-on starts, which clears every due flag."""
+    for _ in range(2000):
+        if (await bench.safety_status()).powerup_active:
+            break
+    await bench.write(REG["RUN_CTRL"], 2)
+    await bench.clk_cycles(100)
+    bench.scoreboard.check_equal("POWERUP_ACTIVE after ABORT", (await bench.safety_status()).powerup_active, 0)
+
+
 @cocotb.test()
 async def func_rst_n_then_rst_n(dut):
-    """func_rst_n of controller 6 followed by rst_n: controller 6 alone runs its power-up
-    test, from scratch when rst_n cuts the run, and controller 7 is left alone."""
-    bench = await bring_up(dut, ctrl_mask(SHORT, OTHER_SHORT))
+    """With every owner running and no controller due, func_rst_n of controller 6 followed
+    by rst_n: controller 6 alone runs its power-up test, from scratch again when rst_n cuts
+    the run, and no other macro is held."""
+    bench = await bring_up(dut, ALL_CTRL, wait_powerup=False)
+    await abort_first_run(bench)
     prediction = predict(bench, {SHORT})
     watch = StallWatch(bench)
     await bench.resets.pulse_func(ctrl_mask(SHORT))
@@ -245,20 +257,34 @@ async def func_rst_n_then_rst_n(dut):
 
     # rst_n in the middle of the run: it starts again after the reset
     await bench.resets.pulse_func(ctrl_mask(SHORT))
-    waited = 0
-    while not (await bench.safety_status()).powerup_active:
-        waited += 1
-        if waited > 2000:
-            bench.scoreboard.error("no power-up run after func_rst_n of controller 6")
-            break
+    await busy_while_running(bench, ctrl_mask(SHORT), "after func_rst_n")
     await bench.clk_cycles(prediction.run_cycles // 3)
     await bench.resets.pulse_rst()
     bench.forget_settings()
+    await busy_while_running(bench, ctrl_mask(SHORT), "after rst_n cut the run")
     await bench.wait_powerup([SHORT], SHORT_RUN_LIMIT, restart=True)
     await check_results(bench, prediction, "after rst_n cut the power-up run")
-    for macro in bench.table.ctrl_macros(OTHER_SHORT):
-        bench.scoreboard.check_equal(f"func_stall rises of macro {macro} of controller 7", watch.rises[macro], [])
+    others = [m for m in range(len(bench.table)) if bench.table[m]["ctrl"] != SHORT]
+    bench.scoreboard.check_equal("func_stall rises of other controllers' macros",
+                                 {m: watch.rises[m] for m in others if watch.rises[m]}, {})
     watch.stop()
+    bench.finish()
+
+
+@cocotb.test()
+async def held_controllers_stay_out(dut):
+    """Controllers 0 to 5 stay in functional reset from power-on: the power-up run after
+    func_rst_n of controller 6 and rst_n leaves them out, and their macros stay held."""
+    bench = await bring_up(dut, ctrl_mask(SHORT, OTHER_SHORT))
+    prediction = predict(bench, {SHORT})
+    await bench.resets.pulse_func(ctrl_mask(SHORT))
+    await bench.resets.pulse_rst()
+    bench.forget_settings()
+    await busy_while_running(bench, ctrl_mask(SHORT), "with controllers 0 to 5 in functional reset")
+    await bench.wait_powerup([SHORT], SHORT_RUN_LIMIT, restart=True)
+    await check_results(bench, prediction, "with controllers 0 to 5 in functional reset")
+    held = [m for m in range(len(bench.table)) if bench.table[m]["ctrl"] < SHORT]
+    bench.scoreboard.check_equal("macros of controllers 0 to 5 not held", [m for m in held if bench.stall(m) != 1], [])
     bench.finish()
 
 
