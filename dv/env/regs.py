@@ -61,6 +61,8 @@ class Reg:
         self.tap = tap
         self.poll_limit = poll_limit
         self.last_status = None
+        # tck cycles in Run-Test/Idle between the GO scan and the first polling scan
+        self.settle = 0
 
     @staticmethod
     def word(address, write=False, data=0, go=True):
@@ -98,6 +100,8 @@ class Reg:
 
     async def access(self, address, write=False, data=0):
         await self._issue(address, write, data)
+        if self.settle:
+            await self.tap.idle(self.settle)
         status, rdata = await self.poll()
         self.last_status = status
         return status, rdata

@@ -1,10 +1,10 @@
-from cocotb.triggers import FallingEdge, Timer
+import cocotb
+from cocotb.triggers import FallingEdge, First, ReadOnly, Timer, ValueChange
 
-from .faults import Fault
 from .predict import model, model_faults
-
-from model import fuse as fuse_model  # noqa: E402
 from .regs import Reg, RegStatus
+
+from model import fuse as fuse_model  # noqa: E402  (dv/ is on the path once predict is imported)
 
 ROW_W = 14
 BIT_IDX_W = 8
@@ -99,6 +99,8 @@ class RepairBench:
         # expected analyzer results of the last run of each macro
         self.results = {}
         self.spare_stuck = {}
+        # a polling scan started right after GO mostly captures BUSY, and costs a whole scan
+        bench.reg.settle = 8
 
     # repair outputs on the macro pins
 
@@ -152,14 +154,45 @@ class RepairBench:
         for macro in sorted(m for m, entries in self.spare_stuck.items() if entries):
             await self.set_spare_stuck(macro, [])
 
+    async def drain(self, ctrl, busy_limit=64):
+        """Pops every entry of one log through the LOG TDR. The controller is selected by a
+        scan of its own only when the last scan selected another, to save a scan per call."""
+        drain = self.bench.drain
+        if drain.selected != ctrl:
+            await drain.tdr_scan(ctrl, pop=False)
+            drain.selected = ctrl
+            await self.bench.tap.idle(8)
+        entries = []
+        busy = 0
+        while True:
+            status, valid, entry = await drain.tdr_scan(ctrl, pop=True)
+            if status == RegStatus.BUSY:
+                busy += 1
+                if busy > busy_limit:
+                    raise RuntimeError(f"LOG TDR of controller {ctrl} BUSY {busy} scans in a row")
+                continue
+            busy = 0
+            if not valid:
+                return entries
+            if self.mtable[entry.macro].ctrl != ctrl:
+                raise RuntimeError(f"LOG TDR of controller {ctrl} gave an entry of macro {entry.macro}")
+            entries.append(entry)
+            await self.bench.tap.idle(8)
+
     # registers
 
-    async def repair_status(self, macro):
+    async def repair_status(self, macro, full=False):
+        """The repair registers of one macro; the spare addresses are read only where a
+        spare of that kind is enabled, unless full is set."""
         reg = self.bench.reg
+        config = self.mtable[macro]
         await reg.write(Reg.REPAIR_SEL, macro)
         status = await reg.read(Reg.REPAIR_STATUS)
-        rows = await reg.read(Reg.REPAIR_ROWS)
-        cols = await reg.read(Reg.REPAIR_COLS)
+        rows = cols = 0
+        if full or (config.spare_rows and (status >> 6) & 3):
+            rows = await reg.read(Reg.REPAIR_ROWS)
+        if full or (config.spare_cols and (status >> 8) & 3):
+            cols = await reg.read(Reg.REPAIR_COLS)
         return RepairStatus(status, rows, cols)
 
     async def unrepairable(self):
@@ -219,6 +252,13 @@ class RepairBench:
         self.bench.forget_settings()
         self.results = {}
 
+    async def restore_blank(self):
+        """Blank eFuse, power-on reset and load, so that no spare is in use."""
+        await self.bench.fuse.clear()
+        await self.power_on()
+        await self.wait_loaded()
+        self.outputs = fuse_model.blank_states(self.mtable)
+
     async def wait_loaded(self, macros=None, max_cycles=20000):
         """Waits until func_stall of the given macros (every macro with spares by default) is low."""
         macros = self.spared if macros is None else macros
@@ -227,7 +267,8 @@ class RepairBench:
             if all(_field(stall, m, 1) == 0 for m in macros):
                 return waited
             await FallingEdge(self.dut.clk)
-        raise TimeoutError(f"func_stall of {macros} still high after {max_cycles} cycles")
+        self.bench.scoreboard.error(f"func_stall of {macros} still high {max_cycles} cycles after the reset")
+        return None
 
     # runs
 
@@ -258,33 +299,37 @@ class RepairBench:
             verdicts[index] = model.analyze(result.fails[index], config.spare_rows, config.spare_cols, state)
         return result, verdicts, start
 
-    async def run(self, settings, faults=None, drain=True, max_cycles=None):
-        """One run compared with the model, the logs drained while it runs so that a small
-        log stops and resumes it. Returns the prediction, the verdicts and the start state."""
+    async def run(self, settings, faults=None, max_cycles=None):
+        """One run compared with the model. Only the logs that the model fills are drained,
+        and those that would overflow are drained while the run goes on, so that it stops
+        and resumes. Returns the prediction, the verdicts, the start state and how often
+        RUN_STATUS.STOPPED was seen."""
         bench = self.bench
         faults = faults or {}
         self.check_pins("before START")
         result, verdicts, start = self.predict(settings, faults)
         await bench.prepare(settings, faults)
-        ctrls = sorted({self.mtable[m].ctrl for m in settings.select})
+        ctrls = sorted(ctrl for ctrl, entries in result.logs.items() if entries)
+        heavy = [ctrl for ctrl in ctrls if len(result.logs[ctrl]) > bench.log_depth]
         logs = {ctrl: [] for ctrl in ctrls}
+        if max_cycles is None:
+            max_cycles = 4 * result.run_cycles + 4000 * sum(len(result.logs[c]) for c in ctrls) + 20000
         begin = await bench.start_run()
         stopped_seen = 0
         while True:
             value = self.dut.ctrl_done.value
             if value.is_resolvable and int(value) == 0xFF:
                 break
-            if max_cycles is not None and bench.cycle() - begin > max_cycles:
-                raise TimeoutError(f"run not done {max_cycles} clk after START")
-            if drain:
-                snapshot = await bench.reg.status_tdr()
-                stopped_seen += snapshot.stopped
-                for ctrl in ctrls:
-                    logs[ctrl] += await bench.drain.drain_tdr(ctrl)
+            if bench.cycle() - begin > max_cycles:
+                raise TimeoutError(f"run not done {max_cycles} clk after START, ctrl_done {value}")
+            if heavy:
+                stopped_seen += (await bench.reg.status_tdr()).stopped
+                for ctrl in heavy:
+                    logs[ctrl] += await self.drain(ctrl)
             else:
-                await bench.clk_cycles(256)
+                await bench.clk_cycles(128)
         for ctrl in ctrls:
-            logs[ctrl] += await bench.drain.drain_tdr(ctrl)
+            logs[ctrl] += await self.drain(ctrl)
         seen = await bench.read_results()
         seen["logs"] = logs
         bench.scoreboard.compare_result(result, seen)
@@ -375,4 +420,53 @@ def _rebuild_logs(mtable, result):
     )
 
 
-__all__ = ["Fault", "FuseStatus", "RepairBench", "RepairStatus"]
+
+
+class PinMonitor:
+    """Records every change of the repair outputs and of func_stall, with its clk cycle."""
+
+    def __init__(self, repair):
+        self.repair = repair
+        self.bench = repair.bench
+        self.dut = repair.dut
+        self.changes = {macro: [] for macro in range(len(repair.mtable))}
+        self.stall = []
+        self.task = None
+
+    def start(self):
+        self.last = {macro: self.repair.pins(macro) for macro in self.changes}
+        self.stall = [(self.bench.cycle(), str(self.dut.func_stall.value))]
+        self.task = cocotb.start_soon(self._watch())
+
+    async def _watch(self):
+        dut = self.dut
+        signals = (dut.mem_spare_row_en, dut.mem_spare_row_addr, dut.mem_spare_col_en, dut.mem_spare_col_addr,
+                   dut.func_stall)
+        while True:
+            await First(*(ValueChange(signal) for signal in signals))
+            await ReadOnly()
+            cycle = self.bench.cycle()
+            for macro in self.changes:
+                state = self.repair.pins(macro)
+                if state != self.last[macro]:
+                    self.changes[macro].append((cycle, state))
+                    self.last[macro] = state
+            stall = str(dut.func_stall.value)
+            if stall != self.stall[-1][1]:
+                self.stall.append((cycle, stall))
+            await FallingEdge(dut.clk)
+
+    def stop(self):
+        if self.task is not None:
+            self.task.cancel()
+            self.task = None
+
+    def stall_of(self, macro):
+        """(cycle, value) of every change of func_stall[macro] while monitored."""
+        result = []
+        for cycle, text in self.stall:
+            char = text[len(text) - 1 - macro]
+            value = int(char) if char in "01" else None
+            if not result or result[-1][1] != value:
+                result.append((cycle, value))
+        return result
