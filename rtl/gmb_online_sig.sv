@@ -172,11 +172,21 @@ module gmb_online_sig
   end
 
   // comparison, one per element
+  logic [SIG_W-1:0] expect_sig;
   logic differ;
   logic mismatch_q;
   logic [ELEM_IDX_W-1:0] mismatch_elem_q;
 
-  assign differ = result_valid_q && (result_sig_q != expect_sig_q[result_elem_q]);
+  always_comb begin
+    expect_sig = '0;
+    for (int unsigned elem = 0; elem < READ_ELEMS; elem++) begin
+      if (result_elem_q == ELEM_IDX_W'(elem)) begin
+        expect_sig = expect_sig_q[elem];
+      end
+    end
+  end
+
+  assign differ = result_valid_q && (result_sig_q != expect_sig);
 
   always_ff @(posedge clk or negedge win_rst_n) begin
     if (!win_rst_n) begin

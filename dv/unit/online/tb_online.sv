@@ -554,16 +554,7 @@ module tb_online
         fail($sformatf("TIMEOUTS %0d, expected %0d", status.timeouts, timeouts));
       end
     end
-    if (online_busy != busy_expected)
-      fail($sformatf(
-           "busy %0d differs from the open window (granted %0d req %b gnt %b active %0d state %0d)",
-           online_busy,
-           granted,
-           win_req,
-           win_gnt,
-           win_active,
-           u_dut.state_q
-           ));
+    if (online_busy != busy_expected) fail("busy differs from the open window");
     if ((win_req & ~(1 << win_macro)) != '0) fail("request for a second macro");
     if (win_req[1]) fail("request for a macro of another controller");
 
