@@ -1113,6 +1113,15 @@ searches every assignment of the remaining free spares in a few pipelined cycles
 accepts one fail per run cycle, so the lane never waits for it, and it never drops a
 fail.
 
+Accepted fails wait in a queue of 1 + ``spare_rows`` + ``spare_cols`` entries. The
+analysis takes one fail from it in every ``clk`` cycle except a cycle in which it
+allocates a must-repair spare and keeps the fail for the next cycle. A run has at most
+``spare_rows`` + ``spare_cols`` such cycles, and one fail at most arrives per cycle, so
+the queue never holds more than one fail beyond them, even when every read fails. The
+verdict is ready 3 ``clk`` cycles after the lane's finish, plus one cycle for each
+such allocation that still holds fails back at the finish, so 3 + ``spare_rows`` +
+``spare_cols`` cycles at most.
+
 The result of a macro is cleared by a START that selects it, by ABORT and by
 ``rst_n``, and stays until then. It is read through ``REPAIR_SEL`` and the ``REPAIR_*``
 registers (through ``REG_ACCESS`` from the TAP). ``REPAIR_STATUS.DONE`` rises once the
@@ -1312,6 +1321,14 @@ is not seen within ``ONLINE_TIMEOUT`` cycles, ``win_req[m]`` falls, the window i
 skipped, ``ONLINE_COUNT.TIMEOUTS`` counts it, and the engine waits its interval again.
 A timeout is not a fault.
 
+A window is taken when it is requested. A window that times out, is withdrawn, is
+restored after a reset or is dropped is not repeated: the macro's next window follows
+it. Without a grant ``win_req[m]`` stays high for exactly ``ONLINE_TIMEOUT`` cycles,
+and for one cycle when ``ONLINE_TIMEOUT`` is 0. The interval starts when ``ENABLE`` is
+set and again when ``win_req`` falls, and the next ``win_req`` rises two cycles after it
+has run out. No window is requested while ``rst_n`` or ``func_rst_n[c]`` is asserted,
+and a request not yet granted is withdrawn then.
+
 The owner raises ``win_gnt[m]`` when it has no request outstanding. A functional
 request in the cycle in which ``win_gnt[m]`` is first high is still performed.
 ``func_stall[m]`` rises in the next cycle and stays high until the window is released.
@@ -1336,6 +1353,25 @@ the only way a wrong read can go unreported. The online test writes nothing into
 fail log. ``ONLINE_COUNT.WINDOWS`` counts the windows that completed.
 
 A window of W words keeps ``func_stall[m]`` high for at most 16W + 32 ``clk`` cycles.
+The signatures are compared before the release, so that the window is counted and a
+mismatch reaches the fault report in the cycle in which ``win_req[m]`` falls.
+
+A completed window of n words (n = W except for a short last window) on a macro of read
+latency RL keeps ``func_stall[m]`` high for exactly
+
+    max(n + 1, 2L + RL + 5) + 9n + 2L + RL + 3
+
+``clk`` cycles, with L = ``LINK_STAGES``. The engine issues one operation per cycle, and
+the first element waits only for words that the prediction pass has not yet buffered.
+Each operation crosses the link to the macro and each read returns across it, so the
+window is released 2L + RL + 3 cycles after its last read leaves the engine. A window of
+64 words at L = 3 and RL = 2 is offline for 652 cycles, and one of a single word for 33.
+A write-back after a reset adds at most n + L + 2 cycles, which keeps the window within
+the limit.
+
+The open window holds the macro in the collar, so a run cleared for the macro while its
+window is granted enters test mode only at the release, and ``func_stall[m]`` stays high
+from the window into test mode.
 
 .. list-table::
    :header-rows: 1
