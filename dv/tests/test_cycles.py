@@ -6,7 +6,9 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 import cocotb  # noqa: E402
 
 from env import Bench  # noqa: E402
-from model import RunSettings  # noqa: E402
+from env.faults import Fault, FaultKind  # noqa: E402
+from env.repair import RepairBench  # noqa: E402
+from model import RunSettings, SpareState, analyze  # noqa: E402
 
 TABLE = "cycle"
 
@@ -44,4 +46,52 @@ async def march_cm_cycle_target(dut):
     await bench.start()
     for macro in range(3):
         await measure(bench, macro)
+    bench.finish()
+
+
+async def measure_with_fail(bench, repair, macro):
+    """The cycle target on a macro with two spare rows and two spare columns whose last read
+    fails, so that the analyzer's verdict is last to be ready."""
+    config = bench.mtable[macro]
+    ctrl = config.ctrl
+    address = config.order(0, 0x3FFF, False)[-1][2]
+    faults = {macro: [Fault(FaultKind.STUCK, address, config.width - 1, value=1)]}
+    settings = RunSettings(algo=0, bg=0, select=frozenset({macro}))
+
+    await bench.configure(RunSettings())
+    await bench.start_run()
+    await bench.wait_done(max_cycles=2000)
+
+    marker = len(bench.done_events)
+    result, seen = await bench.run_and_check(settings, faults=faults)
+    start_cycle = result.lanes[macro].start
+    last_read = max(access.cycle for access in result.plans[macro].accesses(start_cycle) if not access.write)
+    bench.scoreboard.check_equal(
+        f"N={config.depth} last read fails", result.fails[macro][-1].stamp, last_read + config.read_latency + 5
+    )
+    events = bench.done_events[marker:]
+    fall = next((c for c, v in events if v is not None and not (v >> ctrl) & 1), None)
+    rise = next((c for c, v in events if fall is not None and c > fall and v is not None and (v >> ctrl) & 1), None)
+    assert fall is not None and rise is not None, f"ctrl_done[{ctrl}] events: {events}"
+    measured = rise - fall
+    limit = 10 * config.depth + 32
+    message = (f"March C- N={config.depth} RL 2, 2 spare rows and 2 spare columns, fail on the last read: "
+               f"START to ctrl_done {measured} clk cycles, target {limit}")
+    bench.log.info(message)
+    print(message)
+    bench.scoreboard.check_equal(f"N={config.depth} with spares within 10N + 32", measured <= limit, True)
+
+    verdicts = {macro: analyze(result.fails[macro], config.spare_rows, config.spare_cols)}
+    start = {macro: SpareState.blank(config.spare_rows, config.spare_cols)}
+    await repair.check_analyzer(result, verdicts, start)
+    return measured
+
+
+@cocotb.test()
+async def march_cm_cycle_target_with_spares(dut):
+    bench = Bench(dut, TABLE, watchdog_cycles=600_000)
+    await bench.start()
+    repair = RepairBench(bench)
+    for macro in (4, 5):
+        await measure_with_fail(bench, repair, macro)
     bench.finish()
