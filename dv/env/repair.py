@@ -82,7 +82,11 @@ class FuseStatus:
         self.parity_errors = (count >> 24) & 0xFF
 
     def __repr__(self):
-        return f"FuseStatus(status={self.status:#04x} count={self.count:#010x})"
+        return (
+            f"FuseStatus(busy={self.busy} loaded={self.loaded} marker={self.marker} parity_err={self.parity_err} "
+            f"conflict={self.conflict} verify_err={self.verify_err} programmed={self.programmed} "
+            f"conflicts={self.conflicts} mismatches={self.mismatches} parity_errors={self.parity_errors})"
+        )
 
 
 class RepairBench:
