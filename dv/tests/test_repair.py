@@ -334,8 +334,12 @@ async def func_rst_held_through_the_power_on_load(dut):
     dut.rst_n.value = 1
     dut.func_rst_n.value = 0xF7
     bench.forget_settings()
+    access = cocotb.start_soon(bench.reg.access(Reg.FUSE_STATUS))
     others = [m for m in repair.spared if m not in CTRL3_MACROS]
     await repair.wait_loaded(others)
+    status, _ = await access
+    bench.scoreboard.check_equal("register access right after the power-on reset",
+                                 status in (RegStatus.READY, RegStatus.ABORTED), True)
     for macro in others:
         repair.outputs[macro] = expected[macro]
     repair.check_pins("controller 3 held, others loaded")
