@@ -154,23 +154,23 @@ module gmb_efuse_model
         no_pgm_q[w] <= '0;
         read_one_q[w] <= '0;
       end
-    end else if (bd_we === 1'b1 && bd_addr < WORDS) begin
+    end else if (bd_we === 1'b1 && int'(bd_addr) < int'(WORDS)) begin
       fuse_q[bd_addr] <= bd_wdata;
     end
-    if (fault_we === 1'b1 && fault_addr < WORDS) begin
+    if (fault_we === 1'b1 && int'(fault_addr) < int'(WORDS)) begin
       no_pgm_q[fault_addr]   <= fault_no_pgm;
       read_one_q[fault_addr] <= fault_read_one;
     end
 
-    if (rst_n && (rd_start || pgm_start)) random_q <= xorshift(random_q);
-    if (rst_n && pgm_fire) begin
+    if (rd_start || pgm_start) random_q <= xorshift(random_q);
+    if (pgm_fire) begin
       if (!no_pgm_q[pgm_addr][pgm_bit]) fuse_q[pgm_addr][pgm_bit] <= 1'b1;
       pgm_count <= pgm_count + 1;
     end
-    if (rst_n && rd_fire) rd_count <= rd_count + 1;
+    if (rd_fire) rd_count <= rd_count + 1;
   end
 
-  assign bd_rdata = (bd_addr < WORDS) ? fuse_q[bd_addr] : 'x;
+  assign bd_rdata = (int'(bd_addr) < int'(WORDS)) ? fuse_q[bd_addr] : 'x;
 
   // port protocol
   assert property (@(posedge clk) disable iff (!rst_n || !check_en) !$isunknown({rd_req, pgm_req}))
@@ -187,10 +187,10 @@ module gmb_efuse_model
   ))
   else $error("%m: X on fuse_pgm_addr or fuse_pgm_bit");
 
-  assert property (@(posedge clk) disable iff (!rst_n || !check_en) rd_req |-> rd_addr < WORDS)
+  assert property (@(posedge clk) disable iff (!rst_n || !check_en) rd_req |-> int'(rd_addr) < int'(WORDS))
   else $error("%m: fuse read of word %0d, the block has %0d", rd_addr, WORDS);
 
-  assert property (@(posedge clk) disable iff (!rst_n || !check_en) pgm_req |-> pgm_addr < WORDS)
+  assert property (@(posedge clk) disable iff (!rst_n || !check_en) pgm_req |-> int'(pgm_addr) < int'(WORDS))
   else $error("%m: fuse program of word %0d, the block has %0d", pgm_addr, WORDS);
 
   assert property (@(posedge clk) disable iff (!rst_n || !check_en)
