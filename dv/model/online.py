@@ -18,6 +18,12 @@ def offline_limit(words):
     return 16 * words + 32
 
 
+def offline_cycles(words, read_latency, link_stages):
+    """clk cycles a completed window of words keeps func_stall high."""
+    turn = 2 * link_stages + read_latency
+    return max(words + 1, turn + 5) + 9 * words + turn + 3
+
+
 def window_addresses(macro, start, words):
     """Logical addresses of the positions of one window, in up order. Position p is row
     p / M and column select p mod M."""

@@ -1,7 +1,15 @@
 import random
 
 from model import Fault, FaultKind, MacroMemory, Table
-from model.online import Engine, Window, offline_limit, operation_count, transparent_window, window_addresses
+from model.online import (
+    Engine,
+    Window,
+    offline_cycles,
+    offline_limit,
+    operation_count,
+    transparent_window,
+    window_addresses,
+)
 
 
 def table():
@@ -94,3 +102,12 @@ def test_retention_without_hold_time_is_found():
     outcome = transparent_window(memory, addresses, now=1000)
     assert outcome.mismatch_elem in (0, 1)
     assert (memory.words[addresses[2]] >> 1) & 1 == 0
+
+
+def test_offline_time_within_the_limit():
+    assert offline_cycles(64, 2, 3) == 652
+    assert offline_cycles(1, 2, 3) == 33
+    for words in range(1, 65):
+        for latency in (1, 2):
+            for stages in range(4):
+                assert offline_cycles(words, latency, stages) + words + stages + 2 <= offline_limit(words)

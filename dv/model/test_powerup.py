@@ -1,18 +1,18 @@
+import json
 from pathlib import Path
 
 from model import Fault, FaultKind, MacroSetup, RunSettings, Table, run
 from model.powerup import (
     BOUND_FACTOR,
     lower_bound,
+    march_time,
     powerup_ctrls,
     powerup_macros,
     run_powerup,
     strict_length,
-    march_time,
 )
 
 REPO = Path(__file__).resolve().parents[2]
-MIX_BUDGET = 120
 
 
 def macros(*specs):
@@ -76,13 +76,15 @@ def test_lower_bound():
 
 
 def test_mix_meets_the_bound_and_length_order_misses_it():
-    table = Table.load(REPO / "dv" / "tables" / "powerup32.json")
+    path = REPO / "dv" / "tables" / "powerup32.json"
+    table = Table.load(path)
+    budget = json.loads(path.read_text())["budget"]
     everything = [macro.index for macro in table]
     assert len(everything) == 32 and all(macro.powerup for macro in table)
     assert len({macro.depth for macro in table}) > 20 and len({macro.ctrl for macro in table}) >= 6
     assert {macro.read_latency for macro in table} == {1, 2} and len({macro.col_mux for macro in table}) == 4
-    bound = lower_bound(table, everything, MIX_BUDGET)
-    result = run_powerup(table, set(range(8)), MIX_BUDGET)
+    bound = lower_bound(table, everything, budget)
+    result = run_powerup(table, set(range(8)), budget)
     assert result.run_cycles <= BOUND_FACTOR * bound
     assert result.bound == bound
 
@@ -93,5 +95,5 @@ def test_mix_meets_the_bound_and_length_order_misses_it():
         entries.append({"ctrl": macro.ctrl, "depth": macro.depth, "width": macro.width, "col_mux": macro.col_mux,
                         "read_latency": macro.read_latency, "weight": macro.weight, "rank": rank})
     reordered = Table.from_entries(entries)
-    assert strict_length(reordered, everything, MIX_BUDGET) > BOUND_FACTOR * bound
-    assert strict_length(reordered, everything, MIX_BUDGET, strict=False) > BOUND_FACTOR * bound
+    assert strict_length(reordered, everything, budget) > BOUND_FACTOR * bound
+    assert strict_length(reordered, everything, budget, strict=False) > BOUND_FACTOR * bound

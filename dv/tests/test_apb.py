@@ -69,7 +69,7 @@ def reset_values(bench):
         "CONFIG": len(bench.table) | (8 << 8) | (1 << 12) | (bench.log_depth << 16) | (bench.link_stages << 24),
         "RUN_CFG": 0,
         "RUN_RANGE": 0x3FFF0000,
-        "BUDGET": 0xFFFF,
+        "BUDGET": bench.table.data["budget"],
         "RUN_STATUS": 0,
         "RUN_CYCLES": 0,
         "ERR": 0,
@@ -572,7 +572,7 @@ async def fault_report_and_clear(dut):
     faults = {macro: [Fault(FaultKind.STUCK, order[37], 3, value=1), Fault(FaultKind.STUCK, order[50], 0, value=1)]}
     await bench.set_faults(faults)
     setups = {macro: MacroSetup(faults=model_faults(faults[macro]))}
-    prediction = run_powerup(bench.mtable, {0}, 0xFFFF, bench.link_stages, setups)
+    prediction = run_powerup(bench.mtable, {0}, bench.table.data["budget"], bench.link_stages, setups)
     record = prediction.fault_records()[0]
     bench.scoreboard.check_equal("safety_error before the power-up run", int(dut.safety_error.value), 0)
     dut.func_rst_n.value = ALL_CTRL

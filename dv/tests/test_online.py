@@ -13,7 +13,14 @@ from env.predict import model_faults  # noqa: E402
 from env.resets import ALL_CTRL  # noqa: E402
 from env.safety import REG, SafetyBench  # noqa: E402
 from model import MacroMemory, RunSettings  # noqa: E402
-from model.online import Engine, fault_info_word, offline_limit, transparent_window, window_addresses  # noqa: E402
+from model.online import (  # noqa: E402
+    Engine,
+    fault_info_word,
+    offline_cycles,
+    offline_limit,
+    transparent_window,
+    window_addresses,
+)
 
 TABLE = "safety"
 # controller 0 holds the power-up macro and stays in functional reset
@@ -116,6 +123,19 @@ class Online:
         bench.scoreboard.check_equal(f"{what}: window of macro {macro}", trace.addresses(expected.length),
                                      window_addresses(bench.mtable[macro], expected.start, expected.length))
 
+    def check_offline(self, trace, macro, length, what):
+        bench = self.bench
+        exact = offline_cycles(length, bench.table[macro]["read_latency"], bench.link_stages)
+        bench.scoreboard.check_equal(f"{what}: clk cycles offline", trace.offline, exact)
+
+    def check_interval(self, traces, interval, what):
+        """Each request rises two cycles after the interval that the fall of the one before
+        started has run out."""
+        bench = self.bench
+        gaps = [b.req - a.req_fall for a, b in zip(traces, traces[1:]) if a.req_fall is not None]
+        bench.scoreboard.check_equal(f"{what}: cycles from a request's fall to the next request", gaps,
+                                     [interval + 2] * len(gaps))
+
     async def check_contents(self, macro, addresses, what):
         bench = self.bench
         memory = self.memories[macro]
@@ -179,6 +199,7 @@ async def windows_with_faults(dut):
                 continue
             predicted[outcome.mismatch] += 1
             online.check_ops(trace, macro, expected, outcome, what)
+            online.check_offline(trace, macro, expected.length, what)
             error = (int(dut.safety_error.value) >> ctrl) & 1
             bench.scoreboard.check_equal(f"{what}: safety_error", error, int(outcome.mismatch))
             info, where = await bench.fault_record(ctrl)
@@ -233,10 +254,12 @@ async def window_order_and_short_last_window(dut):
     status = await bench.read(REG["ONLINE_STATUS"])
     if traces:
         bench.scoreboard.check_equal("ONLINE_STATUS.MACRO of the last window", (status >> 4) & 0x7F, traces[-1].macro)
-    for trace in traces:
-        limit = offline_limit(len(trace.addresses(words)))
+    for trace, window in zip(traces, expected):
+        limit = offline_limit(window.length)
         if trace.offline is None or trace.offline > limit:
             bench.scoreboard.error(f"window of macro {trace.macro}: offline {trace.offline} clk, limit {limit}")
+        online.check_offline(trace, window.macro, window.length, f"window of macro {window.macro} at {window.start}")
+    online.check_interval(traces[:len(expected)], INTERVAL, "windows in turn")
     for macro in macros:
         await online.check_contents(macro, list(range(bench.table[macro]["depth"])), f"macro {macro}")
     online.tracker.stop()
@@ -262,6 +285,7 @@ async def offline_time(dut):
                                 limit))
                 if trace.offline is None or trace.offline > limit:
                     bench.scoreboard.error(f"macro {macro} W {words}: offline {trace.offline} clk, limit {limit}")
+                online.check_offline(trace, macro, expected.length, f"macro {macro} W {words}")
                 bench.scoreboard.check_equal(f"macro {macro} W {words}: stall and request fall together",
                                              trace.req_fall, trace.stall_fall)
         await online.check_contents(macro, list(range(bench.table[macro]["depth"])), f"macro {macro}")
@@ -279,6 +303,7 @@ async def reset_in_element(bench, online, macro, words, element, kind):
     ctrl = ctrl_of(bench, macro)
     what = f"{kind} in element {element}"
     before = len(online.tracker.opened(macro))
+    expected = online.engines[ctrl].take({macro}, words)
     await bench.online_setup(enable=1 << ctrl, words=words, interval=INTERVAL, timeout=TIMEOUT, macros=(macro,))
     threshold = 3 if element < 0 else words + 2 * words * element + 3
     waited = 0
@@ -293,7 +318,9 @@ async def reset_in_element(bench, online, macro, words, element, kind):
             return
         await FallingEdge(dut.clk)
     trace = online.tracker.opened(macro)[before]
-    addresses = trace.addresses(words)
+    addresses = window_addresses(bench.mtable[macro], expected.start, expected.length)
+    # a window cut by a reset is not repeated, so the engine goes on with the next one
+    bench.scoreboard.check_equal(f"{what}: window start", trace.addresses(words)[:3], addresses[:3])
     reader = cocotb.start_soon(bench.func.read(macro, addresses[0]))
     await Timer(700, unit="ps")
     if kind in ("rst_n", "both"):
@@ -313,6 +340,7 @@ async def reset_in_element(bench, online, macro, words, element, kind):
     memory = online.memories[macro]
     seen = await bench.dump_words(macro, addresses)
     if kind == "both":
+        online.engines[ctrl] = Engine(bench.mtable, ctrl)
         mask = bench.mtable[macro].width_mask
         odd = [a for a, s in zip(addresses, seen) if s not in (memory.words[a], memory.words[a] ^ mask)]
         bench.scoreboard.check_equal(f"{what}: words neither kept nor complemented", odd, [])
@@ -454,9 +482,10 @@ async def grants(dut):
     bench.scoreboard.check_equal("stall without a grant", [t.stall_rise for t in requests], [None] * len(requests))
     if not requests:
         bench.scoreboard.error("no window requested")
-    for trace in requests:
-        if trace.req_fall is not None and abs(trace.req_fall - trace.req - timeout) > 3:
-            bench.scoreboard.error(f"request up {trace.req_fall - trace.req} clk, ONLINE_TIMEOUT {timeout}")
+    bench.scoreboard.check_equal("cycles of each request without a grant",
+                                 [t.req_fall - t.req for t in requests if t.req_fall is not None],
+                                 [timeout] * len([t for t in requests if t.req_fall is not None]))
+    online.check_interval(requests, INTERVAL, "requests that timed out")
     bench.scoreboard.check_equal("safety_error after timeouts", int(dut.safety_error.value), 0)
     bench.log.info("%d requests timed out", len(requests))
     # a window that timed out is skipped: the next request takes the window after it

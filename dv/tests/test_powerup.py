@@ -15,7 +15,6 @@ from model import MacroSetup, RunSettings  # noqa: E402
 from model.powerup import BOUND_FACTOR, run_powerup  # noqa: E402
 
 TABLE = "powerup32"
-BUDGET_RESET = 120
 # controllers 6 and 7 hold only small macros, so their power-up runs are short
 SHORT = 6
 OTHER_SHORT = 7
@@ -91,8 +90,9 @@ async def bring_up(dut, release, wait_powerup=True, **kwargs):
 
 
 def predict(bench, due, faults=None):
+    """The power-up run of the controllers of due under the table's reset budget."""
     setups = {m: MacroSetup(faults=model_faults(f)) for m, f in (faults or {}).items()}
-    return run_powerup(bench.mtable, set(due), BUDGET_RESET, bench.link_stages, setups)
+    return run_powerup(bench.mtable, set(due), bench.table.data["budget"], bench.link_stages, setups)
 
 
 async def check_results(bench, prediction, what):
@@ -101,13 +101,16 @@ async def check_results(bench, prediction, what):
     seen = await bench.read_results(prediction.ctrls, method="apb")
     before = len(bench.scoreboard.errors)
     bench.scoreboard.compare_result(prediction.run, seen)
+    # controllers outside the run keep the status of the last run that included them
+    mask = prediction.done_bits()
     status = await bench.safety_status()
-    bench.scoreboard.check_equal(f"{what}: SAFETY_STATUS.POWERUP_DONE", status.powerup_done, prediction.done_bits())
-    bench.scoreboard.check_equal(f"{what}: SAFETY_STATUS.POWERUP_PASS", status.powerup_pass, prediction.pass_bits())
+    bench.scoreboard.check_equal(f"{what}: SAFETY_STATUS.POWERUP_DONE", status.powerup_done & mask, mask)
+    bench.scoreboard.check_equal(f"{what}: SAFETY_STATUS.POWERUP_PASS", status.powerup_pass & mask,
+                                 prediction.pass_bits())
     bench.scoreboard.check_equal(f"{what}: SAFETY_STATUS.POWERUP_ACTIVE", status.powerup_active, 0)
-    bench.scoreboard.check_equal(f"{what}: SAFETY_STATUS.SAFETY_ERROR", status.safety_error,
+    bench.scoreboard.check_equal(f"{what}: SAFETY_STATUS.SAFETY_ERROR", status.safety_error & mask,
                                  prediction.safety_error_bits())
-    bench.scoreboard.check_equal(f"{what}: safety_error", int(bench.dut.safety_error.value),
+    bench.scoreboard.check_equal(f"{what}: safety_error", int(bench.dut.safety_error.value) & mask,
                                  prediction.safety_error_bits())
     if len(bench.scoreboard.errors) > before:
         bench.log.error("%s: %d differences from the model", what, len(bench.scoreboard.errors) - before)
