@@ -707,3 +707,80 @@ async def clear_meets_new_fault(dut):
     await online.set_faults(macro, [])
     online.tracker.stop()
     bench.finish()
+
+
+@cocotb.test()
+async def withdrawn_requests(dut):
+    """A request not yet granted is withdrawn, without a count, by a START, by func_rst_n of
+    its controller and by clearing ENABLE; no request rises while a run is active or the
+    reset is asserted, and the next window granted follows the withdrawn ones."""
+    bench = await bring_up(dut)
+    online = Online(bench)
+    macro = 4
+    ctrl = ctrl_of(bench, macro)
+    engine = online.engines[ctrl]
+    await online.load(macro)
+    bench.granter.set_delay(macro, None)
+    run = RunSettings(algo=1, bg=0, select=frozenset({5}))
+    await bench.prepare(run)
+
+    async def requested():
+        before = len(online.tracker.traces)
+        await bench.online_setup(enable=1 << ctrl, words=16, interval=INTERVAL, timeout=4000, macros=(macro,))
+        for _ in range(INTERVAL + 40):
+            if len(online.tracker.traces) > before:
+                return online.tracker.traces[before]
+            await FallingEdge(dut.clk)
+        bench.scoreboard.error("no window requested")
+        return None
+
+    async def withdrawn(trace, what, limit=40):
+        for _ in range(limit):
+            if trace is None or trace.req_fall is not None:
+                break
+            await FallingEdge(dut.clk)
+        if trace is not None and trace.req_fall is None:
+            bench.scoreboard.error(f"{what}: request still up")
+
+    trace = await requested()
+    await bench.write(REG["RUN_CTRL"], 1)
+    await withdrawn(trace, "START")
+    quiet = len(online.tracker.traces)
+    for _ in range(20_000):
+        if not (await bench.read(REG["RUN_STATUS"])) & 1:
+            break
+    run_end = bench.cycle()
+    early = [t.req for t in online.tracker.traces[quiet:] if t.req < run_end - 8]
+    bench.scoreboard.check_equal("requests while the run was active", early, [])
+    await bench.write(REG["ONLINE_CTRL"], 0)
+
+    trace = await requested()
+    await FallingEdge(dut.clk)
+    dut.func_rst_n.value = RELEASED & ~(1 << ctrl)
+    await withdrawn(trace, "func_rst_n")
+    quiet = len(online.tracker.traces)
+    await bench.clk_cycles(INTERVAL + 200)
+    bench.scoreboard.check_equal("requests while func_rst_n is asserted", len(online.tracker.traces), quiet)
+    dut.func_rst_n.value = RELEASED
+    await bench.write(REG["ONLINE_CTRL"], 0)
+    await bench.clk_cycles(200)
+
+    trace = await requested()
+    await bench.write(REG["ONLINE_CTRL"], 0)
+    await withdrawn(trace, "clearing ENABLE")
+    count, timeouts = await bench.online_count(ctrl)
+    bench.scoreboard.check_equal("ONLINE_COUNT after the withdrawn requests", (count, timeouts), (0, 0))
+
+    # every request so far took its window
+    for _ in [t for t in online.tracker.traces if t.macro == macro]:
+        engine.take({macro}, 16)
+    await bench.clk_cycles(50)
+    bench.granter.set_delay(macro, 2)
+    start = engine.positions.get(macro, 0)
+    addresses = window_addresses(bench.mtable[macro], start, 16)
+    outcome = transparent_window(online.memories[macro], addresses)
+    trace, expected = await online.window(macro, 16)
+    if trace is not None:
+        online.check_ops(trace, macro, expected, outcome, "the window after the withdrawn ones")
+    online.tracker.stop()
+    bench.finish()
