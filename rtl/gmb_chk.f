@@ -11,6 +11,7 @@ rtl/gmb_fail_fifo_chk.sv
 rtl/gmb_lane_chk.sv
 rtl/gmb_collar_chk.sv
 rtl/gmb_mem_wrap_chk.sv
+rtl/gmb_bira_chk.sv
 rtl/gmb_mem_wrap_bind.sv
 rtl/gmb_apb_chk.sv
 rtl/gmb_safety_bind.sv

@@ -67,3 +67,23 @@ bind gmb_collar gmb_collar_chk #(
     .return_bypass(return_bypass),
     .return_count(4'(return_count_q))
 );
+
+bind gmb_bira gmb_bira_chk #(
+    .QUEUE_DEPTH(QUEUE_DEPTH)
+) u_bira_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .wrap_bira_run_en(wrap_bira_run_en),
+    .clear(clear),
+    .push(push),
+    .pop(loop_pop),
+    .head_valid(head_valid),
+    .queue_count(8'(queue_count)),
+    .row_free(row_free),
+    .col_free(col_free),
+    .used_row_en_q(used_row_en_q),
+    .used_col_en_q(used_col_en_q),
+    .loop_row_en(loop_row_en),
+    .loop_col_en(loop_col_en),
+    .bira_wrap_result(bira_wrap_result)
+);

@@ -35,6 +35,10 @@ rtl/gmb_fail_fifo.sv
 rtl/gmb_compare.sv
 rtl/gmb_collar.sv
 rtl/gmb_lane.sv
+rtl/gmb_bira_encode.sv
+rtl/gmb_bira_queue.sv
+rtl/gmb_bira_loop.sv
+rtl/gmb_bira_search.sv
 rtl/gmb_bira.sv
 rtl/gmb_repair_seg.sv
 rtl/gmb_mem_wrap.sv

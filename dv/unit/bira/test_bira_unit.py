@@ -1,0 +1,522 @@
+"""Unit tests of the redundancy analyzer, driven at its ports.
+
+Each test streams fails into gmb_bira as the lane would, one per run cycle at most, and
+checks the verdict and the number of new spares against the reference model's
+find_repair, and the returned allocation for coverage of every failing cell.
+"""
+
+import os
+import random
+from collections import namedtuple
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, RisingEdge
+
+from model.repair import failing_cells, find_repair
+
+CLK_PERIOD_PS = 2353
+DONE_WAIT = 64
+# done comes at most this many clk cycles after the finish when the queue is empty
+DONE_LATENCY = 3
+
+Fail = namedtuple("Fail", "row fail_bits")
+Result = namedtuple("Result", "done repairable row_new col_new row_en row_addr col_en col_addr")
+
+
+class InUse:
+    """Spares in use at START, slot by slot; slots above the macro's spares are noise."""
+
+    def __init__(self, rows=None, cols=None):
+        self.rows = dict(rows or {})
+        self.cols = dict(cols or {})
+
+    def used_rows(self, spare_rows):
+        return {slot: addr for slot, addr in self.rows.items() if slot < spare_rows}
+
+    def used_cols(self, spare_cols):
+        return {slot: addr for slot, addr in self.cols.items() if slot < spare_cols}
+
+
+class Bench:
+    def __init__(self, dut):
+        self.dut = dut
+        self.seed = int(os.environ.get("COCOTB_RANDOM_SEED", 1))
+        self.rng = random.Random(self.seed)
+        self.cycle = 0
+        self.latencies = []
+        self.cases = 0
+
+    def describe(self):
+        return (f"{self.spare_rows} spare rows, {self.spare_cols} spare columns, width "
+                f"{self.width}, {self.rows} rows")
+
+    async def start(self):
+        dut = self.dut
+        Clock(dut.clk, CLK_PERIOD_PS, unit="ps", period_high=CLK_PERIOD_PS // 2).start(start_high=False)
+        self.idle_inputs()
+        dut.in_use_row_en.value = 0
+        dut.in_use_row_addr.value = 0
+        dut.in_use_col_en.value = 0
+        dut.in_use_col_addr.value = 0
+        dut.rst_n.value = 0
+        for _ in range(3):
+            await self.tick()
+        dut.rst_n.value = 1
+        await self.tick()
+        # the configuration outputs are constants, settled once the clock runs
+        self.spare_rows = int(dut.cfg_spare_rows.value)
+        self.spare_cols = int(dut.cfg_spare_cols.value)
+        self.width = int(dut.cfg_width.value)
+        self.rows = int(dut.cfg_row_count.value)
+        dut._log.info("analyzer bench: %s, seed %d", self.describe(), self.seed)
+
+    def idle_inputs(self):
+        dut = self.dut
+        dut.run_en.value = 0
+        dut.run_clear.value = 0
+        dut.run_abort.value = 0
+        dut.finish.value = 0
+        dut.fail_valid.value = 0
+        dut.fail_row.value = self.rng.getrandbits(14)
+        dut.fail_bits.value = self.rng.getrandbits(144)
+        dut.fail_junk.value = self.rng.getrandbits(32)
+
+    async def tick(self):
+        """Inputs are set after the falling edge and sampled on the next rising edge."""
+        await RisingEdge(self.dut.clk)
+        self.cycle += 1
+        await FallingEdge(self.dut.clk)
+
+    def drive_in_use(self, in_use):
+        row_en = row_addr = col_en = col_addr = 0
+        for slot, addr in in_use.rows.items():
+            row_en |= 1 << slot
+            row_addr |= addr << (14 * slot)
+        for slot, addr in in_use.cols.items():
+            col_en |= 1 << slot
+            col_addr |= addr << (8 * slot)
+        self.dut.in_use_row_en.value = row_en
+        self.dut.in_use_row_addr.value = row_addr
+        self.dut.in_use_col_en.value = col_en
+        self.dut.in_use_col_addr.value = col_addr
+
+    def read_result(self):
+        dut = self.dut
+
+        def slots(value, width):
+            value = int(value)
+            return [(value >> (width * slot)) & ((1 << width) - 1) for slot in range(2)]
+
+        return Result(
+            done=int(dut.done.value),
+            repairable=int(dut.repairable.value),
+            row_new=int(dut.row_new.value),
+            col_new=int(dut.col_new.value),
+            row_en=int(dut.alloc_row_en.value),
+            row_addr=slots(dut.alloc_row_addr.value, 14),
+            col_en=int(dut.alloc_col_en.value),
+            col_addr=slots(dut.alloc_col_addr.value, 8),
+        )
+
+    async def start_run(self, in_use):
+        self.idle_inputs()
+        self.drive_in_use(in_use)
+        self.dut.run_clear.value = 1
+        await self.tick()
+        self.idle_inputs()
+        # the analyzer must have taken the spares in use at START
+        self.drive_in_use(InUse({0: self.rng.getrandbits(14)}, {1: self.rng.getrandbits(8)}))
+        for _ in range(self.rng.randrange(1, 4)):
+            await self.tick()
+
+    async def run(self, stream, in_use, stop_rate=0.0, stop_max=6, tail_run_en=0.0, abort_at=None):
+        """Drive one run: START, the stream (a fail or None for each run cycle), the finish.
+
+        Returns the result and the clk cycles from the finish cycle to the first with done.
+        """
+        rng = self.rng
+        await self.start_run(in_use)
+        stopped = 0
+        index = 0
+        finish_sent = False
+        while not finish_sent:
+            self.idle_inputs()
+            if stopped:
+                stopped -= 1
+            elif rng.random() < stop_rate:
+                stopped = rng.randrange(1, stop_max + 1) - 1
+            else:
+                self.dut.run_en.value = 1
+                if index < len(stream):
+                    fail = stream[index]
+                    if fail is not None:
+                        self.dut.fail_valid.value = 1
+                        self.dut.fail_row.value = fail.row
+                        self.dut.fail_bits.value = fail.fail_bits
+                    index += 1
+                    if abort_at is not None and index == abort_at:
+                        self.dut.run_abort.value = 1
+                        await self.tick()
+                        self.idle_inputs()
+                        return None, None
+                else:
+                    self.dut.finish.value = 1
+                    finish_sent = True
+            await self.tick()
+        latency = None
+        for wait in range(1, DONE_WAIT + 1):
+            self.idle_inputs()
+            self.dut.run_en.value = int(rng.random() < tail_run_en)
+            if int(self.dut.done.value):
+                latency = wait
+                break
+            await self.tick()
+        result = self.read_result()
+        if latency is not None:
+            self.latencies.append(latency)
+        return result, latency
+
+    def check(self, label, fails, in_use, result, latency, latency_limit=None):
+        self.cases += 1
+        sr, sc = self.spare_rows, self.spare_cols
+        used_rows = in_use.used_rows(sr)
+        used_cols = in_use.used_cols(sc)
+        plan = find_repair(fails, sr, sc, tuple(used_rows.values()), tuple(used_cols.values()))
+        where = (f"{label}: {self.describe()}, in use rows {used_rows} cols {used_cols}, "
+                 f"{len(fails)} fails")
+        stimulus = [(f.row, hex(f.fail_bits)) for f in fails]
+        assert result is not None and result.done, f"{where}: no done within {DONE_WAIT} clk cycles"
+        limit = DONE_LATENCY + sr + sc if latency_limit is None else latency_limit
+        assert latency <= limit, f"{where}: done {latency} clk cycles after the finish, limit {limit}"
+        assert result.repairable == int(plan.repairable), (
+            f"{where}: repairable {result.repairable}, model {plan}, stimulus {stimulus}")
+
+        used_row_en = sum(1 << slot for slot in used_rows)
+        used_col_en = sum(1 << slot for slot in used_cols)
+        row_slots = (1 << sr) - 1
+        col_slots = (1 << sc) - 1
+        if not plan.repairable:
+            assert result.row_new == 0 and result.col_new == 0, f"{where}: new spares {result}"
+            assert result.row_en == used_row_en and result.col_en == used_col_en, (
+                f"{where}: allocation {result} is not the spares in use")
+        else:
+            assert result.row_new & ~(row_slots & ~used_row_en) == 0, f"{where}: row slot not free {result}"
+            assert result.col_new & ~(col_slots & ~used_col_en) == 0, f"{where}: column slot not free {result}"
+            assert result.row_en == used_row_en | result.row_new, f"{where}: row enables {result}"
+            assert result.col_en == used_col_en | result.col_new, f"{where}: column enables {result}"
+            new_rows = {result.row_addr[slot] for slot in range(2) if result.row_new >> slot & 1}
+            new_cols = {result.col_addr[slot] for slot in range(2) if result.col_new >> slot & 1}
+            count = bin(result.row_new).count("1") + bin(result.col_new).count("1")
+            assert count == len(plan.rows) + len(plan.cols), (
+                f"{where}: {count} new spares, model {plan}, result {result}, stimulus {stimulus}")
+            assert len(new_rows) == bin(result.row_new).count("1"), f"{where}: a row twice {result}"
+            assert len(new_cols) == bin(result.col_new).count("1"), f"{where}: a column twice {result}"
+            held_rows = set(used_rows.values())
+            held_cols = set(used_cols.values())
+            for row, bit in failing_cells(fails):
+                by_row = row in new_rows and row not in held_rows
+                by_col = bit in new_cols and bit not in held_cols
+                assert by_row or by_col, (
+                    f"{where}: cell ({row}, {bit}) not covered by {result}, stimulus {stimulus}")
+        for slot in range(2):
+            if result.row_en >> slot & 1:
+                expect = used_rows.get(slot)
+                if expect is not None:
+                    assert result.row_addr[slot] == expect, f"{where}: row slot {slot} {result}"
+            else:
+                assert result.row_addr[slot] == 0, f"{where}: unused row slot {slot} {result}"
+            if result.col_en >> slot & 1:
+                expect = used_cols.get(slot)
+                if expect is not None:
+                    assert result.col_addr[slot] == expect, f"{where}: column slot {slot} {result}"
+            else:
+                assert result.col_addr[slot] == 0, f"{where}: unused column slot {slot} {result}"
+        return plan
+
+    # stimulus
+
+    def random_in_use(self, rate, rows=None, cols=None):
+        rng = self.rng
+        in_use = InUse()
+        for slot in range(2):
+            if rng.random() < rate or slot >= self.spare_rows and rng.random() < 0.5:
+                in_use.rows[slot] = rng.choice(rows) if rows else rng.randrange(self.rows)
+            if rng.random() < rate or slot >= self.spare_cols and rng.random() < 0.5:
+                in_use.cols[slot] = rng.choice(cols) if cols else rng.randrange(self.width)
+        return in_use
+
+    def random_cells(self, count, hot_rows, hot_cols):
+        rng = self.rng
+        cells = set()
+        for _ in range(count):
+            kind = rng.random()
+            if kind < 0.3:
+                cells.add((rng.choice(hot_rows), rng.randrange(self.width)))
+            elif kind < 0.6:
+                cells.add((rng.randrange(self.rows), rng.choice(hot_cols)))
+            elif kind < 0.7:
+                row = rng.randrange(self.rows)
+                for bit in rng.sample(range(self.width), min(self.width, rng.randrange(1, 6))):
+                    cells.add((row, bit))
+            else:
+                cells.add((rng.randrange(self.rows), rng.randrange(self.width)))
+        return cells
+
+    def stream(self, cells, passes=1, gap_rate=0.0, split=0.3, shuffle=True):
+        """Fails of the cells as a lane reports them: one word per read, a row's bits spread
+        over several reads, the whole set read again on every pass."""
+        rng = self.rng
+        words = {}
+        for row, bit in cells:
+            words[row] = words.get(row, 0) | (1 << bit)
+        stream = []
+        for _ in range(passes):
+            rows = sorted(words)
+            if shuffle:
+                rng.shuffle(rows)
+            elif rng.random() < 0.5:
+                rows.reverse()
+            for row in rows:
+                bits = words[row]
+                parts = []
+                while bits and rng.random() < split:
+                    part = bits & rng.getrandbits(self.width)
+                    if part == 0 or part == bits:
+                        break
+                    parts.append(part)
+                    bits &= ~part
+                if bits:
+                    parts.append(bits)
+                for part in parts:
+                    while rng.random() < gap_rate:
+                        stream.append(None)
+                    stream.append(Fail(row, part))
+        return stream
+
+    @staticmethod
+    def fails_of(stream):
+        return [fail for fail in stream if fail is not None]
+
+
+async def bring_up(dut):
+    bench = Bench(dut)
+    await bench.start()
+    return bench
+
+
+def report(bench, name):
+    worst = max(bench.latencies) if bench.latencies else None
+    bench.dut._log.info("%s: %d cases, done at most %s clk cycles after the finish", name,
+                        bench.cases, worst)
+
+
+@cocotb.test()
+async def random_faults(dut):
+    """Random fault sets with spares in use, gaps and stopped run cycles."""
+    bench = await bring_up(dut)
+    rng = bench.rng
+    for case in range(100):
+        hot_rows = [rng.randrange(bench.rows) for _ in range(3)]
+        hot_cols = [rng.randrange(bench.width) for _ in range(3)]
+        cells = bench.random_cells(rng.randrange(1, 14), hot_rows, hot_cols)
+        in_use = bench.random_in_use(0.25, hot_rows, hot_cols)
+        stream = bench.stream(cells, passes=rng.randrange(1, 4), gap_rate=rng.choice([0.0, 0.3, 0.8]))
+        result, latency = await bench.run(stream, in_use, stop_rate=rng.choice([0.0, 0.1, 0.3]))
+        bench.check(f"random case {case}", bench.fails_of(stream), in_use, result, latency)
+    report(bench, "random_faults")
+
+
+@cocotb.test()
+async def every_read_fails(dut):
+    """Every read of a March C- fails in every data bit, reads back to back in the last element."""
+    bench = await bring_up(dut)
+    rng = bench.rng
+    all_bits = (1 << bench.width) - 1
+    for case in range(6):
+        rows = min(bench.rows, rng.choice([1, 2, 3, 16, 64]))
+        col_mux = rng.choice([1, 2, 4])
+        stream = []
+        for element in range(5):
+            order = list(range(rows)) if element % 2 == 0 else list(reversed(range(rows)))
+            for row in order:
+                for _ in range(col_mux):
+                    stream.append(Fail(row, all_bits))
+                    if element < 4:
+                        stream.append(None)
+        in_use = bench.random_in_use(0.3 if case >= 3 else 0.0)
+        result, latency = await bench.run(stream, in_use)
+        bench.check(f"every read fails, {rows} rows", bench.fails_of(stream), in_use, result, latency,
+                    latency_limit=DONE_LATENCY)
+    report(bench, "every_read_fails")
+
+
+@cocotb.test()
+async def row_over_columns(dut):
+    """A row with more failing bits than the free spare columns can cover."""
+    bench = await bring_up(dut)
+    rng = bench.rng
+    for case in range(24):
+        in_use = bench.random_in_use(0.2)
+        free_cols = bench.spare_cols - len(in_use.used_cols(bench.spare_cols))
+        cells = set()
+        for _ in range(rng.randrange(1, 3)):
+            row = rng.randrange(bench.rows)
+            for bit in rng.sample(range(bench.width), min(bench.width, free_cols + 1 + rng.randrange(3))):
+                cells.add((row, bit))
+        cells |= bench.random_cells(rng.randrange(0, 4), [row], [rng.randrange(bench.width)])
+        stream = bench.stream(cells, passes=rng.randrange(1, 3), gap_rate=rng.choice([0.0, 0.5]))
+        result, latency = await bench.run(stream, in_use)
+        bench.check(f"row over columns {case}", bench.fails_of(stream), in_use, result, latency)
+    report(bench, "row_over_columns")
+
+
+@cocotb.test()
+async def column_over_rows(dut):
+    """A data bit failing in more rows than the free spare rows can cover."""
+    bench = await bring_up(dut)
+    rng = bench.rng
+    for case in range(24):
+        in_use = bench.random_in_use(0.2)
+        free_rows = bench.spare_rows - len(in_use.used_rows(bench.spare_rows))
+        cells = set()
+        for _ in range(rng.randrange(1, 3)):
+            bit = rng.randrange(bench.width)
+            for row in rng.sample(range(bench.rows), min(bench.rows, free_rows + 1 + rng.randrange(6))):
+                cells.add((row, bit))
+        cells |= bench.random_cells(rng.randrange(0, 4), [rng.randrange(bench.rows)], [bit])
+        stream = bench.stream(cells, passes=rng.randrange(1, 3), gap_rate=rng.choice([0.0, 0.5]))
+        result, latency = await bench.run(stream, in_use)
+        bench.check(f"column over rows {case}", bench.fails_of(stream), in_use, result, latency)
+    report(bench, "column_over_rows")
+
+
+@cocotb.test()
+async def must_repair_cascades(dut):
+    """A column that becomes must-repair and so forces a row, one fail per run cycle, with
+    the fails that close the cascade read last."""
+    bench = await bring_up(dut)
+    rng = bench.rng
+    for case in range(40):
+        in_use = bench.random_in_use(0.15)
+        cells = set()
+        # spread rows of two bits each, then a column through more rows than there are spare rows
+        spread = rng.sample(range(bench.rows), min(bench.rows, 2 + rng.randrange(4)))
+        for row in spread:
+            for bit in rng.sample(range(bench.width), min(bench.width, rng.randrange(1, 3))):
+                cells.add((row, bit))
+        column = rng.randrange(bench.width)
+        trigger = []
+        for row in rng.sample(range(bench.rows), min(bench.rows, bench.spare_rows + 1 + rng.randrange(2))):
+            trigger.append(Fail(row, 1 << column))
+        if rng.random() < 0.5:
+            wide = rng.randrange(bench.rows)
+            trigger.append(Fail(wide, (1 << bench.width) - 1))
+        stream = bench.stream(cells, passes=1, gap_rate=0.0) + trigger
+        result, latency = await bench.run(stream, in_use)
+        bench.check(f"cascade {case}", bench.fails_of(stream), in_use, result, latency)
+    report(bench, "must_repair_cascades")
+
+
+@cocotb.test()
+async def spares_in_use(dut):
+    """Fails inside spares in use: covered by a free spare of the other kind, or a cell in
+    both a row and a data bit in use, which no spare can cover."""
+    bench = await bring_up(dut)
+    rng = bench.rng
+    for case in range(30):
+        in_use = InUse()
+        for slot in range(bench.spare_rows):
+            if rng.random() < 0.6:
+                in_use.rows[slot] = rng.randrange(bench.rows)
+        for slot in range(bench.spare_cols):
+            if rng.random() < 0.6:
+                in_use.cols[slot] = rng.randrange(bench.width)
+        cells = set()
+        for row in in_use.rows.values():
+            for bit in rng.sample(range(bench.width), min(bench.width, rng.randrange(1, 3))):
+                cells.add((row, bit))
+        for bit in in_use.cols.values():
+            for row in rng.sample(range(bench.rows), min(bench.rows, rng.randrange(1, 4))):
+                cells.add((row, bit))
+        if in_use.rows and in_use.cols and rng.random() < 0.3:
+            cells.add((rng.choice(list(in_use.rows.values())), rng.choice(list(in_use.cols.values()))))
+        if not cells:
+            cells.add((rng.randrange(bench.rows), rng.randrange(bench.width)))
+        stream = bench.stream(cells, passes=rng.randrange(1, 3), gap_rate=rng.choice([0.0, 0.4]))
+        result, latency = await bench.run(stream, in_use)
+        bench.check(f"spares in use {case}", bench.fails_of(stream), in_use, result, latency)
+    report(bench, "spares_in_use")
+
+
+@cocotb.test()
+async def stopped_run_cycles(dut):
+    """Run clock stops in the middle give the same verdict and number of new spares."""
+    bench = await bring_up(dut)
+    rng = bench.rng
+    for case in range(30):
+        hot_rows = [rng.randrange(bench.rows) for _ in range(2)]
+        hot_cols = [rng.randrange(bench.width) for _ in range(2)]
+        cells = bench.random_cells(rng.randrange(1, 12), hot_rows, hot_cols)
+        in_use = bench.random_in_use(0.2, hot_rows, hot_cols)
+        stream = bench.stream(cells, passes=2, gap_rate=rng.choice([0.0, 0.3]))
+        fails = bench.fails_of(stream)
+        plain, latency = await bench.run(stream, in_use)
+        bench.check(f"unbroken run {case}", fails, in_use, plain, latency)
+        stopped, latency = await bench.run(stream, in_use, stop_rate=0.4, stop_max=12, tail_run_en=0.5)
+        bench.check(f"stopped run {case}", fails, in_use, stopped, latency)
+        spares = [bin(r.row_new).count("1") + bin(r.col_new).count("1") for r in (plain, stopped)]
+        assert plain.repairable == stopped.repairable and spares[0] == spares[1], (
+            f"stopped run {case}: {stopped} differs from the unbroken run {plain}")
+    report(bench, "stopped_run_cycles")
+
+
+@cocotb.test()
+async def clear_and_restart(dut):
+    """ABORT and the next START clear the result, and the following run starts afresh."""
+    bench = await bring_up(dut)
+    rng = bench.rng
+    for case in range(12):
+        cells = bench.random_cells(rng.randrange(2, 10), [rng.randrange(bench.rows)], [rng.randrange(bench.width)])
+        stream = bench.stream(cells, passes=2, gap_rate=0.2)
+        in_use = bench.random_in_use(0.2)
+        if rng.random() < 0.5:
+            await bench.run(stream, in_use, abort_at=rng.randrange(1, len(stream) + 1))
+        else:
+            result, _ = await bench.run(stream, in_use)
+            assert result.done
+        await bench.tick()
+        after = bench.read_result()
+        if not after.done:
+            assert after == Result(0, 0, 0, 0, 0, [0, 0], 0, [0, 0]), f"aborted result {after}"
+        bench.idle_inputs()
+        bench.dut.run_clear.value = 1
+        await bench.tick()
+        bench.idle_inputs()
+        cleared = bench.read_result()
+        assert cleared == Result(0, 0, 0, 0, 0, [0, 0], 0, [0, 0]), f"START leaves {cleared}"
+        cells = bench.random_cells(rng.randrange(1, 8), [rng.randrange(bench.rows)], [rng.randrange(bench.width)])
+        stream = bench.stream(cells, passes=1, gap_rate=0.3)
+        result, latency = await bench.run(stream, in_use)
+        bench.check(f"run after a clear {case}", bench.fails_of(stream), in_use, result, latency)
+    report(bench, "clear_and_restart")
+
+
+@cocotb.test()
+async def fail_on_last_read(dut):
+    """With nothing queued before it, a fail on the last read gives done within three clk
+    cycles of the finish."""
+    bench = await bring_up(dut)
+    rng = bench.rng
+    for case in range(30):
+        cells = bench.random_cells(rng.randrange(1, 6), [rng.randrange(bench.rows)], [rng.randrange(bench.width)])
+        stream = bench.stream(cells, passes=1, gap_rate=0.0)
+        spaced = []
+        for fail in stream[:-1]:
+            spaced += [fail] + [None] * 8
+        spaced.append(stream[-1])
+        in_use = bench.random_in_use(0.2)
+        result, latency = await bench.run(spaced, in_use)
+        bench.check(f"fail on the last read {case}", bench.fails_of(spaced), in_use, result, latency,
+                    latency_limit=DONE_LATENCY)
+    report(bench, "fail_on_last_read")

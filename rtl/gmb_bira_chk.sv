@@ -1,0 +1,71 @@
+module gmb_bira_chk
+  import gmb_pkg::*;
+#(
+    parameter int unsigned QUEUE_DEPTH = 2
+) (
+    // verilator lint_off UNUSEDSIGNAL
+    input logic clk,
+    // verilator lint_off SYNCASYNCNET
+    input logic rst_n,
+    // verilator lint_on SYNCASYNCNET
+    input logic wrap_bira_run_en,
+    input logic clear,
+    input logic push,
+    input logic pop,
+    input logic head_valid,
+    input logic [7:0] queue_count,
+    input logic [SPARE_MAX-1:0] row_free,
+    input logic [SPARE_MAX-1:0] col_free,
+    input logic [SPARE_MAX-1:0] used_row_en_q,
+    input logic [SPARE_MAX-1:0] used_col_en_q,
+    input logic [SPARE_MAX-1:0] loop_row_en,
+    input logic [SPARE_MAX-1:0] loop_col_en,
+    input gmb_bira_t bira_wrap_result
+    // verilator lint_on UNUSEDSIGNAL
+);
+
+  gmb_bira_t result;
+
+  assign result = bira_wrap_result;
+
+  // the queue takes every fail the lane pushes
+  assert property (@(posedge clk) disable iff (!rst_n) queue_count <= 8'(QUEUE_DEPTH))
+  else $error("analyzer queue holds more than its depth");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      push && !(pop && head_valid) |-> queue_count < 8'(QUEUE_DEPTH))
+  else $error("analyzer queue overflow");
+
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> wrap_bira_run_en)
+  else $error("analyzer takes a fail outside a run cycle");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((loop_row_en & ~row_free) == '0) && ((loop_col_en & ~col_free) == '0))
+  else $error("analyzer allocates a spare that was not free at START");
+
+  // result
+  assert property (@(posedge clk) disable iff (!rst_n) result.done && !clear |=> result.done)
+  else $error("analyzer done falls without a clear");
+
+  assert property (@(posedge clk) disable iff (!rst_n) result.done && !clear |=> $stable(
+      bira_wrap_result
+  ))
+  else $error("analyzer result changes after done");
+
+  assert property (@(posedge clk) disable iff (!rst_n) result.repairable |-> result.done)
+  else $error("analyzer repairable without done");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      result.done |-> ((result.row_new & ~row_free) == '0) && ((result.col_new & ~col_free) == '0))
+  else $error("analyzer result takes a slot that was not free at START");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      result.done |-> (result.alloc.row_en == (used_row_en_q | result.row_new)) &&
+      (result.alloc.col_en == (used_col_en_q | result.col_new)))
+  else $error("analyzer allocation is not the spares in use and the new ones");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      result.done && !result.repairable |-> (result.row_new == '0) && (result.col_new == '0))
+  else $error("unrepairable macro has a new spare");
+
+endmodule
