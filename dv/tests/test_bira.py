@@ -122,7 +122,7 @@ async def must_repair_rows_and_columns(dut):
         # r20: a data bit failing in three rows with two spare rows and no spare column
         6: [stuck(table[6], r, 23, 0) for r in (0, 1, 2)],
     }
-    faults = dict(repairable, **unrepairable)
+    faults = {**repairable, **unrepairable}
     settings = RunSettings(algo=1, bg=1, select=frozenset(faults))
     result, verdicts, start, _ = await repair.run(settings, faults)
     for macro in faults:
