@@ -159,7 +159,15 @@ async def fail_in_a_spare_in_use(dut):
     bench, repair = await bring_up(dut)
     table = bench.mtable
     rng = random.Random(bench.seed + 77)
-    faults = {R22: [stuck(table[R22], 45, 77, 1, 3)], R11: [stuck(table[R11], 12, 140, 0)]}
+    r12, r21 = 5, 7
+    # each first fault set leaves one choice: a spare row on r22 and r21, a spare column on
+    # r12 and r11
+    faults = {
+        R22: [stuck(table[R22], 45, b, 1, 3) for b in (7, 77, 140)],
+        r21: [stuck(table[r21], 30, b, 0, 6) for b in (2, 50)],
+        r12: [stuck(table[r12], r, 33, 1, 1) for r in (8, 50)],
+        R11: [stuck(table[R11], r, 140, 0) for r in (12, 40)],
+    }
     settings = RunSettings(algo=1, bg=0, select=frozenset(faults))
 
     result, verdicts, start, _ = await repair.run(settings, faults)
@@ -167,26 +175,32 @@ async def fail_in_a_spare_in_use(dut):
     await repair.fuse_command(FUSE_SOFT_REPAIR)
     repair.expect_soft_repair()
     repair.check_pins("after the first SOFT_REPAIR")
+    for macro, kind in ((R22, "row"), (r21, "row"), (r12, "col"), (R11, "col")):
+        state = repair.outputs[macro]
+        bench.scoreboard.check_equal(f"macro {macro} spare in use after the first repair",
+                                     (len(state.used_rows), len(state.used_cols)), (1, 0) if kind == "row" else (0, 1))
 
     result, verdicts, start, _ = await repair.run(settings, faults)
     bench.scoreboard.check_equal("retest on the repaired macros fails", sorted(result.macro_fail), [])
     await repair.check_analyzer(result, verdicts, start)
 
-    # r22: one fail in its spare in use, which a spare of the other kind covers; r11: two
-    # such fails with one spare of the other kind, so it is unrepairable
-    await repair.set_spare_stuck(R22, spare_cell_faults(repair, R22, 1, rng))
-    await repair.set_spare_stuck(R11, spare_cell_faults(repair, R11, 2, rng))
+    # one fail in the spare in use of r22 and r12, which a spare of the other kind covers;
+    # two in r21 and r11, which have one spare of the other kind, so they are unrepairable
+    counts = {R22: 1, r12: 1, r21: 2, R11: 2}
+    for macro, count in counts.items():
+        await repair.set_spare_stuck(macro, spare_cell_faults(repair, macro, count, rng))
     result, verdicts, start, _ = await repair.run(settings, faults)
-    for macro, verdict in ((R22, True), (R11, False)):
+    for macro, count in counts.items():
         bench.scoreboard.check_equal(f"macro {macro} fails in its spare", bool(result.fails[macro]), True)
-        bench.scoreboard.check_equal(f"macro {macro} model verdict", verdicts[macro].repairable, verdict)
+        bench.scoreboard.check_equal(f"macro {macro} model verdict", verdicts[macro].repairable, count == 1)
     await repair.check_analyzer(result, verdicts, start)
     await repair.fuse_command(FUSE_SOFT_REPAIR)
     repair.expect_soft_repair()
     repair.check_pins("after the second SOFT_REPAIR")
 
     result, verdicts, start, _ = await repair.run(settings, faults)
-    bench.scoreboard.check_equal("retest after the second repair, failing macros", sorted(result.macro_fail), [R11])
+    bench.scoreboard.check_equal("retest after the second repair, failing macros", sorted(result.macro_fail),
+                                 sorted((r21, R11)))
     await repair.check_analyzer(result, verdicts, start)
     await repair.clear_spare_stuck()
     bench.finish()
