@@ -133,7 +133,7 @@ module gmb_collar
   end else begin : g_no_window
     logic unused_win;
 
-    assign unused_win = ^{win_rst_n, win_req, win_gnt, win_collar};
+    assign unused_win = ^{win_rst_n, win_req, win_gnt, win_collar, win_stall_q};
     assign win_open = 1'b0;
     assign win_hold = 1'b0;
     assign win_stall_q = 1'b0;
