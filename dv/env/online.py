@@ -15,6 +15,7 @@ class WindowTrace:
     req_fall: object = None
     stall_held: bool = False
     ops: list = field(default_factory=list)
+    errors: list = field(default_factory=list)
 
     @property
     def offline(self):
@@ -39,11 +40,14 @@ class WindowTracker:
         self.macros = list(macros)
         self.traces = []
         self.current = {}
+        self.closing = []
         self.running = True
         self.task = cocotb.start_soon(self._run())
 
     def _busy(self):
-        return bool(self.current) or any(_bit(self.dut.win_req.value, m) == 1 for m in self.macros)
+        return bool(self.current) or bool(self.closing) or any(
+            _bit(self.dut.win_req.value, m) == 1 for m in self.macros
+        )
 
     async def _run(self):
         dut = self.dut
@@ -54,6 +58,13 @@ class WindowTracker:
             cycle = self.bench.cycle()
             for macro in self.macros:
                 self._sample(macro, cycle)
+            # safety_error in the cycle in which the request falls and the two after it
+            value = dut.safety_error.value
+            bits = int(value) if value.is_resolvable else None
+            for trace in list(self.closing):
+                trace.errors.append(bits)
+                if len(trace.errors) == 3:
+                    self.closing.remove(trace)
 
     def _sample(self, macro, cycle):
         dut = self.dut
@@ -80,6 +91,7 @@ class WindowTracker:
                 trace.ops.append((cycle, write, addr, data))
         if not req and trace.req_fall is None:
             trace.req_fall = cycle
+            self.closing.append(trace)
         if trace.req_fall is not None and (trace.stall_rise is None or trace.stall_fall is not None):
             del self.current[macro]
 

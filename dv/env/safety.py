@@ -9,11 +9,9 @@ from .bench import Bench
 from .clocks import CLK_PERIOD_PS, start_clocks
 from .faults import PROGRAMMED
 from .functional import DATA_W, _bit, _field
-from .pkg import CONST
 from .log import LogEntry
+from .pkg import CONST
 from .resets import ALL_CTRL
-
-CTRL_NUM = 8
 
 # every register of the map by name, from gmb_pkg
 REG = {
@@ -29,8 +27,6 @@ ERR_RUN_ACTIVE = 1 << 3
 ERR_LOG_EMPTY = 1 << 4
 ERR_BAD_VALUE = 1 << 5
 ERR_FUSE_BUSY = 1 << 6
-
-POWERUP_ACTIVE = 1 << 24
 
 
 class SafetyStatus:

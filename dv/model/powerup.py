@@ -172,8 +172,3 @@ def run_powerup(table, due, budget, link_stages=1, setups=None, clk_offset=0):
     ctrls = tuple(powerup_ctrls(table, due))
     return PowerupResult(result, ctrls, lower_bound(table, selected, budget, link_stages))
 
-
-def hold_release_cycles(result):
-    """Run cycle in which every held macro returns its weight and is released."""
-    return {index: lane.weight_return for index, lane in result.run.lanes.items()}
-

@@ -202,6 +202,11 @@ async def windows_with_faults(dut):
             online.check_offline(trace, macro, expected.length, what)
             error = (int(dut.safety_error.value) >> ctrl) & 1
             bench.scoreboard.check_equal(f"{what}: safety_error", error, int(outcome.mismatch))
+            if outcome.mismatch:
+                # the mismatch reaches the fault report in the cycle in which win_req falls
+                rise = next((k for k, bits in enumerate(trace.errors) if bits is not None and bits >> ctrl & 1), None)
+                bench.scoreboard.check_equal(f"{what}: safety_error up within a cycle of the release",
+                                             rise is not None and rise <= 1, True)
             info, where = await bench.fault_record(ctrl)
             if outcome.mismatch:
                 bench.scoreboard.check_equal(f"{what}: FAULT_INFO", info,
