@@ -1,7 +1,8 @@
 #!/usr/bin/env python3
-"""Run the model's pytest tests and the cocotb suites of dv/tests/suites.yaml."""
+"""Run the model's pytest tests, the unit benches and the cocotb suites of dv/tests/suites.yaml."""
 
 import argparse
+import functools
 import os
 import re
 import shlex
@@ -12,49 +13,48 @@ import sys
 import time
 import xml.etree.ElementTree as ET
 from concurrent.futures import ThreadPoolExecutor
-from dataclasses import dataclass, field
+from dataclasses import dataclass
 from pathlib import Path
 
 import yaml
 
 REPO = Path(__file__).resolve().parents[1]
-
-SIMULATORS = ("poppy", "verilator")
-DEFAULT_RTL_LIST = "rtl/gmb_top_prod.f"
-DEFAULT_CHK_LIST = "rtl/gmb_chk.f"
+SUITE_LIST = REPO / "dv" / "tests" / "suites.yaml"
 UNIT_LIST = REPO / "dv" / "unit" / "units.yaml"
-UNIT_TIMEOUT = 900
-SUMMARY_RE = re.compile(r"\b(\d+) passed\b(?:, (\d+) failed)?")
-FAILED_RE = re.compile(r"\b(\d+) failed\b")
-DEFAULT_TB_LIST = "dv/tb/tb_prod.f"
-DEFAULT_TIMEOUT = 900
+SIMULATORS = ("poppy", "verilator")
 COMPILE_TIMEOUT = 1800
 MODEL_TIMEOUT = 600
+UNIT_TIMEOUT = 900
+CXX_OPT = "-O1"
 
-SUITE_KEYS = {
-    "name",
-    "toplevel",
-    "module",
-    "table",
-    "parameters",
-    "defines",
-    "filelist",
-    "rtl_filelist",
-    "chk_filelist",
-    "seed",
-    "plusargs",
-    "timeout",
-    "known_issue",
+SUITE_DEFAULTS = {
+    "parameters": {},
+    "defines": {},
+    "filelist": "dv/tb/tb_prod.f",
+    "rtl_filelist": "rtl/gmb_top_prod.f",
+    "chk_filelist": "rtl/gmb_chk.f",
+    "plusargs": [],
+    "timeout": 900,
+    "known_issue": "",
 }
 REQUIRED_KEYS = ("name", "toplevel", "module", "table", "seed")
 NAME_RE = re.compile(r"[A-Za-z0-9_][A-Za-z0-9_.-]*")
 
-# cocotb log lines that open a test, and simulator messages that fail the test in progress
+# count line of a unit bench
+SUMMARY_RE = re.compile(r"\b(\d+) passed\b")
+FAILED_RE = re.compile(r"\b(\d+) failed\b")
+
+# cocotb lines that open or skip a test, and simulator messages that fail the test in progress
 RUNNING_RE = re.compile(r"\brunning (\S+) \(\d+/\d+\)")
+SKIPPING_RE = re.compile(r"\bskipping (\S+): (.*)")
 SIM_ERROR_RE = {
     "poppy": re.compile(r"^(ERROR|FATAL)\b"),
     "verilator": re.compile(r"^(\[\d+\] )?%(Error|Fatal)\b"),
 }
+
+
+class ConfigError(Exception):
+    pass
 
 
 @dataclass
@@ -66,214 +66,140 @@ class Outcome:
     known_issue: str = ""
 
 
-@dataclass
 class Suite:
-    name: str
-    toplevel: str
-    module: str
-    table: str
-    seed: int
-    parameters: dict = field(default_factory=dict)
-    defines: dict = field(default_factory=dict)
-    filelist: str = DEFAULT_TB_LIST
-    rtl_filelist: str = DEFAULT_RTL_LIST
-    chk_filelist: str = DEFAULT_CHK_LIST
-    plusargs: list = field(default_factory=list)
-    timeout: int = DEFAULT_TIMEOUT
-    known_issue: str = ""
+    def __init__(self, entry):
+        values = dict(SUITE_DEFAULTS, **{key: value for key, value in entry.items() if value is not None})
+        self.__dict__.update(values)
+        self.name = str(self.name)
+        self.seed = int(self.seed)
+        self.timeout = int(self.timeout)
+        self.known_issue = str(self.known_issue).strip()
 
 
-class ConfigError(Exception):
-    pass
-
-
-def load_suites(path):
-    if not path.is_file():
-        raise ConfigError(f"{path}: no such file")
+def load_suites(path=SUITE_LIST):
     try:
-        data = yaml.safe_load(path.read_text())
-    except yaml.YAMLError as error:
-        raise ConfigError(f"{path}: {error}") from error
-    if data is None:
-        return []
-    if not isinstance(data, dict) or set(data) - {"suites"}:
-        raise ConfigError(f"{path}: the file holds one key, suites")
-    entries = data.get("suites") or []
-    if not isinstance(entries, list):
-        raise ConfigError(f"{path}: suites must be a list")
-
+        entries = (yaml.safe_load(path.read_text()) or {}).get("suites") or []
+    except (OSError, yaml.YAMLError, AttributeError) as error:
+        raise ConfigError(f"{rel(path)}: {error}") from error
     suites = []
     for index, entry in enumerate(entries):
-        where = f"{path}: suite {index + 1}"
+        where = f"{rel(path)}: suite {index + 1}"
         if not isinstance(entry, dict):
             raise ConfigError(f"{where}: not a mapping")
-        unknown = set(entry) - SUITE_KEYS
-        if unknown:
-            raise ConfigError(f"{where}: unknown keys {sorted(unknown)}")
+        unknown = set(entry) - set(SUITE_DEFAULTS) - set(REQUIRED_KEYS)
         missing = [key for key in REQUIRED_KEYS if entry.get(key) in (None, "")]
-        if missing:
-            raise ConfigError(f"{where}: missing {missing}")
+        if unknown or missing:
+            raise ConfigError(f"{where}: unknown keys {sorted(unknown)}, missing {missing}")
         if not NAME_RE.fullmatch(str(entry["name"])):
             raise ConfigError(f"{where}: bad name {entry['name']!r}")
-        for key in ("parameters", "defines"):
-            if not isinstance(entry.get(key, {}) or {}, dict):
-                raise ConfigError(f"{where}: {key} must be a mapping")
-        if not isinstance(entry.get("plusargs", []) or [], list):
-            raise ConfigError(f"{where}: plusargs must be a list")
         if "known_issue" in entry and not str(entry["known_issue"] or "").strip():
             raise ConfigError(f"{where}: known_issue needs a reason")
-        suite = Suite(
-            name=str(entry["name"]),
-            toplevel=str(entry["toplevel"]),
-            module=str(entry["module"]),
-            table=str(entry["table"]),
-            seed=int(entry["seed"]),
-            parameters=dict(entry.get("parameters") or {}),
-            defines=dict(entry.get("defines") or {}),
-            filelist=str(entry.get("filelist") or DEFAULT_TB_LIST),
-            rtl_filelist=str(entry.get("rtl_filelist") or DEFAULT_RTL_LIST),
-            chk_filelist=str(entry.get("chk_filelist", DEFAULT_CHK_LIST) or ""),
-            plusargs=[str(arg) for arg in entry.get("plusargs") or []],
-            timeout=int(entry.get("timeout") or DEFAULT_TIMEOUT),
-            known_issue=str(entry.get("known_issue") or "").strip(),
-        )
-        if any(s.name == suite.name for s in suites):
+        suite = Suite(entry)
+        if not isinstance(suite.parameters, dict) or not isinstance(suite.defines, dict):
+            raise ConfigError(f"{where}: parameters and defines must be mappings")
+        if any(other.name == suite.name for other in suites):
             raise ConfigError(f"{where}: suite {suite.name} is listed twice")
         suites.append(suite)
     return suites
 
 
-def table_package(table):
-    if table == "full":
-        return REPO / "rtl" / "cfg" / "gmb_table_full_pkg.sv"
-    return REPO / "dv" / "tables" / f"gmb_table_{table}_pkg.sv"
-
-
-def read_filelist(path, tokens, sources, seen_lists, relative_to_list=False):
-    """Flatten a file list into tokens with absolute paths; sources are kept once."""
+def read_filelist(path, tokens, sources, seen=frozenset()):
+    """Flatten a file list into tokens with absolute paths; each source is kept once."""
     path = path.resolve()
-    if path in seen_lists:
-        raise ConfigError(f"{path}: file list includes itself")
-    if not path.is_file():
-        raise ConfigError(f"{path}: no such file list")
-    seen_lists = seen_lists | {path}
-    base = path.parent if relative_to_list else REPO
-
+    if path in seen or not path.is_file():
+        raise ConfigError(f"{rel(path)}: missing or included in itself")
     words = []
     for line in path.read_text().splitlines():
-        line = re.sub(r"(^|\s)(//|#).*$", "", line)
-        words += shlex.split(line)
+        words += shlex.split(re.sub(r"(^|\s)(//|#).*$", "", line))
 
     def absolute(name):
-        return str((base / os.path.expandvars(name)).resolve())
+        return (REPO / os.path.expandvars(name)).resolve()
 
     index = 0
     while index < len(words):
         word = words[index]
-        if word in ("-f", "-F"):
-            nested = Path(absolute(words[index + 1]))
-            read_filelist(nested, tokens, sources, seen_lists, word == "-F")
-            index += 2
-            continue
-        if word in ("-v", "-y", "-I"):
-            tokens += [word, absolute(words[index + 1])]
-            index += 2
-            continue
-        if word.startswith("+incdir+"):
-            folders = [absolute(name) for name in word[len("+incdir+") :].split("+") if name]
-            tokens.append("+incdir+" + "+".join(folders))
+        if word == "-f":
+            read_filelist(absolute(words[index + 1]), tokens, sources, seen | {path})
+            index += 1
+        elif word in ("-v", "-y", "-I"):
+            tokens += [word, str(absolute(words[index + 1]))]
+            index += 1
+        elif word.startswith("+incdir+"):
+            tokens.append("+incdir+" + "+".join(str(absolute(name)) for name in word[8:].split("+") if name))
         elif word.startswith(("+", "-")):
             tokens.append(word)
         else:
             source = absolute(word)
-            if not Path(source).is_file():
-                raise ConfigError(f"{path}: {word}: no such source")
+            if not source.is_file():
+                raise ConfigError(f"{rel(path)}: {word}: no such source")
             if source not in sources:
                 sources.add(source)
-                tokens.append(source)
+                tokens.append(str(source))
         index += 1
 
 
-def define_args(name, value):
+def define(name, value):
     return f"+define+{name}" if value is None else f"+define+{name}={value}"
 
 
+@functools.lru_cache(maxsize=None)
 def cocotb_config(*args):
-    result = subprocess.run(
-        [sys.executable, "-m", "cocotb_tools.config", *args],
-        capture_output=True,
-        text=True,
-        check=True,
-    )
-    return result.stdout.strip()
+    command = [sys.executable, "-m", "cocotb_tools.config", *args]
+    return subprocess.run(command, capture_output=True, text=True, check=True).stdout.strip()
 
 
 def run_command(command, cwd, env, log_path, timeout):
-    """Run with a wall-clock limit; the whole process group goes at the limit."""
+    """Exit code, or None when the wall-clock limit killed the whole process group."""
     with open(log_path, "w") as log:
         log.write("$ " + shlex.join(command) + "\n")
         log.flush()
-        process = subprocess.Popen(
-            command,
-            cwd=cwd,
-            env=env,
-            stdout=log,
-            stderr=subprocess.STDOUT,
-            stdin=subprocess.DEVNULL,
-            start_new_session=True,
-        )
+        process = subprocess.Popen(command, cwd=cwd, env=env, stdout=log, stderr=subprocess.STDOUT,
+                                   stdin=subprocess.DEVNULL, start_new_session=True)
         try:
-            return process.wait(timeout=timeout), False
+            return process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
             for sig in (signal.SIGTERM, signal.SIGKILL):
                 try:
                     os.killpg(process.pid, sig)
-                except ProcessLookupError:
-                    break
-                try:
                     process.wait(timeout=10)
+                    break
+                except ProcessLookupError:
                     break
                 except subprocess.TimeoutExpired:
                     continue
             log.write(f"\nrun_tests: killed after {timeout} s\n")
-            return None, True
+            return None
 
 
 def parse_junit(path):
-    """Outcomes of a JUnit XML file as (name, status, detail); raises on a bad file."""
-    root = ET.parse(path).getroot()
+    """(name, status, detail) of each test case; raises on a missing or bad file."""
     results = []
-    for case in root.iter("testcase"):
-        name = case.get("name") or "?"
-        classname = case.get("classname") or ""
-        full = f"{classname}.{name}" if classname else name
+    for case in ET.parse(path).getroot().iter("testcase"):
+        name = ".".join(filter(None, (case.get("classname"), case.get("name") or "?")))
         failure = case.find("failure")
         if failure is None:
             failure = case.find("error")
         if failure is not None:
-            message = (failure.get("message") or failure.get("type") or "failed").splitlines()
-            results.append((full, "fail", message[0] if message else "failed"))
-        elif case.find("skipped") is not None:
-            results.append((full, "skip", ""))
+            message = (failure.get("message") or failure.get("type") or "failed").splitlines() or ["failed"]
+            results.append((name, "fail", message[0]))
         else:
-            results.append((full, "pass", ""))
+            results.append((name, "skip" if case.find("skipped") is not None else "pass", ""))
     return results
 
 
-def simulator_errors(log_path, simulator):
-    """Simulator error lines, each with the cocotb test that was running then."""
-    pattern = SIM_ERROR_RE[simulator]
-    errors = []
+def scan_log(log_path, simulator):
+    """Simulator error lines with the cocotb test running then, and the reason of each skip."""
+    errors, skips = [], {}
     current = None
     with open(log_path, errors="replace") as log:
         for line in log:
-            match = RUNNING_RE.search(line)
-            if match:
+            if match := RUNNING_RE.search(line):
                 current = match.group(1)
-                continue
-            if pattern.match(line):
+            elif match := SKIPPING_RE.search(line):
+                skips[match.group(1)] = match.group(2).strip()
+            elif SIM_ERROR_RE[simulator].match(line):
                 errors.append((current, line.strip()))
-    return errors
+    return errors, skips
 
 
 class Runner:
@@ -287,32 +213,37 @@ class Runner:
     # suites
 
     def suite_dir(self, suite):
-        if self.simulator == "poppy":
-            return self.build / "sim" / suite.name
-        return self.build / f"sim-{self.simulator}" / suite.name
+        folder = "sim" if self.simulator == "poppy" else f"sim-{self.simulator}"
+        if self.args.coverage:
+            folder += "-coverage"
+        return self.build / folder / suite.name
 
     def compile_tokens(self, suite):
         tokens, sources = [], set()
-        read_filelist(REPO / suite.rtl_filelist, tokens, sources, frozenset())
+        read_filelist(REPO / suite.rtl_filelist, tokens, sources)
         if suite.chk_filelist:
-            read_filelist(REPO / suite.chk_filelist, tokens, sources, frozenset())
-        package = table_package(suite.table)
+            read_filelist(REPO / suite.chk_filelist, tokens, sources)
+        package = REPO / "dv" / "tables" / f"gmb_table_{suite.table}_pkg.sv"
+        if suite.table == "full":
+            package = REPO / "rtl" / "cfg" / "gmb_table_full_pkg.sv"
         if not package.is_file():
-            raise ConfigError(f"table {suite.table}: {package.relative_to(REPO)} is missing")
-        if str(package.resolve()) not in sources:
-            sources.add(str(package.resolve()))
+            raise ConfigError(f"table {suite.table}: {rel(package)} is missing")
+        if package.resolve() not in sources:
+            sources.add(package.resolve())
             tokens.append(str(package.resolve()))
-        read_filelist(REPO / suite.filelist, tokens, sources, frozenset())
-        tokens.append(define_args("GMB_TABLE_PKG", f"gmb_table_{suite.table}_pkg"))
-        for name, value in suite.defines.items():
-            tokens.append(define_args(name, value))
+        read_filelist(REPO / suite.filelist, tokens, sources)
+        tokens.append(define("GMB_TABLE_PKG", f"gmb_table_{suite.table}_pkg"))
+        tokens += [define(name, value) for name, value in suite.defines.items()]
         return tokens
+
+    def seed(self, suite):
+        return self.args.seed if self.args.seed is not None else suite.seed
 
     def environment(self, suite, results):
         env = dict(os.environ)
-        python_path = [str(REPO), str(REPO / "dv" / "tests")]
-        if env.get("PYTHONPATH"):
-            python_path.append(env["PYTHONPATH"])
+        # make hands COVERAGE=1 on, which cocotb would take as a request for Python coverage
+        for name in ("COCOTB_TESTCASE", "COCOTB_TEST_FILTER", "COVERAGE"):
+            env.pop(name, None)
         env.update(
             COCOTB_TEST_MODULES=suite.module,
             COCOTB_TOPLEVEL=suite.toplevel,
@@ -321,88 +252,86 @@ class Runner:
             COCOTB_ANSI_OUTPUT="0",
             PYGPI_PYTHON_BIN=cocotb_config("--python-bin"),
             GPI_USERS=cocotb_config("--libpython") + ";" + cocotb_config("--pygpi-entry-point"),
-            PYTHONPATH=os.pathsep.join(python_path),
+            PYTHONPATH=os.pathsep.join(filter(None, (str(REPO), str(REPO / "dv" / "tests"),
+                                                     env.get("PYTHONPATH")))),
             PYTHONDONTWRITEBYTECODE="1",
+            PYTHONUNBUFFERED="1",
             GMB_TABLE=suite.table,
         )
-        env.pop("COCOTB_TESTCASE", None)
-        env.pop("COCOTB_TEST_FILTER", None)
         if self.args.testcase:
-            name = re.escape(self.args.testcase)
-            env["COCOTB_TEST_FILTER"] = rf"^{re.escape(suite.module)}\.{name}(/.*)?$"
+            env["COCOTB_TEST_FILTER"] = rf"^{re.escape(suite.module)}\.{re.escape(self.args.testcase)}(/.*)?$"
         return env
-
-    def seed(self, suite):
-        return self.args.seed if self.args.seed is not None else suite.seed
 
     def poppy_commands(self, suite, folder):
         command = ["poppy", "sim", "-f", str(folder / "files.f"), "--top", suite.toplevel]
-        command += ["--seed", str(self.seed(suite)), "--timescale", "1ns/1ps"]
-        command += ["--threads", str(self.threads)]
+        command += ["--seed", str(self.seed(suite)), "--timescale", "1ns/1ps", "--threads", str(self.threads)]
         command += ["-vpi", cocotb_config("--lib-name-path", "vpi", "icarus")]
         for name, value in suite.parameters.items():
             command += ["-G", f"{name}={value}"]
-        command += suite.plusargs
-        return [], command
+        return [], command + suite.plusargs
 
     def verilator_commands(self, suite, folder):
         lib_dir = cocotb_config("--lib-dir")
         main = Path(cocotb_config("--share")) / "lib" / "verilator" / "verilator.cpp"
         objects = folder / "obj"
-        build = ["verilator", "--cc", "--exe", "--build", "-j", str(self.threads)]
-        build += ["-Mdir", str(objects), "--top-module", suite.toplevel]
+        build = ["verilator", "--cc", "--exe", "--build", "-j", str(self.threads), "-Mdir", str(objects)]
+        build += ["--top-module", suite.toplevel, "--prefix", "Vtop", "-o", "Vtop"]
         build += ["--timing", "--assert", "--timescale", "1ns/1ps"]
         build += ["--x-assign", "unique", "--x-initial", "unique"]
         # the SRAM model's loops over its 16 fault slots unroll into a 100 MB source at the default
         build += ["--unroll-count", "8"]
-        build += ["--vpi", "--public-flat-rw", "--prefix", "Vtop", "-o", "Vtop"]
+        # --public-flat-rw made every signal writable, which put the whole design into the
+        # evaluation after each input change and ran about seven times slower
+        build += ["--vpi", "--public-depth", "1", "--public-params"]
+        # run-once code stays unoptimised: at -O1 one such file of the coverage build was
+        # still compiling after 14 minutes
+        build += ["-MAKEFLAGS", f"OPT_FAST={CXX_OPT}"]
         build += ["-LDFLAGS", f"-Wl,-rpath,{lib_dir} -L{lib_dir} -lcocotbvpi_verilator"]
+        if self.args.coverage:
+            build += ["--coverage-line"]
         # lint has its own target; here warnings must not stop the build
-        build += ["-Wno-fatal", "-Wno-lint", "-Wno-style"]
-        build += ["-f", str(folder / "files.f"), str(main)]
-        for name, value in suite.parameters.items():
-            build.append(f"-G{name}={value}")
-        run = [str(objects / "Vtop"), f"+verilator+seed+{self.seed(suite)}"]
-        # go on after a failed assertion, as the simulator does, so that later tests still run
-        run += ["+verilator+rand+reset+2", "+verilator+error+limit+1000000"] + suite.plusargs
+        build += ["-Wno-fatal", "-Wno-lint", "-Wno-style", "-f", str(folder / "files.f"), str(main)]
+        build += [f"-G{name}={value}" for name, value in suite.parameters.items()]
+        # every variable starts at ones: a derived active-low reset that started at 0 would never
+        # fall, and the flops behind it would keep their start values
+        run = [str(objects / "Vtop"), f"+verilator+seed+{self.seed(suite)}", "+verilator+rand+reset+1"]
+        # go on after a failed assertion, as the four-state simulator does, so that later tests run
+        run += ["+verilator+error+limit+1000000"] + suite.plusargs
         return build, run
 
     def run_suite(self, suite):
         folder = self.suite_dir(suite)
         results = folder / "results.xml"
-        flag = suite.known_issue
-        group = suite.name
+        group, flag = suite.name, suite.known_issue
 
         def failed(detail):
             return [Outcome(group, "(suite)", "fail", detail, flag)]
 
         try:
             folder.mkdir(parents=True, exist_ok=True)
-            for stale in ("results.xml", "sim.log", "compile.log", "files.f"):
+            for stale in ("results.xml", "sim.log", "compile.log", "coverage.dat"):
                 (folder / stale).unlink(missing_ok=True)
             (folder / "files.f").write_text("\n".join(self.compile_tokens(suite)) + "\n")
             env = self.environment(suite, results)
-            if self.simulator == "poppy":
-                build, run = self.poppy_commands(suite, folder)
-            else:
-                build, run = self.verilator_commands(suite, folder)
+            commands = self.poppy_commands if self.simulator == "poppy" else self.verilator_commands
+            build, run = commands(suite, folder)
         except (ConfigError, subprocess.CalledProcessError, OSError) as error:
             return failed(f"set-up: {error}")
 
+        begin = built = time.monotonic()
         if build:
-            code, timed_out = run_command(
-                build, folder, env, folder / "compile.log", COMPILE_TIMEOUT
-            )
-            if timed_out:
+            code = run_command(build, folder, env, folder / "compile.log", COMPILE_TIMEOUT)
+            if code is None:
                 return failed(f"compile timed out after {COMPILE_TIMEOUT} s")
             if code != 0:
                 return failed(f"compile exit code {code}, see {rel(folder / 'compile.log')}")
+            built = time.monotonic()
 
         log = folder / "sim.log"
-        code, timed_out = run_command(run, folder, env, log, suite.timeout)
-        if timed_out:
+        code = run_command(run, folder, env, log, suite.timeout)
+        self.times[suite.name] = (built - begin if build else None, time.monotonic() - built)
+        if code is None:
             return failed(f"timed out after {suite.timeout} s, see {rel(log)}")
-
         try:
             cases = parse_junit(results)
         except (OSError, ET.ParseError) as error:
@@ -411,15 +340,19 @@ class Runner:
         if not cases:
             return failed(f"results file lists no test, see {rel(log)}")
 
-        outcomes = {name: Outcome(group, name, status, detail, flag) for name, status, detail in cases}
+        # the simulator exits 0 after a failed test, and cocotb passes a test during which the
+        # simulator reported an error, so both the results file and the log are read
+        errors, skips = scan_log(log, self.simulator)
+        outcomes = {}
+        for name, status, detail in cases:
+            outcomes[name] = Outcome(group, name, status, detail or skips.get(name, ""), flag)
         stray = []
-        for test, line in simulator_errors(log, self.simulator):
-            if test in outcomes:
-                if outcomes[test].status != "fail":
-                    outcomes[test].status = "fail"
-                    outcomes[test].detail = f"simulator: {line}"
-            else:
+        for test, line in errors:
+            if test not in outcomes:
                 stray.append(line)
+            elif outcomes[test].status != "fail":
+                outcomes[test].status = "fail"
+                outcomes[test].detail = f"simulator: {line}"
         extra = []
         if stray:
             extra.append(Outcome(group, "(simulator)", "fail", stray[0], flag))
@@ -427,32 +360,38 @@ class Runner:
             extra.append(Outcome(group, "(simulator)", "fail", f"exit code {code}", flag))
         return list(outcomes.values()) + extra
 
+    def merge_coverage(self, suites):
+        data = [self.suite_dir(s) / "coverage.dat" for s in suites]
+        data = [str(path) for path in data if path.exists()]
+        if not data:
+            return [Outcome("coverage", "(merge)", "fail", "no suite wrote coverage.dat")]
+        out = self.build / "coverage"
+        out.mkdir(parents=True, exist_ok=True)
+        command = ["verilator_coverage", "--write", str(out / "coverage.dat")]
+        command += ["--write-info", str(out / "coverage.info"), *data]
+        code = run_command(command, REPO, None, out / "merge.log", MODEL_TIMEOUT)
+        if code != 0:
+            return [Outcome("coverage", "(merge)", "fail", f"exit code {code}, see {rel(out / 'merge.log')}")]
+        print(f"coverage of {len(data)} suites in {rel(out / 'coverage.info')}")
+        return []
+
     # pytest of the reference model
 
     def run_model_tests(self):
-        folder = REPO / "dv" / "model"
-        tests = [p for p in folder.rglob("*.py") if re.fullmatch(r"test_.*\.py|.*_test\.py", p.name)]
-        if not tests:
-            print("model: dv/model has no pytest tests, none run")
-            return []
         out = self.build / "test" / "model"
         out.mkdir(parents=True, exist_ok=True)
         results = out / "results.xml"
         results.unlink(missing_ok=True)
         command = [sys.executable, "-m", "pytest", "dv/model", "-q", "-p", "no:cacheprovider"]
-        command += [f"--junitxml={results}"]
         env = dict(os.environ, PYTHONDONTWRITEBYTECODE="1")
-        code, timed_out = run_command(command, REPO, env, out / "pytest.log", MODEL_TIMEOUT)
-        if timed_out:
+        code = run_command(command + [f"--junitxml={results}"], REPO, env, out / "pytest.log", MODEL_TIMEOUT)
+        if code is None:
             return [Outcome("model", "(pytest)", "fail", f"timed out after {MODEL_TIMEOUT} s")]
         try:
-            cases = parse_junit(results)
+            outcomes = [Outcome("model", *case) for case in parse_junit(results)]
         except (OSError, ET.ParseError):
             return [Outcome("model", "(pytest)", "fail", f"no results, pytest exit code {code}")]
-        outcomes = [Outcome("model", name, status, detail) for name, status, detail in cases]
-        if not outcomes:
-            outcomes.append(Outcome("model", "(pytest)", "fail", f"no test collected, exit code {code}"))
-        elif code not in (0, 1):
+        if not outcomes or code not in (0, 1):
             outcomes.append(Outcome("model", "(pytest)", "fail", f"pytest exit code {code}"))
         return outcomes
 
@@ -465,14 +404,12 @@ class Runner:
         env = dict(os.environ, PYTHONDONTWRITEBYTECODE="1", REPO=str(REPO))
         timeout = int(unit.get("timeout", UNIT_TIMEOUT))
         log = out / "unit.log"
-        code, timed_out = run_command(["bash", "-c", unit["command"]], REPO, env, log, timeout)
-        if timed_out:
+        code = run_command(["bash", "-c", unit["command"]], REPO, env, log, timeout)
+        if code is None:
             return [Outcome(name, "(unit bench)", "fail", f"timed out after {timeout} s")]
-        text = log.read_text(errors="replace") if log.exists() else ""
         passed = failed = None
-        for line in text.splitlines():
-            match = SUMMARY_RE.search(line)
-            if match:
+        for line in log.read_text(errors="replace").splitlines():
+            if match := SUMMARY_RE.search(line):
                 passed = int(match.group(1))
                 extra = FAILED_RE.search(line)
                 failed = int(extra.group(1)) if extra else 0
@@ -481,10 +418,8 @@ class Runner:
         outcomes = [Outcome(name, f"case {index + 1}", "pass") for index in range(passed)]
         outcomes += [Outcome(name, f"failed case {index + 1}", "fail", f"see {rel(log)}")
                      for index in range(failed)]
-        if code != 0 and failed == 0:
+        if not outcomes or (code != 0 and failed == 0):
             outcomes.append(Outcome(name, "(unit bench)", "fail", f"exit code {code}"))
-        if not outcomes:
-            outcomes.append(Outcome(name, "(unit bench)", "fail", "no case ran"))
         return outcomes
 
     # all of it
@@ -496,82 +431,88 @@ class Runner:
         tasks += [("suite", suite) for suite in sorted(suites, key=lambda s: -s.timeout)]
         workers = max(1, min(self.jobs, len(tasks)))
         self.threads = max(1, self.jobs // workers)
+        self.times = {}
         started = time.monotonic()
-        outcomes = []
 
         def task(item):
-            kind, suite = item
+            kind, what = item
             begin = time.monotonic()
             if kind == "model":
                 result = self.run_model_tests()
             elif kind == "unit":
-                result = self.run_unit(suite)
-                suite = None
+                result = self.run_unit(what)
             else:
-                result = self.run_suite(suite)
-            report(result, time.monotonic() - begin, suite)
+                result = self.run_suite(what)
+            report(result, time.monotonic() - begin, what if kind == "suite" else None, self.times)
             return result
 
+        outcomes = []
         with ThreadPoolExecutor(max_workers=workers) as pool:
             for result in pool.map(task, tasks):
                 outcomes += result
+        if self.args.coverage and suites:
+            outcomes += self.merge_coverage(suites)
         return outcomes, time.monotonic() - started
 
 
 def rel(path):
     try:
-        return str(Path(path).relative_to(REPO))
+        return str(Path(path).resolve().relative_to(REPO))
     except ValueError:
         return str(path)
 
 
-def report(outcomes, seconds, suite):
+def report(outcomes, seconds, suite, times):
     if not outcomes:
         return
-    lines = []
+    head = f"{outcomes[0].group}: {len(outcomes)} results in {seconds:.0f} s"
+    if suite is not None and suite.name in times:
+        build, run = times[suite.name]
+        head += f" (build {build:.0f} s, run {run:.0f} s)" if build is not None else f" (run {run:.0f} s)"
+    if suite is not None and suite.known_issue:
+        head += f" (known issue: {suite.known_issue})"
+    lines = [head]
     for outcome in outcomes:
         label = {"pass": "PASS", "fail": "FAIL", "skip": "SKIP"}[outcome.status]
         if outcome.known_issue and outcome.status == "fail":
             label = "FAIL (known issue)"
         text = f"{label:18} {outcome.group}: {outcome.test}"
         if outcome.detail:
-            detail = outcome.detail if len(outcome.detail) <= 160 else outcome.detail[:157] + "..."
-            text += f": {detail}"
+            text += ": " + (outcome.detail if len(outcome.detail) <= 160 else outcome.detail[:157] + "...")
         lines.append(text)
-    head = f"{outcomes[0].group}: {len(outcomes)} results in {seconds:.0f} s"
-    if suite is not None and suite.known_issue:
-        head += f" (known issue: {suite.known_issue})"
-    print("\n".join([head] + lines), flush=True)
+    print("\n".join(lines), flush=True)
 
 
-def summarise(outcomes, seconds):
+def summarise(outcomes):
     passed = sum(o.status == "pass" for o in outcomes)
     skipped = sum(o.status == "skip" for o in outcomes)
     failed = sum(o.status == "fail" and not o.known_issue for o in outcomes)
     known = sum(o.status == "fail" and bool(o.known_issue) for o in outcomes)
-    flagged = {o.group for o in outcomes if o.known_issue}
-    for group in sorted(flagged):
+    for group in sorted({o.group for o in outcomes if o.known_issue}):
         if not any(o.group == group and o.status == "fail" for o in outcomes):
             print(f"note: suite {group} is flagged as a known issue but passes")
-    print(f"run time {seconds:.0f} s")
-    lines = [f"known issues: {known} failed"]
-    final = f"{passed} passed, {failed} failed"
-    if skipped:
-        final += f", {skipped} skipped"
-    lines.append(final)
-    return lines, passed + failed + known + skipped, failed
+    final = f"{passed} passed, {failed} failed" + (f", {skipped} skipped" if skipped else "")
+    return [f"known issues: {known} failed", final], passed + failed + known + skipped, failed
+
+
+def finish(lines, summary):
+    print("\n".join(lines))
+    if summary:
+        summary.parent.mkdir(parents=True, exist_ok=True)
+        summary.write_text("\n".join(lines) + "\n")
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--suites", type=Path, default=REPO / "dv" / "tests" / "suites.yaml")
     parser.add_argument("--suite", action="append", help="run only this suite (repeatable)")
     parser.add_argument("--testcase", help="run only this test of the suite")
     parser.add_argument("--sim", choices=SIMULATORS, help="simulator (default: poppy)")
     parser.add_argument("--seed", type=int, help="seed for every suite in place of its own")
+    parser.add_argument("--jobs", type=int, help="parallel runs (default: nproc)")
     parser.add_argument("--build-dir", type=Path, default=Path("build"),
                         help="folder for builds and logs, relative to the repository (default: build)")
-    parser.add_argument("--jobs", type=int, help="parallel runs (default: nproc)")
+    parser.add_argument("--coverage", action="store_true",
+                        help="Verilator only: line and branch coverage into <build-dir>/coverage")
     parser.add_argument("--model", action="store_true", help="also run pytest on dv/model")
     parser.add_argument("--units", action="store_true", help="also run the unit benches of dv/unit")
     parser.add_argument("--summary", type=Path, help="write the closing lines here too")
@@ -579,42 +520,34 @@ def main():
 
     if args.testcase and len(args.suite or []) != 1:
         parser.error("--testcase needs exactly one --suite")
+    if args.coverage and args.sim != "verilator":
+        parser.error("--coverage needs --sim verilator")
     tool = args.sim or "poppy"
     if shutil.which(tool) is None:
         print(f"run_tests: {tool} is not on PATH")
-        print("0 passed, 1 failed")
+        finish(["known issues: 0 failed", "0 passed, 1 failed"], args.summary)
         return 1
-
     try:
-        suites = load_suites(args.suites)
+        suites = load_suites()
+        unknown = sorted(set(args.suite or []) - {s.name for s in suites})
+        if unknown:
+            raise ConfigError(f"no suite named {', '.join(unknown)} in {rel(SUITE_LIST)}")
         if args.suite:
-            names = {s.name for s in suites}
-            unknown = [name for name in args.suite if name not in names]
-            if unknown:
-                raise ConfigError(f"no suite named {', '.join(unknown)} in {rel(args.suites)}")
             suites = [s for s in suites if s.name in args.suite]
     except ConfigError as error:
         print(f"run_tests: {error}")
-        lines = ["known issues: 0 failed", "0 passed, 1 failed"]
-        print("\n".join(lines))
-        if args.summary:
-            args.summary.parent.mkdir(parents=True, exist_ok=True)
-            args.summary.write_text("\n".join(lines) + "\n")
+        finish(["known issues: 0 failed", "0 passed, 1 failed"], args.summary)
         return 1
 
-    if not suites:
-        print(f"run_tests: {rel(args.suites)} lists no suite")
     units = []
     if args.units:
-        units = yaml.safe_load(UNIT_LIST.read_text()).get("units") or []
+        units = (yaml.safe_load(UNIT_LIST.read_text()) or {}).get("units") or []
     outcomes, seconds = Runner(args).run(suites, args.model, units)
-    lines, ran, failed = summarise(outcomes, seconds)
+    lines, ran, failed = summarise(outcomes)
+    print(f"run time {seconds:.0f} s")
     if ran == 0:
         print("run_tests: no test ran, which fails the run")
-    print("\n".join(lines))
-    if args.summary:
-        args.summary.parent.mkdir(parents=True, exist_ok=True)
-        args.summary.write_text("\n".join(lines) + "\n")
+    finish(lines, args.summary)
     return 1 if failed or ran == 0 else 0
 
 
