@@ -9,11 +9,12 @@ PYTHON ?= python3
 JOBS ?= $(shell nproc)
 BUILD_DIR := build
 
-# make sim SUITE=name [TESTCASE=test] [SIM=verilator] [SEED=n] [BUILD_DIR=folder]
+# make sim SUITE=name [TESTCASE=test] [SIM=verilator] [SEED=n] [BUILD_DIR=folder] [COVERAGE=1]
 SUITE ?=
 TESTCASE ?=
 SIM ?=
 SEED ?=
+COVERAGE ?=
 
 MODEL_TIMEOUT := 300
 MODELS := $(wildcard dv/protocol/*.m)
@@ -65,7 +66,8 @@ test:
 sim:
 	@test -n "$(SUITE)" || { echo "make sim needs SUITE=<name>"; exit 2; }
 	$(SIM_RUN) --suite $(SUITE) --jobs $(JOBS) --build-dir $(BUILD_DIR) \
-	  $(if $(TESTCASE),--testcase $(TESTCASE)) $(if $(SIM),--sim $(SIM)) $(if $(SEED),--seed $(SEED))
+	  $(if $(TESTCASE),--testcase $(TESTCASE)) $(if $(SIM),--sim $(SIM)) $(if $(SEED),--seed $(SEED)) \
+	  $(if $(COVERAGE),--coverage)
 
 # protocol models; the checker needs cmpxchg16b, so -mcx16 and never -march=native
 
