@@ -13,6 +13,8 @@ module gmb_bira_chk
     input logic push,
     input logic pop,
     input logic head_valid,
+    input logic alloc,
+    input logic unrep,
     input logic [7:0] queue_count,
     input logic [SPARE_MAX-1:0] row_free,
     input logic [SPARE_MAX-1:0] col_free,
@@ -35,6 +37,11 @@ module gmb_bira_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       push && !(pop && head_valid) |-> queue_count < 8'(QUEUE_DEPTH))
   else $error("analyzer queue overflow");
+
+  // the queue bound rests on this: only an allocation keeps the head for another cycle
+  assert property (@(posedge clk) disable iff (!rst_n)
+      head_valid && !pop && !unrep && !clear |-> alloc)
+  else $error("analyzer keeps a fail without an allocation");
 
   assert property (@(posedge clk) disable iff (!rst_n) push |-> wrap_bira_run_en)
   else $error("analyzer takes a fail outside a run cycle");

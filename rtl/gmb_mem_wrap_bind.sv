@@ -78,6 +78,8 @@ bind gmb_bira gmb_bira_chk #(
     .push(push),
     .pop(loop_pop),
     .head_valid(head_valid),
+    .alloc(loop_alloc),
+    .unrep(loop_unrep),
     .queue_count(8'(queue_count)),
     .row_free(row_free),
     .col_free(col_free),
