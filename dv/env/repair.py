@@ -282,13 +282,17 @@ class RepairBench:
         bench = self.bench
         start = dict(self.outputs if start is None else start)
         faults = faults or {}
-        setups = {index: model.MacroSetup(faults=model_faults(faults.get(index, ()))) for index in faults}
+        contents = bench.start_contents(settings)
+        setups = {
+            index: model.MacroSetup(faults=model_faults(faults.get(index, ())), initial=contents[index])
+            for index in contents
+        }
         result = model.run(self.mtable, settings, link_stages=bench.link_stages, setups=setups)
 
         redo = [index for index in sorted(result.plans) if index in start]
         for index in redo:
             memory = model.repair.spare_memory(
-                self.mtable[index], start[index], model_faults(faults.get(index, ())),
+                self.mtable[index], start[index], model_faults(faults.get(index, ())), initial=contents[index],
                 spare_stuck=self.spare_stuck.get(index, ()),
             )
             result.fails[index] = result.plans[index].run(memory, result.lanes[index].start)
