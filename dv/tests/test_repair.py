@@ -559,3 +559,47 @@ async def refusals(dut):
     await bench.wait_done(max_cycles=2000)
     await bench.fuse.clear()
     bench.finish()
+
+
+@cocotb.test()
+async def results_cleared(dut):
+    """An analyzer result stays until a START that selects its macro, an ABORT or rst_n; a
+    SOFT_REPAIR with no result done leaves every repair output as it is."""
+    bench, repair = await bring_up(dut)
+    table = repair.mtable
+    faults = {F0: [stuck(table[F0], 10, b, 1) for b in (3, 4)], F2: [stuck(table[F2], r, 7, 0) for r in (1, 2, 3)]}
+    result, verdicts, start, _ = await repair.run(RunSettings(algo=1, select=frozenset(faults)), faults)
+    await repair.check_analyzer(result, verdicts, start)
+    kept = await repair.repair_status(F2, full=True)
+
+    # a long run of f5 alone
+    await bench.prepare(RunSettings(algo=0, bg=4, select=frozenset({F5})))
+    await bench.start_run()
+    seen = await repair.repair_status(F2, full=True)
+    bench.scoreboard.check_equal("result of f2 during a run that does not select it", seen.word, kept.word)
+    bench.scoreboard.check_equal("allocation of f2 during that run", seen.alloc(table[F2]), kept.alloc(table[F2]))
+    seen = await repair.repair_status(F5)
+    bench.scoreboard.check_equal("REPAIR_STATUS.DONE of f5 in its run", seen.done, 0)
+    await bench.reg.write(Reg.RUN_CTRL, 2)
+    await bench.wait_done(max_cycles=2000)
+    seen = await repair.repair_status(F5)
+    bench.scoreboard.check_equal("REPAIR_STATUS.DONE of f5 after ABORT", seen.done, 0)
+    bench.scoreboard.check_equal("UNREPAIRABLE0 bit of f5 after ABORT", (await repair.unrepairable())[0] >> F5 & 1, 0)
+    seen = await repair.repair_status(F2)
+    bench.log.info("f2 after an ABORT of a run that did not select it: %s", seen)
+
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    await bench.clk_cycles(4)
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    bench.forget_settings()
+    for macro in (F0, F2):
+        seen = await repair.repair_status(macro)
+        bench.scoreboard.check_equal(f"REPAIR_STATUS.DONE of macro {macro} after rst_n", seen.done, 0)
+        bench.scoreboard.check_equal(f"REPAIR_STATUS.REPAIRABLE of macro {macro} after rst_n", seen.repairable, 0)
+    bench.scoreboard.check_equal("UNREPAIRABLE0 after rst_n", (await repair.unrepairable())[0], 0)
+    repair.results = {}
+    await repair.fuse_command(FUSE_SOFT_REPAIR)
+    repair.check_pins("SOFT_REPAIR with no result done")
+    bench.finish()
