@@ -548,6 +548,7 @@ async def start_right_after_abort(dut):
         bench.scoreboard.check_equal(f"ERR after the refused STARTs (ABORT at {delay})",
                                      await bench.read(address("ERR")), ERR_RUN_ACTIVE)
         await bench.write(address("ERR"), 0xFF)
+        await bench.clk_cycles(16)
         if accepted is not None:
             bench.log.info("ABORT %d clk after START: %d STARTs refused, the next accepted %d clk after the burst "
                            "began", delay, (accepted - 1) // 2, results_cycles[accepted + 1] - abort_at)

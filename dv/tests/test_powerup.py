@@ -436,6 +436,8 @@ async def abort_releases_held_macros(dut):
     await bench.prepare(settings)
     await bench.write(REG["RUN_CTRL"], 1)
     result = bench.predict(settings)
+    # ctrl_done falls a few cycles after an APB START
+    await bench.clk_cycles(16)
     await bench.wait_done(max_cycles=50_000)
     seen = await bench.read_results([OTHER_SHORT], method="apb")
     bench.scoreboard.compare_result(result, seen)
