@@ -21,9 +21,8 @@ OTHER_SHORT = 7
 FUNC_MASK = 0x5
 # clk cycles to wait for the power-up run of controllers 6 and 7, some ten times its length
 SHORT_RUN_LIMIT = 20_000
-# clk cycles by which the release of one held macro may trail that of another, beyond the
-# difference of their weight returns
-RELEASE_SLACK = 256
+# clk cycles by which releases may differ in their fixed delay from the weight return
+RELEASE_SLACK = 4
 
 
 class StallWatch:
@@ -117,9 +116,11 @@ async def check_results(bench, prediction, what):
     return seen
 
 
-def check_releases(bench, watch, prediction, what):
-    """Every held macro is released once, in the order of its weight return and at the same
-    offset from it."""
+def check_releases(bench, watch, prediction, what, stretch=None):
+    """Every held macro is released once, when its weight returns. Run cycles can only fall
+    behind clk cycles (the run clock stops but never skips), so the clk offset of a release
+    from its weight return in run cycles grows with the return, and by no more than the clk
+    cycles that the whole run lost, stretch, when it is known."""
     offsets = {}
     for macro, lane in prediction.run.lanes.items():
         falls = watch.falls[macro]
@@ -129,14 +130,18 @@ def check_releases(bench, watch, prediction, what):
         offsets[macro] = falls[0] - lane.weight_return
     if not offsets:
         return None
-    base = min(offsets.values())
-    for macro in sorted(offsets, key=lambda m: prediction.run.lanes[m].start):
+    order = sorted(offsets, key=lambda m: prediction.run.lanes[m].weight_return)
+    for macro in order:
         lane = prediction.run.lanes[macro]
-        bench.log.info("%s: macro %d starts %d, returns %d, released %d", what, macro, lane.start,
+        bench.log.info("%s: macro %d starts %d, returns %d, released at clk %d", what, macro, lane.start,
                        lane.weight_return, lane.weight_return + offsets[macro])
-    late = {m: o - base for m, o in offsets.items() if o - base > RELEASE_SLACK}
-    bench.scoreboard.check_equal(f"{what}: releases later than the weight return", late, {})
-    return base
+    backwards = [(a, b) for a, b in zip(order, order[1:]) if offsets[b] < offsets[a] - RELEASE_SLACK]
+    bench.scoreboard.check_equal(f"{what}: releases earlier than the weight return order allows", backwards, [])
+    spread = max(offsets.values()) - min(offsets.values())
+    if stretch is not None and spread > stretch + 2 * RELEASE_SLACK:
+        bench.scoreboard.error(f"{what}: releases spread over {spread} clk beyond their returns, the run lost "
+                               f"{stretch} clk")
+    return min(offsets.values()), spread
 
 
 async def busy_while_running(bench, expected, what, limit=2000):
@@ -159,7 +164,17 @@ async def powerup_run_after_power_on(dut):
     prediction = predict(bench, range(8))
     watch = StallWatch(bench)
     await bench.start(release=ALL_CTRL, wait_powerup=False)
-    await bench.wait_powerup(prediction.ctrls, max_cycles=300_000, step=1024)
+    stopped = 0
+    polls = 0
+    for _ in range(300):
+        safety = await bench.safety_status()
+        if not safety.powerup_active and safety.powerup_done == prediction.done_bits():
+            break
+        stopped += (await bench.read(REG["RUN_STATUS"])) >> 1 & 1
+        polls += 1
+        await bench.clk_cycles(1024)
+    else:
+        bench.scoreboard.error(f"power-up run not done: {safety}")
 
     rises = {}
     previous = 0
@@ -184,8 +199,12 @@ async def powerup_run_after_power_on(dut):
     if measured > limit:
         bench.scoreboard.error(f"power-up run took {measured} clk, more than {limit:.0f}")
     await check_results(bench, prediction, "power-up run")
-    offset = check_releases(bench, watch, prediction, "power-up run")
-    bench.log.info("macros released %s clk after their weight return in run cycles", offset)
+    stretch = measured - prediction.run_cycles
+    bench.log.info("RUN_STATUS.STOPPED seen in %d of %d polls; the run took %d clk more than its run cycles",
+                   stopped, polls, stretch)
+    released = check_releases(bench, watch, prediction, "power-up run", stretch)
+    bench.log.info("held macros released from %s clk after their weight return, spread over %s clk",
+                   *(released or (None, None)))
     watch.stop()
     bench.finish()
 
