@@ -97,3 +97,43 @@ def test_mix_meets_the_bound_and_length_order_misses_it():
     reordered = Table.from_entries(entries)
     assert strict_length(reordered, everything, budget) > BOUND_FACTOR * bound
     assert strict_length(reordered, everything, budget, strict=False) > BOUND_FACTOR * bound
+
+
+def strict_starts_by_cycle(table, lengths, budget, link_stages):
+    """The strict rule run cycle by cycle: only the first pending macro may start."""
+    pending = sorted(lengths, key=lambda i: (table[i].rank, i))
+    returns = {}
+    starts = {}
+    cycle = 0
+    while pending:
+        free = budget - sum(min(table[i].weight, budget) for i, ret in returns.items() if ret > cycle)
+        index = pending[0]
+        if min(table[index].weight, budget) <= free:
+            starts[index] = cycle
+            finish = cycle + 1 + lengths[index] + table[index].read_latency + 6
+            returns[index] = finish + 2 * link_stages + 2
+            pending.pop(0)
+        cycle += 1
+    return starts
+
+
+def test_strict_schedule_matches_cycle_by_cycle_rule():
+    import random
+
+    rng = random.Random(5)
+    for _ in range(30):
+        count = rng.randint(1, 12)
+        ranks = rng.sample(range(count), count)
+        entries = [
+            {"ctrl": rng.randint(0, 7), "depth": rng.choice([64, 96, 128]), "width": 8,
+             "weight": rng.randint(1, 40), "read_latency": rng.randint(1, 2), "rank": ranks[i]}
+            for i in range(count)
+        ]
+        table = Table.from_entries(entries)
+        budget = rng.randint(0, 80)
+        link_stages = rng.randint(0, 3)
+        result = run_powerup(table, set(range(8)), budget, link_stages)
+        lengths = {i: result.run.plans[i].length for i in result.run.lanes}
+        assert {i: lane.start for i, lane in result.run.lanes.items()} == strict_starts_by_cycle(
+            table, lengths, budget, link_stages
+        )
