@@ -63,10 +63,19 @@ Missed targets and weaknesses
        cocotbext-jtag, because that driver reseeds Python's global random generator, owns
        ``tck`` as a gated clock and cannot choose ``GO`` or ``POP`` from bits already
        captured. cocotbext-jtag drives the TAP in the access unit bench.
-   * - Verilator and coverage
-     - The top-level testbench was not run under Verilator. Its build of the top did not
-       finish in 28 minutes, and a two-state simulator cannot hold the unknown memory
-       contents that the fault tests rely on. Line and branch coverage is not collected.
+   * - Full table under Verilator
+     - The ``full`` suite runs on the four-state simulator only. Verilator specializes every
+       wrapper, lane, collar and SRAM model for its macro's parameters, so the 128 macros give
+       257 MB of C++ against 13 MB for the small table. Generating it took 9 minutes and
+       compiling it 39 minutes on three jobs of a loaded machine, past the runner's 30 minute
+       limit for a build. The other suites build in two to five minutes.
+   * - Coverage
+     - Line and branch coverage is collected by ``make sim SIM=verilator COVERAGE=1`` into
+       ``build/coverage/``, not in CI. The ``faults`` suite alone reached 79 % of the line
+       points and 80 % of the branch points of the design and the testbench.
+   * - Tests that need X
+     - ``test_sram_model.read_latency_and_x`` and ``test_sram_model.random_faults_repaired``
+       run on the four-state simulator only and are skipped, with the reason, on Verilator.
    * - ABORTED at the TDR
      - The ABORTED answer of a stale request after ``rst_n`` is checked on the bridge's own
        signals in the access unit bench, not through a TDR capture.
