@@ -3,7 +3,7 @@ SHELL := bash
 .DELETE_ON_ERROR:
 
 # shipped builds, each with its file list rtl/<top>.f
-BUILDS := gmb_top_prod
+BUILDS := gmb_top_prod gmb_top_safety
 
 PYTHON ?= python3
 JOBS ?= $(shell nproc)

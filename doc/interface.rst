@@ -1244,15 +1244,18 @@ Power-up run (safety build)
 
 Each controller has a power-up due flag. It is set while ``func_rst_n[c]`` is asserted,
 and cleared when a power-up run that includes controller c ends, finished or aborted.
-``rst_n`` does not change it. Whenever no run is active, the fuse controller is idle
-with every segment loaded, and a controller with at least one macro flagged
-``powerup`` is due and out of functional reset, the block starts a power-up run. It
-selects every ``powerup`` macro of every such controller and runs March C- with a solid
-background, row-fast up order for the either elements, the full range, and the budget
-``BUDGET_RESET``. The run settings of the registers are not used. A controller still
-held in functional reset stays due and is tested by a later power-up run. A software
-START is refused with ``RUN_ACTIVE`` while a power-up run is waiting to start, that is
-while a controller with ``powerup`` macros is due and out of functional reset.
+``rst_n`` does not change it. Whenever no run is active, the fuse controller is idle,
+and a controller with at least one macro flagged ``powerup`` is due, out of functional
+reset and has every segment loaded, the block starts a power-up run. It selects every
+``powerup`` macro of every such controller and runs March C- with a solid background,
+row-fast up order for the either elements, the full range, and the budget
+``BUDGET_RESET``. The run settings of the registers are not used. The loaded flags
+reach the hub over the links, so a controller joins a run no earlier than 2 x
+``LINK_STAGES`` + 4 ``clk`` cycles after its synchronized ``func_rst_n[c]`` has ended.
+A controller still held in functional reset stays due and is tested by a later
+power-up run. A software START is refused with ``RUN_ACTIVE`` while a power-up run is
+waiting to start, that is while a controller with ``powerup`` macros is due and out of
+functional reset.
 
 The power-up run starts macros strictly in start-rank order. In every run cycle the
 first pending macro in (``rank``, macro index) order starts if its effective weight fits
@@ -1261,15 +1264,18 @@ first-fit rule of Scheduler. The table generator computes the ranks of a table b
 simulating this rule over the macros' March C- times with the budget ``BUDGET_RESET``
 and refuses a table whose power-up run would exceed 1.10 times the lower bound, the
 larger of the longest single macro test and the sum of test time times weight divided
-by the budget.
+by the budget. The macro list gives that budget (key ``budget``, 0xFFFF when it is
+absent), and the generated package holds it as ``BUDGET_RESET`` for the testbench.
 
 A ``powerup`` macro of controller c keeps ``func_stall`` high from the assertion of
 ``func_rst_n[c]`` until its own test in the power-up run has returned its weight,
 including the time it waits for the run and for the scheduler. ABORT of a power-up
-run releases every macro it held. ``rst_n`` during a power-up run ends it without
-clearing any due flag or hold, so the run starts again after the reset. The
-production build has no power-up run and no hold: it loads the repairs after reset
-and waits.
+run releases every macro it held. A ``func_rst_n[c]`` asserted during a power-up run
+that includes controller c holds its macros again and keeps the controller due after
+the run, and the run releases none of them after it. ``rst_n`` during a power-up run
+ends it without clearing any due flag or hold, so the run starts again after the
+reset. The production build has no power-up run and no hold: it loads the repairs
+after reset and waits.
 
 ``ctrl_done`` and ``ctrl_pass`` behave as for any run, and the log holds every fail of
 the run. ``SAFETY_STATUS`` gives ``POWERUP_ACTIVE`` and, per controller, ``POWERUP_DONE``
@@ -1411,6 +1417,12 @@ exactly one register access, and ``PREADY`` rises in the cycle in which its resp
 ready. ``PSLVERR`` is high with ``PREADY`` when the access fails, and ``PRDATA`` then
 reads 0. ``PREADY`` is low while the synchronized ``rst_n`` is asserted, so a transfer
 in progress at reset waits and is performed after it.
+
+The access is requested in the setup phase and is taken when the register block is
+free, so a transfer that meets no other access takes three ``clk`` cycles: the setup
+phase and two access cycles. No access is requested in the first cycle after the
+synchronized ``rst_n`` ends. A master that keeps ``PSEL`` and ``PENABLE`` high after
+``PREADY`` starts no second access.
 
 A write whose ``PSTRB`` is not 4'b1111 is refused with ``BAD_VALUE`` after the address
 checks (``UNMAPPED`` and ``READ_ONLY`` come first) and changes nothing. Reads ignore

@@ -47,7 +47,8 @@ module gmb_access
     input gmb_fault_rec_t hub_access_fault,
     input gmb_safety_status_t hub_access_safety,
     output logic [CTRL_IDX_W-1:0] access_hub_online_sel,
-    input gmb_online_status_t hub_access_online
+    input gmb_online_status_t hub_access_online,
+    input logic hub_access_powerup_due
 );
 
   localparam int unsigned HOSTS = SAFETY ? 2 : 1;
@@ -414,7 +415,8 @@ module gmb_access
       .hub_regs_fault(hub_access_fault),
       .hub_regs_safety(hub_access_safety),
       .regs_hub_online_sel(access_hub_online_sel),
-      .hub_regs_online(hub_access_online)
+      .hub_regs_online(hub_access_online),
+      .hub_regs_powerup_due(hub_access_powerup_due)
   );
 
 endmodule

@@ -19,4 +19,61 @@ module gmb_fault_report
     output logic [CTRL_NUM-1:0] fault_hub_safety_error
 );
 
+  gmb_fault_rec_t [CTRL_NUM-1:0] rec_q;
+  gmb_fault_rec_t [CTRL_NUM-1:0] fault;
+  logic [CTRL_NUM-1:0] fault_valid;
+  logic [CTRL_NUM-1:0] rec_valid;
+  logic [CTRL_NUM-1:0] record;
+  logic unused_cfg;
+
+  assign unused_cfg = ^{NUM_MACROS, MACRO_CFG};
+
+  // a power-up fail is the controller's log write during a power-up run
+  always_comb begin
+    for (int unsigned ctrl = 0; ctrl < CTRL_NUM; ctrl++) begin
+      fault_valid[ctrl] = (sched_fault_powerup_run && ctrl_fault_log_write[ctrl]) ||
+          online_fault_valid[ctrl];
+      if (sched_fault_powerup_run && ctrl_fault_log_write[ctrl]) begin
+        fault[ctrl] = '{
+            valid: 1'b1,
+            cause: FAULT_POWERUP,
+            macro: ctrl_fault_log_entry[ctrl].macro,
+            elem: ctrl_fault_log_entry[ctrl].fail.elem,
+            where: WIN_POS_W'(ctrl_fault_log_entry[ctrl].fail.addr)
+        };
+      end else begin
+        fault[ctrl] = online_fault_rec[ctrl];
+        fault[ctrl].valid = 1'b1;
+        fault[ctrl].cause = FAULT_ONLINE;
+      end
+    end
+  end
+
+  // the first fault since the last clear is kept; a clear in the cycle of a new fault
+  // leaves the new one
+  always_comb begin
+    for (int unsigned ctrl = 0; ctrl < CTRL_NUM; ctrl++) begin
+      rec_valid[ctrl] = rec_q[ctrl].valid;
+    end
+  end
+
+  assign record = fault_valid & (~rec_valid | access_fault_clear);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rec_q <= '0;
+    end else begin
+      for (int unsigned ctrl = 0; ctrl < CTRL_NUM; ctrl++) begin
+        if (record[ctrl]) begin
+          rec_q[ctrl] <= fault[ctrl];
+        end else if (access_fault_clear[ctrl]) begin
+          rec_q[ctrl] <= '0;
+        end
+      end
+    end
+  end
+
+  assign fault_access_rec = rec_q[access_fault_sel];
+  assign fault_hub_safety_error = rec_valid;
+
 endmodule

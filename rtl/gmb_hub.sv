@@ -100,6 +100,11 @@ module gmb_hub
   gmb_safety_status_t hub_access_safety;
   logic [CTRL_IDX_W-1:0] access_hub_online_sel;
   gmb_online_status_t hub_access_online;
+  logic powerup_access_due;
+  // read by the power-up checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [CTRL_NUM-1:0] powerup_hub_due;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   gmb_access #(
       .NUM_MACROS(NUM_MACROS),
@@ -146,7 +151,8 @@ module gmb_hub
       .hub_access_fault(hub_access_fault),
       .hub_access_safety(hub_access_safety),
       .access_hub_online_sel(access_hub_online_sel),
-      .hub_access_online(hub_access_online)
+      .hub_access_online(hub_access_online),
+      .hub_access_powerup_due(powerup_access_due)
   );
 
   assign ctrl_access_prog_rdata = ctrl_prog_rdata[access_ctrl_prog_sel_ctrl];
@@ -290,22 +296,39 @@ module gmb_hub
     logic [CTRL_NUM-1:0][NUM_MACROS-1:0] online_win_req;
     gmb_win_down_t [CTRL_NUM-1:0] online_win;
     logic [CTRL_NUM-1:0][MACRO_IDX_W-1:0] online_win_macro;
+    logic [NUM_MACROS-1:0] wrap_powerup_loaded;
+    gmb_safety_status_t powerup_status;
+
+    always_comb begin
+      for (int unsigned macro = 0; macro < NUM_MACROS; macro++) begin
+        wrap_powerup_loaded[macro] = wrap_hub_link[macro].repair_loaded;
+      end
+    end
 
     gmb_powerup #(
         .NUM_MACROS(NUM_MACROS),
         .MACRO_CFG(MACRO_CFG),
+        .LINK_STAGES(LINK_STAGES),
         .BUDGET_RESET(BUDGET_RESET)
     ) u_powerup (
         .clk(clk),
         .rst_n(hub_rst_n),
         .func_rst_n(hub_func_rst_n),
         .fuse_powerup_status(fuse_access_status),
+        .wrap_powerup_loaded(wrap_powerup_loaded),
         .sched_powerup_status(sched_access_status),
         .sched_powerup_run(sched_powerup_run),
         .powerup_sched_cmd(powerup_sched_cmd),
         .powerup_wrap_release(powerup_wrap_release),
-        .powerup_hub_status(hub_access_safety)
+        .powerup_access_due(powerup_access_due),
+        .powerup_hub_due(powerup_hub_due),
+        .powerup_hub_status(powerup_status)
     );
+
+    always_comb begin
+      hub_access_safety = powerup_status;
+      hub_access_safety.safety_error = safety_error;
+    end
 
     gmb_fault_report #(
         .NUM_MACROS(NUM_MACROS),
@@ -382,6 +405,8 @@ module gmb_hub
     };
     assign powerup_sched_cmd = '0;
     assign powerup_wrap_release = '0;
+    assign powerup_access_due = 1'b0;
+    assign powerup_hub_due = '0;
     assign online_sched_busy = 1'b0;
     assign hub_access_safety = '0;
     assign hub_access_fault = '0;

@@ -47,7 +47,8 @@ module gmb_regs
     input gmb_fault_rec_t hub_regs_fault,
     input gmb_safety_status_t hub_regs_safety,
     output logic [CTRL_IDX_W-1:0] regs_hub_online_sel,
-    input gmb_online_status_t hub_regs_online
+    input gmb_online_status_t hub_regs_online,
+    input logic hub_regs_powerup_due
 );
 
   localparam int unsigned HOST_IDX_W = clog2_min1(HOSTS);
@@ -289,7 +290,7 @@ module gmb_regs
           if (exec_write_q && exec_wdata_q[1]) begin
             do_abort = run_active;
           end else if (exec_write_q && exec_wdata_q[0]) begin
-            if (run_active) begin
+            if (run_active || hub_regs_powerup_due) begin
               fail[ERR_RUN_ACTIVE] = 1'b1;
             end else if (fuse_regs_status.busy) begin
               fail[ERR_FUSE_BUSY] = 1'b1;

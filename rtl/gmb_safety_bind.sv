@@ -14,3 +14,17 @@ bind gmb_apb gmb_apb_chk u_apb_chk (
     .held_error(held_error_q),
     .held_rdata(held_rdata_q)
 );
+
+bind gmb_core gmb_powerup_chk #(
+    .NUM_MACROS(NUM_MACROS),
+    .MACRO_CFG(MACRO_CFG),
+    .LINK_STAGES(LINK_STAGES),
+    .SAFETY(SAFETY)
+) u_powerup_chk (
+    .clk(clk),
+    .rst_n(hub_rst_n),
+    .due(u_hub.powerup_hub_due),
+    .powerup_run(u_hub.sched_powerup_run),
+    .release_sent(u_hub.powerup_wrap_release),
+    .func_stall(func_stall)
+);

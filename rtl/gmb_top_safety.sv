@@ -5,7 +5,7 @@ module gmb_top_safety
     parameter gmb_macro_cfg_t [NUM_MACROS-1:0] MACRO_CFG = gmb_table_full_pkg::MACRO_CFG,
     parameter int unsigned LINK_STAGES = 1,
     parameter int unsigned LOG_DEPTH = 64,
-    parameter logic [BUDGET_W-1:0] BUDGET_RESET = 16'hFFFF,
+    parameter logic [BUDGET_W-1:0] BUDGET_RESET = gmb_table_full_pkg::BUDGET_RESET,
     parameter logic [31:0] IDCODE = IDCODE_DEFAULT
 ) (
     input logic clk,

@@ -145,12 +145,16 @@ def check_releases(bench, watch, prediction, what, stretch=None):
 
 
 async def busy_while_running(bench, expected, what, limit=2000):
-    """Waits for the power-up run to start and checks RUN_STATUS.CTRL_BUSY in it."""
+    """Waits for the power-up run to start and checks RUN_STATUS.CTRL_BUSY in it; a run of
+    other controllers is aborted and fails the test at once."""
     for _ in range(limit):
         status = await bench.safety_status()
         if status.powerup_active:
             busy = (await bench.read(REG["RUN_STATUS"])) >> 24
-            bench.scoreboard.check_equal(f"{what}: controllers busy in the power-up run", busy, expected)
+            if busy != expected:
+                await bench.write(REG["RUN_CTRL"], 2)
+                bench.scoreboard.check_equal(f"{what}: controllers busy in the power-up run", busy, expected)
+                bench.finish()
             return
     bench.scoreboard.error(f"{what}: no power-up run started")
 
@@ -395,7 +399,7 @@ async def start_while_due(dut):
     settings = RunSettings(algo=1, bg=0, select=frozenset({run_macro}))
     await bench.configure(settings)
     outcomes = {}
-    for offset in range(-4, 12):
+    for offset in range(-3, 8):
         await FallingEdge(dut.clk)
         dut.func_rst_n.value = ctrl_mask(OTHER_SHORT)
         await bench.clk_cycles(20)
@@ -414,7 +418,7 @@ async def start_while_due(dut):
             bench.scoreboard.check_equal(f"ERR after START at offset {offset}", await bench.read(REG["ERR"]),
                                          ERR_RUN_ACTIVE)
             await bench.write(REG["ERR"], 0xFF)
-        elif offset >= 6:
+        elif offset >= 4:
             bench.scoreboard.error(f"START {offset} clk after controller 6 left functional reset was accepted")
         await bench.wait_powerup([SHORT], SHORT_RUN_LIMIT, restart=True)
         await check_results(bench, prediction, f"power-up run after START at offset {offset}")

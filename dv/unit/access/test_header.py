@@ -5,6 +5,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[3]
 HEADER = ROOT / "sw" / "gmb_regs.h"
 PKG = ROOT / "rtl" / "gmb_pkg.sv"
+SPEC = ROOT / "doc" / "interface.rst"
 
 # package name to header offset, word 0 for the arrays
 PAIRS = {
@@ -27,7 +28,93 @@ PAIRS = {
     "REG_LOG_POP": "GMB_LOG_POP_OFFSET",
     "REG_LOG_HEAD0": "GMB_LOG_HEAD_OFFSET(0)",
     "REG_CTRL_STATUS0": "GMB_CTRL_STATUS_OFFSET(0)",
+    "REG_REPAIR_SEL": "GMB_REPAIR_SEL_OFFSET",
+    "REG_REPAIR_STATUS": "GMB_REPAIR_STATUS_OFFSET",
+    "REG_REPAIR_ROWS": "GMB_REPAIR_ROWS_OFFSET",
+    "REG_REPAIR_COLS": "GMB_REPAIR_COLS_OFFSET",
+    "REG_UNREPAIRABLE0": "GMB_UNREPAIRABLE_OFFSET(0)",
+    "REG_FUSE_CMD": "GMB_FUSE_CMD_OFFSET",
+    "REG_FUSE_STATUS": "GMB_FUSE_STATUS_OFFSET",
+    "REG_FUSE_COUNT": "GMB_FUSE_COUNT_OFFSET",
+    "REG_SAFETY_STATUS": "GMB_SAFETY_STATUS_OFFSET",
+    "REG_SAFETY_CLEAR": "GMB_SAFETY_CLEAR_OFFSET",
+    "REG_FAULT_SEL": "GMB_FAULT_SEL_OFFSET",
+    "REG_FAULT_INFO": "GMB_FAULT_INFO_OFFSET",
+    "REG_FAULT_WHERE": "GMB_FAULT_WHERE_OFFSET",
+    "REG_ONLINE_CTRL": "GMB_ONLINE_CTRL_OFFSET",
+    "REG_ONLINE_WORDS": "GMB_ONLINE_WORDS_OFFSET",
+    "REG_ONLINE_INTERVAL": "GMB_ONLINE_INTERVAL_OFFSET",
+    "REG_ONLINE_TIMEOUT": "GMB_ONLINE_TIMEOUT_OFFSET",
+    "REG_ONLINE_MACRO0": "GMB_ONLINE_MACRO_OFFSET(0)",
+    "REG_ONLINE_SEL": "GMB_ONLINE_SEL_OFFSET",
+    "REG_ONLINE_COUNT": "GMB_ONLINE_COUNT_OFFSET",
+    "REG_ONLINE_STATUS": "GMB_ONLINE_STATUS_OFFSET",
 }
+
+FIELD_RE = re.compile(r"\[(\d+)(?::(\d+))?\] ``([A-Za-z][A-Za-z0-9_]*)``")
+
+
+def table_rows(section):
+    """Cells of every row of the list tables in one section of the specification."""
+    text = SPEC.read_text()
+    start = text.index(f"\n{section}\n{'-' * len(section)}\n")
+    end = text.index("\n-----", start + len(section) + 2)
+    rows, cells = [], None
+    for line in text[start:end].splitlines():
+        if line.startswith("   * - "):
+            cells = [line[7:].strip()]
+            rows.append(cells)
+        elif cells is not None and line.startswith("     - "):
+            cells.append(line[7:].strip())
+        elif cells is not None and line.startswith("       ") and line.strip():
+            cells[-1] += " " + line.strip()
+        elif not line.strip() or not line.startswith(" "):
+            cells = None
+    return rows
+
+
+def spec_registers():
+    """(header base name, first address, count, fields) of every register of the table."""
+    registers = []
+    for cells in table_rows("Registers"):
+        if len(cells) != 5 or not cells[0].startswith("0x"):
+            continue
+        addresses = [int(v, 16) for v in re.findall(r"0x[0-9A-Fa-f]+", cells[0])]
+        name = re.findall(r"``(\w+)``", cells[1])[0]
+        count = (addresses[-1] - addresses[0]) // 4 + 1
+        base = name.rstrip("0123456789") if count > 1 else name
+        fields = [(f.group(3), int(f.group(1)), int(f.group(2) or f.group(1)))
+                  for f in FIELD_RE.finditer(cells[4]) if f.group(3).isupper()]
+        registers.append((base, addresses[0], count, fields))
+    return registers
+
+
+def spec_head_fields():
+    """(word, field, msb, lsb) of the LOG_HEAD words the specification lists."""
+    fields = []
+    for cells in table_rows("Registers"):
+        if len(cells) == 2 and cells[0].startswith("``LOG_HEAD"):
+            word = re.findall(r"``(\w+)``", cells[0])[0]
+            fields += [(word, f.group(3).upper(), int(f.group(1)), int(f.group(2) or f.group(1)))
+                       for f in FIELD_RE.finditer(cells[1])]
+    return fields
+
+
+def header_values(tmp_path, names):
+    """Values of C expressions of the header, compiled with strict warnings."""
+    checks = "\n".join(
+        f'  printf("%s %lu\\n", "{key}", (unsigned long)({expr}));' for key, expr in names.items())
+    source = tmp_path / "values.c"
+    source.write_text(
+        '#include <stdio.h>\n#include "gmb_regs.h"\nint main(void)\n{\n'
+        + checks + "\n  return 0;\n}\n")
+    binary = tmp_path / "values"
+    subprocess.run(
+        ["gcc", "-std=c99", "-Wall", "-Wextra", "-pedantic", "-Werror",
+         f"-I{HEADER.parent}", str(source), "-o", str(binary)],
+        check=True)
+    output = subprocess.run([str(binary)], check=True, capture_output=True, text=True).stdout
+    return {key: int(value) for key, value in (line.split() for line in output.splitlines())}
 
 
 def package_addresses():
@@ -66,3 +153,34 @@ def test_masks_match_shifts():
         assert mask & ((1 << int(shift)) - 1) == 0, field
         width = bin(mask).count("1")
         assert mask == ((1 << width) - 1) << int(shift), field
+
+
+def test_every_register_of_the_specification(tmp_path):
+    registers = spec_registers()
+    assert len(registers) >= 40
+    names, expected = {}, {}
+    for base, address, count, _ in registers:
+        if count == 1:
+            names[base] = f"GMB_{base}_OFFSET"
+            expected[base] = address
+        else:
+            for index in (0, count - 1):
+                key = f"{base}{index}"
+                names[key] = f"GMB_{base}_OFFSET({index})"
+                expected[key] = address + 4 * index
+    assert header_values(tmp_path, names) == expected
+
+
+def test_every_field_of_the_specification(tmp_path):
+    names, expected = {}, {}
+    for base, _, _, fields in spec_registers():
+        for field, msb, lsb in fields:
+            key = f"{base}.{field}"
+            names[key] = f"GMB_{base}_{field}_MASK"
+            expected[key] = ((1 << (msb - lsb + 1)) - 1) << lsb
+    for word, field, msb, lsb in spec_head_fields():
+        key = f"{word}.{field}"
+        names[key] = f"GMB_{word}_{field}_MASK"
+        expected[key] = ((1 << (msb - lsb + 1)) - 1) << lsb
+    assert len(names) >= 70
+    assert header_values(tmp_path, names) == expected
