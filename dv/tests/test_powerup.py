@@ -299,18 +299,26 @@ async def func_rst_n_then_rst_n(dut):
 
 @cocotb.test()
 async def held_controllers_stay_out(dut):
-    """Controllers 0 to 5 stay in functional reset from power-on: the power-up run after
-    func_rst_n of controller 6 and rst_n leaves them out, and their macros stay held."""
-    bench = await bring_up(dut, ctrl_mask(SHORT, OTHER_SHORT))
+    """Controllers 0 to 5 and 7 stay in functional reset from power-on: the power-up run
+    after func_rst_n of controller 6 and rst_n leaves them out and their macros stay held;
+    controller 7, still due, is tested alone by the run that its release starts."""
+    bench = await bring_up(dut, ctrl_mask(SHORT))
     prediction = predict(bench, {SHORT})
     await bench.resets.pulse_func(ctrl_mask(SHORT))
     await bench.resets.pulse_rst()
     bench.forget_settings()
-    await busy_while_running(bench, ctrl_mask(SHORT), "with controllers 0 to 5 in functional reset")
+    await busy_while_running(bench, ctrl_mask(SHORT), "with the other controllers in functional reset")
     await bench.wait_powerup([SHORT], SHORT_RUN_LIMIT, restart=True)
-    await check_results(bench, prediction, "with controllers 0 to 5 in functional reset")
-    held = [m for m in range(len(bench.table)) if bench.table[m]["ctrl"] < SHORT]
-    bench.scoreboard.check_equal("macros of controllers 0 to 5 not held", [m for m in held if bench.stall(m) != 1], [])
+    await check_results(bench, prediction, "with the other controllers in functional reset")
+    held = [m for m in range(len(bench.table)) if bench.table[m]["ctrl"] != SHORT]
+    bench.scoreboard.check_equal("macros of controllers in functional reset not held",
+                                 [m for m in held if bench.stall(m) != 1], [])
+
+    await FallingEdge(dut.clk)
+    dut.func_rst_n.value = ctrl_mask(SHORT, OTHER_SHORT)
+    await busy_while_running(bench, ctrl_mask(OTHER_SHORT), "after the release of controller 7")
+    await bench.wait_powerup([OTHER_SHORT], SHORT_RUN_LIMIT, restart=True)
+    await check_results(bench, predict(bench, {OTHER_SHORT}), "after the release of controller 7")
     bench.finish()
 
 
