@@ -39,6 +39,7 @@ module gmb_bira_search
   localparam int unsigned SINGLES = (ROW_PICK_MAX >= 1) ? ENTRY_N : 0;
   localparam int unsigned CAND_N = 1 + SINGLES + PAIRS;
   localparam int unsigned ENTRY_IDX_W = $clog2(ENTRY_N + 1);
+  localparam int unsigned COLUMN_IDX_W = clog2_min1(COLUMN_N);
   // cost classes 0 to 4 new spares
   localparam int unsigned COST_N = 5;
 
@@ -133,9 +134,9 @@ module gmb_bira_search
   logic rows_left_unused;
 
   logic [CAND_N-1:0][COST_N-1:0] cost;
-  logic [CAND_N-1:0][1:0][BIT_IDX_W-1:0] cand_col;
+  logic [CAND_N-1:0][1:0][COLUMN_IDX_W-1:0] cand_col;
   logic [CAND_N-1:0][COST_N-1:0] cost_s1_q;
-  logic [CAND_N-1:0][1:0][BIT_IDX_W-1:0] cand_col_s1_q;
+  logic [CAND_N-1:0][1:0][COLUMN_IDX_W-1:0] cand_col_s1_q;
   logic valid_s1_q;
   logic unrep_s1_q;
 
@@ -146,6 +147,7 @@ module gmb_bira_search
   logic [1:0] pick_rows;
   logic [1:0] pick_cols;
   logic [1:0][ROW_BITS-1:0] pick_row;
+  logic [1:0][COLUMN_IDX_W-1:0] pick_index;
   logic [1:0][BIT_IDX_W-1:0] pick_col;
 
   assign row_open = bira_search_row_free & ~loop_search_row_en;
@@ -198,10 +200,10 @@ module gmb_bira_search
       cand_col[cand] = '0;
       for (int unsigned column = 0; column < COLUMN_N; column++) begin
         if (lowest[column]) begin
-          cand_col[cand][0] = loop_search_column[column];
+          cand_col[cand][0] = cand_col[cand][0] | COLUMN_IDX_W'(column);
         end
         if (highest[column]) begin
-          cand_col[cand][1] = loop_search_column[column];
+          cand_col[cand][1] = cand_col[cand][1] | COLUMN_IDX_W'(column);
         end
       end
     end
@@ -242,10 +244,10 @@ module gmb_bira_search
   assign cand_pick = cand_first(cand_match);
 
   always_comb begin
-    pick_rows = '0;
-    pick_cols = '0;
-    pick_row  = '0;
-    pick_col  = '0;
+    pick_rows  = '0;
+    pick_cols  = '0;
+    pick_row   = '0;
+    pick_index = '0;
     for (int unsigned cand = 0; cand < CAND_N; cand++) begin
       if (cand_pick[cand]) begin
         pick_rows = CAND_ROWS[cand];
@@ -254,12 +256,24 @@ module gmb_bira_search
             pick_cols = 2'(klass - int'(CAND_ROWS[cand]));
           end
         end
-        pick_col = cand_col_s1_q[cand];
+        pick_index = cand_col_s1_q[cand];
         if (CAND_FIRST[cand] < ENTRY_IDX_W'(ENTRY_N)) begin
           pick_row[0] = loop_search_entry_row[CAND_FIRST[cand]];
         end
         if (CAND_SECOND[cand] < ENTRY_IDX_W'(ENTRY_N)) begin
           pick_row[1] = loop_search_entry_row[CAND_SECOND[cand]];
+        end
+      end
+    end
+  end
+
+  // the columns of a candidate are registered as list positions, read out for the pick only
+  always_comb begin
+    for (int unsigned index = 0; index < 2; index++) begin
+      pick_col[index] = '0;
+      for (int unsigned column = 0; column < COLUMN_N; column++) begin
+        if (pick_index[index] == COLUMN_IDX_W'(column)) begin
+          pick_col[index] = loop_search_column[column];
         end
       end
     end

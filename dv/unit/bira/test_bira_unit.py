@@ -1,10 +1,3 @@
-"""Unit tests of the redundancy analyzer, driven at its ports.
-
-Each test streams fails into gmb_bira as the lane would, one per run cycle at most, and
-checks the verdict and the number of new spares against the reference model's
-find_repair, and the returned allocation for coverage of every failing cell.
-"""
-
 import os
 import random
 from collections import namedtuple
@@ -16,12 +9,18 @@ from cocotb.triggers import FallingEdge, RisingEdge
 from model.repair import failing_cells, find_repair
 
 CLK_PERIOD_PS = 2353
+# GMB_BIRA_SCALE multiplies the number of cases of every test, for longer runs by hand
+SCALE = int(os.environ.get("GMB_BIRA_SCALE", 1))
 DONE_WAIT = 64
 # done comes at most this many clk cycles after the finish when the queue is empty
 DONE_LATENCY = 3
 
 Fail = namedtuple("Fail", "row fail_bits")
 Result = namedtuple("Result", "done repairable row_new col_new row_en row_addr col_en col_addr")
+
+
+def cases(count):
+    return count * SCALE
 
 
 class InUse:
@@ -316,7 +315,7 @@ async def random_faults(dut):
     """Random fault sets with spares in use, gaps and stopped run cycles."""
     bench = await bring_up(dut)
     rng = bench.rng
-    for case in range(100):
+    for case in range(cases(100)):
         hot_rows = [rng.randrange(bench.rows) for _ in range(3)]
         hot_cols = [rng.randrange(bench.width) for _ in range(3)]
         cells = bench.random_cells(rng.randrange(1, 14), hot_rows, hot_cols)
@@ -333,7 +332,7 @@ async def every_read_fails(dut):
     bench = await bring_up(dut)
     rng = bench.rng
     all_bits = (1 << bench.width) - 1
-    for case in range(6):
+    for case in range(cases(6)):
         rows = min(bench.rows, rng.choice([1, 2, 3, 16, 64]))
         col_mux = rng.choice([1, 2, 4])
         stream = []
@@ -356,7 +355,7 @@ async def row_over_columns(dut):
     """A row with more failing bits than the free spare columns can cover."""
     bench = await bring_up(dut)
     rng = bench.rng
-    for case in range(24):
+    for case in range(cases(24)):
         in_use = bench.random_in_use(0.2)
         free_cols = bench.spare_cols - len(in_use.used_cols(bench.spare_cols))
         cells = set()
@@ -376,7 +375,7 @@ async def column_over_rows(dut):
     """A data bit failing in more rows than the free spare rows can cover."""
     bench = await bring_up(dut)
     rng = bench.rng
-    for case in range(24):
+    for case in range(cases(24)):
         in_use = bench.random_in_use(0.2)
         free_rows = bench.spare_rows - len(in_use.used_rows(bench.spare_rows))
         cells = set()
@@ -397,7 +396,7 @@ async def must_repair_cascades(dut):
     the fails that close the cascade read last."""
     bench = await bring_up(dut)
     rng = bench.rng
-    for case in range(40):
+    for case in range(cases(40)):
         in_use = bench.random_in_use(0.15)
         cells = set()
         # spread rows of two bits each, then a column through more rows than there are spare rows
@@ -424,7 +423,7 @@ async def spares_in_use(dut):
     both a row and a data bit in use, which no spare can cover."""
     bench = await bring_up(dut)
     rng = bench.rng
-    for case in range(30):
+    for case in range(cases(30)):
         in_use = InUse()
         for slot in range(bench.spare_rows):
             if rng.random() < 0.6:
@@ -454,7 +453,7 @@ async def stopped_run_cycles(dut):
     """Run clock stops in the middle give the same verdict and number of new spares."""
     bench = await bring_up(dut)
     rng = bench.rng
-    for case in range(30):
+    for case in range(cases(30)):
         hot_rows = [rng.randrange(bench.rows) for _ in range(2)]
         hot_cols = [rng.randrange(bench.width) for _ in range(2)]
         cells = bench.random_cells(rng.randrange(1, 12), hot_rows, hot_cols)
@@ -476,7 +475,7 @@ async def clear_and_restart(dut):
     """ABORT and the next START clear the result, and the following run starts afresh."""
     bench = await bring_up(dut)
     rng = bench.rng
-    for case in range(12):
+    for case in range(cases(12)):
         cells = bench.random_cells(rng.randrange(2, 10), [rng.randrange(bench.rows)], [rng.randrange(bench.width)])
         stream = bench.stream(cells, passes=2, gap_rate=0.2)
         in_use = bench.random_in_use(0.2)
@@ -508,7 +507,7 @@ async def fail_on_last_read(dut):
     cycles of the finish."""
     bench = await bring_up(dut)
     rng = bench.rng
-    for case in range(30):
+    for case in range(cases(30)):
         cells = bench.random_cells(rng.randrange(1, 6), [rng.randrange(bench.rows)], [rng.randrange(bench.width)])
         stream = bench.stream(cells, passes=1, gap_rate=0.0)
         spaced = []
