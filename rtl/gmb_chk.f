@@ -12,9 +12,12 @@ rtl/gmb_lane_chk.sv
 rtl/gmb_collar_chk.sv
 rtl/gmb_mem_wrap_chk.sv
 rtl/gmb_bira_chk.sv
+rtl/gmb_repair_seg_chk.sv
 rtl/gmb_mem_wrap_bind.sv
 rtl/gmb_apb_chk.sv
 rtl/gmb_powerup_chk.sv
 rtl/gmb_safety_bind.sv
 rtl/gmb_online_chk.sv
 rtl/gmb_online_bind.sv
+rtl/gmb_fuse_ctrl_chk.sv
+rtl/gmb_fuse_ctrl_bind.sv

@@ -267,6 +267,7 @@ module gmb_hub
   ) u_fuse_ctrl (
       .clk(clk),
       .rst_n(hub_rst_n),
+      .func_rst_n(hub_func_rst_n),
       .access_fuse_cmd(access_fuse_cmd),
       .fuse_access_status(fuse_access_status),
       .fuse_rd_req(fuse_rd_req),

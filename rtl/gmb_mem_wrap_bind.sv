@@ -68,6 +68,20 @@ bind gmb_collar gmb_collar_chk #(
     .return_count(4'(return_count_q))
 );
 
+bind gmb_repair_seg gmb_repair_seg_chk #(
+    .CFG(CFG)
+) u_repair_seg_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .func_rst_n(func_rst_n),
+    .wrap_seg_shift(wrap_seg_shift),
+    .wrap_seg_capture(wrap_seg_capture),
+    .wrap_seg_update(wrap_seg_update),
+    .wrap_seg_update_all(wrap_seg_update_all),
+    .seg_wrap_loaded(seg_wrap_loaded),
+    .seg_mem_repair(seg_mem_repair)
+);
+
 bind gmb_bira gmb_bira_chk #(
     .QUEUE_DEPTH(QUEUE_DEPTH)
 ) u_bira_chk (

@@ -19,6 +19,7 @@ rtl/gmb_log_fifo.sv
 rtl/gmb_diag_log.sv
 rtl/gmb_controller.sv
 rtl/gmb_scheduler.sv
+rtl/gmb_fuse_port.sv
 rtl/gmb_fuse_ctrl.sv
 rtl/gmb_powerup.sv
 rtl/gmb_fault_report.sv
