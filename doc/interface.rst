@@ -187,6 +187,12 @@ after edge k + RL - 1, for one cycle. ``mem_rdata`` is undefined in every other 
 A write changes only the bits whose mask bit is 1. Test writes always use a full mask
 (every bit below the macro's width).
 
+While ``mem_spare_row_en[k]`` is 1, every access to physical row ``mem_spare_row_addr[k]``
+uses spare row k instead. While ``mem_spare_col_en[k]`` is 1, data bit
+``mem_spare_col_addr[k]`` of every word uses spare column k instead. Where a spare row
+and a spare column meet, the macro has a cell of its own, so a spare column also
+replaces its data bit inside a spare row.
+
 Functional side and collar
 --------------------------
 
@@ -198,7 +204,9 @@ hold it until the stall falls. ``func_rdata`` always carries ``mem_rdata``.
 
 * while the macro is in test mode, that is from the second ``clk`` cycle after the START
   of a run that selects it (at the latest ``LINK_STAGES`` + 2 cycles after START is
-  accepted, and always before its first test operation) until its lane finishes;
+  accepted, and always before its first test operation) until its lane finishes. In the
+  safety build a START that meets an open online window is held until every window has
+  been released (see Online transparent test), and the times count from then;
 * while its repair is not loaded (a macro with spares, after ``func_rst_n`` of its
   controller until the repair chain has loaded it, see Repair chain and fuses);
 * in the safety build, while an online window of the macro is open (see Online
@@ -1122,8 +1130,10 @@ verdict is ready 3 ``clk`` cycles after the lane's finish, plus one cycle for ea
 such allocation that still holds fails back at the finish, so 3 + ``spare_rows`` +
 ``spare_cols`` cycles at most.
 
-The result of a macro is cleared by a START that selects it, by ABORT and by
-``rst_n``, and stays until then. It is read through ``REPAIR_SEL`` and the ``REPAIR_*``
+The result of a macro is cleared by a START that selects it, by ABORT (for every macro)
+and by ``rst_n``, and stays until then. ``ROW_EN``, ``COL_EN``, ``REPAIR_ROWS`` and
+``REPAIR_COLS`` show the result's allocation. The repair applied at the moment is on
+``mem_spare_*``. It is read through ``REPAIR_SEL`` and the ``REPAIR_*``
 registers (through ``REG_ACCESS`` from the TAP). ``REPAIR_STATUS.DONE`` rises once the
 lane has finished and the verdict is ready, and ``ctrl_done[c]`` waits for the verdict
 of every selected macro of controller c. The March C- target of Targets holds for a
@@ -1226,6 +1236,12 @@ second test insertion adds its new spares to the first insertion's.
 A verify reads every word of the image that the marker and records occupy and counts
 each word that differs from the wanted image in ``MISMATCHES``. ``VERIFY_ERR`` is set
 when the count is not 0.
+
+Each operation clears its own status fields when it starts: a load ``MARKER``,
+``PARITY_ERR`` and ``PARITY_ERRORS``, a program ``CONFLICT``, ``PROGRAMMED`` and
+``CONFLICTS``, a verify ``VERIFY_ERR`` and ``MISMATCHES``. ``rst_n`` clears them all. A
+foreign marker counts as one conflict, and a load that does not find the marker counts
+no parity error. A disabled spare's wanted record is blank.
 
 eFuse port
 ----------
@@ -1397,7 +1413,10 @@ from the window into test mode.
        withdrawn without being counted
    * - START while a window is open
      - the run is accepted, and it puts no macro into test mode and starts no lane until
-       every open window has been released
+       every open window has been released. A grant that arrives in the very cycle of the
+       START can still open a window after the run has put other macros into test mode.
+       The window's own macro then enters test mode only at the release, with
+       ``func_stall`` high throughout, and no run cycle passes while the window is open.
    * - a macro whose repair is not loaded, or that is held for its power-up test
      - no window is requested on it
    * - ABORT while a window is open

@@ -36,7 +36,7 @@ module gmb_fault_report
       if (sched_fault_powerup_run && ctrl_fault_log_write[ctrl]) begin
         fault[ctrl] = '{
             valid: 1'b1,
-            cause: FAULT_POWERUP,
+            cause: CAUSE_POWERUP,
             macro: ctrl_fault_log_entry[ctrl].macro,
             elem: ctrl_fault_log_entry[ctrl].fail.elem,
             where: WIN_POS_W'(ctrl_fault_log_entry[ctrl].fail.addr)
@@ -44,7 +44,7 @@ module gmb_fault_report
       end else begin
         fault[ctrl] = online_fault_rec[ctrl];
         fault[ctrl].valid = 1'b1;
-        fault[ctrl].cause = FAULT_ONLINE;
+        fault[ctrl].cause = CAUSE_ONLINE;
       end
     end
   end

@@ -439,7 +439,7 @@ module gmb_online
       fault_valid_q <= release_done && sig_ctrl_mismatch;
       if (release_done && sig_ctrl_mismatch) begin
         fault_rec_q.valid <= 1'b1;
-        fault_rec_q.cause <= FAULT_ONLINE;
+        fault_rec_q.cause <= CAUSE_ONLINE;
         fault_rec_q.macro <= macro_q;
         fault_rec_q.elem  <= sig_ctrl_elem;
         fault_rec_q.where <= base_q;

@@ -296,9 +296,9 @@ package gmb_pkg;
   } gmb_online_cfg_t;
 
   typedef enum logic [1:0] {
-    FAULT_NONE    = 2'd0,
-    FAULT_POWERUP = 2'd1,
-    FAULT_ONLINE  = 2'd2
+    CAUSE_NONE    = 2'd0,
+    CAUSE_POWERUP = 2'd1,
+    CAUSE_ONLINE  = 2'd2
   } gmb_fault_cause_e;
 
   // where is the logical address of the first failing read (power-up) or the first

@@ -509,7 +509,7 @@ module tb_online
               if (!fault_valid) begin
                 fail($sformatf(
                      "macro %0d: no fault for a window failing in element %0d", win_macro, elem));
-              end else if (fault_rec.cause != FAULT_ONLINE || fault_rec.macro != MACRO_IDX_W'(win_macro) ||
+              end else if (fault_rec.cause != CAUSE_ONLINE || fault_rec.macro != MACRO_IDX_W'(win_macro) ||
                            int'(fault_rec.elem) != elem || int'(fault_rec.where) != win_base) begin
                 fail($sformatf(
                      "fault record %p, expected macro %0d element %0d where %0d",
