@@ -159,7 +159,7 @@ async def error_responses(dut):
     bench = await bring_up(dut)
 
     # unmapped addresses, read and write
-    for address in (0x008, 0x00C, 0x03C, 0x068, 0x06C, 0x07C, 0x0C0, 0x100, 0x800, 0xFFC):
+    for address in (0x008, 0x00C, 0x03C, 0x068, 0x06C, 0x07C, 0x0EC, 0x0F0, 0x100, 0x14C, 0x800, 0xFFC):
         await expect_error(bench, ERR_UNMAPPED, address)
         await expect_error(bench, ERR_UNMAPPED, address, write=True, data=0xFFFFFFFF)
 
