@@ -15,7 +15,7 @@ module gmb_addr_gen
     input  logic seq_addr_load,
     input  logic seq_addr_load_down,
     input  logic seq_addr_step,
-    output logic addr_seq_range_empty,
+    output logic addr_seq_range_empty_next,
     output logic addr_seq_elem_end,
 
     output logic [ ROW_W-1:0] addr_issue_row,
@@ -37,7 +37,6 @@ module gmb_addr_gen
   logic [ROW_W-1:0] range_first_inc_q;
   logic [ROW_W-1:0] range_last_dec_q;
   logic range_single_q;
-  logic range_empty_q;
   logic col_fast_q;
   logic last_clipped;
 
@@ -50,7 +49,6 @@ module gmb_addr_gen
       range_first_inc_q <= '0;
       range_last_dec_q <= '0;
       range_single_q <= 1'b0;
-      range_empty_q <= 1'b1;
       col_fast_q <= 1'b0;
     end else if (run_en && issue_addr_setup) begin
       range_first_q <= issue_addr_row_first;
@@ -59,12 +57,14 @@ module gmb_addr_gen
       range_last_dec_q <= last_clipped ? ROW_MAX_DEC : issue_addr_row_last - ROW_W'(1);
       range_single_q <= last_clipped ? issue_addr_row_first == ROW_MAX
                                      : issue_addr_row_first == issue_addr_row_last;
-      range_empty_q <= issue_addr_row_first > issue_addr_row_last || issue_addr_row_first > ROW_MAX;
       col_fast_q <= issue_addr_col_fast;
     end
   end
 
-  assign addr_seq_range_empty = range_empty_q;
+  // The empty range goes to the sequencer unregistered, because the sequencer registers
+  // it in the setup cycle together with its own start values.
+  assign addr_seq_range_empty_next = issue_addr_row_first > issue_addr_row_last
+      || issue_addr_row_first > ROW_MAX;
 
   // element direction and the row one step before its end
   logic down_q;

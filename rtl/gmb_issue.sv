@@ -20,7 +20,7 @@ module gmb_issue
   logic seq_addr_load;
   logic seq_addr_load_down;
   logic seq_addr_step;
-  logic addr_seq_range_empty;
+  logic addr_seq_range_empty_next;
   logic addr_seq_elem_end;
 
   logic seq_issue_valid;
@@ -60,7 +60,7 @@ module gmb_issue
       .issue_seq_bg(settings.bg),
       .issue_seq_walk_passes(settings.walk_passes),
       .issue_seq_either_down(settings.either_down),
-      .addr_seq_range_empty(addr_seq_range_empty),
+      .addr_seq_range_empty_next(addr_seq_range_empty_next),
       .addr_seq_elem_end(addr_seq_elem_end),
       .seq_addr_load(seq_addr_load),
       .seq_addr_load_down(seq_addr_load_down),
@@ -88,7 +88,7 @@ module gmb_issue
       .seq_addr_load(seq_addr_load),
       .seq_addr_load_down(seq_addr_load_down),
       .seq_addr_step(seq_addr_step),
-      .addr_seq_range_empty(addr_seq_range_empty),
+      .addr_seq_range_empty_next(addr_seq_range_empty_next),
       .addr_seq_elem_end(addr_seq_elem_end),
       .addr_issue_row(addr_issue_row),
       .addr_issue_col(addr_issue_col),

@@ -14,7 +14,7 @@ module gmb_sequencer
     input logic [WALK_W-1:0] issue_seq_walk_passes,
     input logic issue_seq_either_down,
 
-    input  logic addr_seq_range_empty,
+    input  logic addr_seq_range_empty_next,
     input  logic addr_seq_elem_end,
     output logic seq_addr_load,
     output logic seq_addr_load_down,
@@ -121,12 +121,12 @@ module gmb_sequencer
   logic prepare_q;
   logic either_down_q;
   logic [WALK_W-1:0] pass_last_q;
-  logic [PROG_ELEMS-1:0] count_mask_q;
-  logic [PROG_ELEMS-1:0] pause_mask_q;
+  logic [PROG_ELEMS-1:0] active_q;
   logic walking;
   logic [WALK_W-1:0] walk_passes;
   logic [PROG_ELEMS-1:0] count_mask;
   logic [PROG_ELEMS-1:0] pause_mask;
+  logic [PROG_ELEMS-1:0] active_next;
 
   assign walking = issue_seq_bg == BG_WALK1 || issue_seq_bg == BG_WALK0;
   assign walk_passes = issue_seq_walk_passes == '0 || int'(issue_seq_walk_passes) > WIDTH
@@ -136,6 +136,10 @@ module gmb_sequencer
     assign count_mask[elem] = ELEM_CNT_W'(elem) < issue_seq_prog.elem_count;
     assign pause_mask[elem] = issue_seq_prog.elems[elem].dir == DIR_PAUSE;
   end
+
+  // Elements that issue anything. The range check is taken in the start cycle, when the
+  // address generator takes its range, to keep it out of the preparation stage.
+  assign active_next = count_mask & (pause_mask | {PROG_ELEMS{!addr_seq_range_empty_next}});
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -151,28 +155,24 @@ module gmb_sequencer
     if (!rst_n) begin
       either_down_q <= 1'b0;
       pass_last_q   <= '0;
-      count_mask_q  <= '0;
-      pause_mask_q  <= '0;
+      active_q      <= '0;
     end else if (run_en && issue_seq_start) begin
       either_down_q <= issue_seq_either_down;
       pass_last_q   <= walking ? walk_passes - WALK_W'(1) : '0;
-      count_mask_q  <= count_mask;
-      pause_mask_q  <= pause_mask;
+      active_q      <= active_next;
     end
   end
 
   // preparation stage, run cycle s + 1
-  logic [PROG_ELEMS-1:0] active;
   successor_t [PROG_ELEMS-1:0] successor_prepare;
   logic nothing;
   logic [ELEM_IDX_W-1:0] first_index;
   slot_t first_slot;
   slot_t second_slot;
 
-  assign active = count_mask_q & (pause_mask_q | {PROG_ELEMS{!addr_seq_range_empty}});
-  assign successor_prepare = successor_table(active);
-  assign nothing = ~|active;
-  assign first_index = lowest_set(active);
+  assign successor_prepare = successor_table(active_q);
+  assign nothing = ~|active_q;
+  assign first_index = lowest_set(active_q);
   assign first_slot = make_slot(
       issue_seq_prog.elems[first_index].dir,
       issue_seq_prog.elems[first_index].op_count,
