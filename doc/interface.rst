@@ -1188,6 +1188,17 @@ a reload of controller c's segments once it ends. No other controller's repair o
 change, and a controller held in functional reset does not keep the fuse controller
 busy.
 
+The hub passes each segment's serial output on to the next segment, so the chain
+shifts one bit every 2 x ``LINK_STAGES`` + 2 ``clk`` cycles, the round trip of the link.
+A segment holds 15 bits per spare row and 9 per spare column (3,039 bits for the full
+table). A load that does not find the marker shifts nothing when no shift has happened
+since ``rst_n`` or since the last such load, because every shift stage then holds 0
+already. ``FUSE_STATUS.BUSY`` is high while an operation runs and while a command or a
+load waits to start, and a command that arrives while a load is due runs after it. A
+soft repair leaves out every controller that is in functional reset or not loaded at
+its start, or whose ``func_rst_n`` is asserted before the update. Their segments are
+reloaded from the fuses instead.
+
 Load and soft repair change repair outputs at once. Software issues ``SOFT_REPAIR`` and
 ``LOAD`` only while the owners of the affected macros are idle, because the contents an
 owner sees in a repaired row or column change with the repair. A ``func_rst_n[c]``
