@@ -26,6 +26,7 @@ from model.powerup import run_powerup  # noqa: E402
 
 TABLE = "safety"
 REG_ID_VALUE = 0x474D4231
+FUSE_MARKER = 0x474D4655
 MARCH_CM = [0x00000222, 0x00000C40, 0x00000940, 0x00000C41, 0x00000941, 0x00000022]
 
 # controller 0 holds the power-up macro s0; it stays in functional reset unless a test
@@ -293,7 +294,9 @@ async def error_responses(dut):
     await bench.wait_done(max_cycles=20_000)
     await bench.clk_cycles(20)
 
-    # the fuse controller busy with a load refuses START and FUSE_CMD
+    # the fuse controller busy with a load refuses START and FUSE_CMD; with the marker in the
+    # image the load reads the records and shifts the chain, so it lasts well past the burst
+    await bench.fuse.write(0, FUSE_MARKER)
     await bench.write(address("RUN_CFG"), 0)
     results = await bench.apb.burst([(True, address("FUSE_CMD"), 1, 0xF, 0), (True, address("RUN_CTRL"), 1, 0xF, 0),
                                      (True, address("FUSE_CMD"), 1, 0xF, 0), (True, address("FUSE_CMD"), 9, 0xF, 0)])
@@ -303,6 +306,9 @@ async def error_responses(dut):
     bench.scoreboard.check_equal("bad FUSE_CMD while the fuse controller loads", results[3][1], True)
     bench.scoreboard.check_equal("ERR after the refused commands", await bench.read(address("ERR")), ERR_FUSE_BUSY)
     await bench.write(address("ERR"), 0xFF)
+    while (await bench.read(address("FUSE_STATUS"))) & 1:
+        await bench.clk_cycles(16)
+    await bench.fuse.clear()
     bench.finish()
 
 
