@@ -99,22 +99,17 @@ module gmb_sequencer
     return slot;
   endfunction
 
-  function automatic slot_t next_slot(
-      logic [ELEM_IDX_W-1:0] index, logic [WALK_W-1:0] pass, successor_t [PROG_ELEMS-1:0] successor,
-      gmb_elem_t [PROG_ELEMS-1:0] elems, logic [WALK_W-1:0] pass_last, logic either_down);
+  // slot of the element that issues after index, in the pass in which it does
+  function automatic slot_t next_slot(logic [ELEM_IDX_W-1:0] index, logic [WALK_W-1:0] pass,
+                                      successor_t [PROG_ELEMS-1:0] successor,
+                                      slot_t [PROG_ELEMS-1:0] slots, logic [WALK_W-1:0] pass_last);
     successor_t step;
-    logic [WALK_W-1:0] next_pass;
+    slot_t slot;
     step = successor[index];
-    next_pass = pass + WALK_W'(step.wrap);
-    return make_slot(
-        elems[step.index].dir,
-        elems[step.index].op_count,
-        elems[step.index].arg,
-        step.index,
-        next_pass,
-        next_pass == pass_last && successor[step.index].wrap,
-        either_down
-    );
+    slot = slots[step.index];
+    slot.state.pass = pass + WALK_W'(step.wrap);
+    slot.state.final_elem = slot.state.pass == pass_last && successor[step.index].wrap;
+    return slot;
   endfunction
 
   // start stage, run cycle s
@@ -135,6 +130,21 @@ module gmb_sequencer
   for (genvar elem = 0; elem < PROG_ELEMS; elem++) begin : g_mask
     assign count_mask[elem] = ELEM_CNT_W'(elem) < issue_seq_prog.elem_count;
     assign pause_mask[elem] = issue_seq_prog.elems[elem].dir == DIR_PAUSE;
+  end
+
+  // first-pass slot of every element, built ahead of the element choice
+  slot_t [PROG_ELEMS-1:0] elem_slot;
+
+  for (genvar elem = 0; elem < PROG_ELEMS; elem++) begin : g_slot
+    assign elem_slot[elem] = make_slot(
+        issue_seq_prog.elems[elem].dir,
+        issue_seq_prog.elems[elem].op_count,
+        issue_seq_prog.elems[elem].arg,
+        ELEM_IDX_W'(elem),
+        '0,
+        1'b0,
+        either_down_q
+    );
   end
 
   // Elements that issue anything. The range check is taken in the start cycle, when the
@@ -173,18 +183,13 @@ module gmb_sequencer
   assign successor_prepare = successor_table(active_q);
   assign nothing = ~|active_q;
   assign first_index = lowest_set(active_q);
-  assign first_slot = make_slot(
-      issue_seq_prog.elems[first_index].dir,
-      issue_seq_prog.elems[first_index].op_count,
-      issue_seq_prog.elems[first_index].arg,
-      first_index,
-      '0,
-      pass_last_q == '0 && successor_prepare[first_index].wrap,
-      either_down_q
-  );
-  assign second_slot = next_slot(
-      first_index, '0, successor_prepare, issue_seq_prog.elems, pass_last_q, either_down_q
-  );
+  // first two elements of the run
+  always_comb begin
+    first_slot = elem_slot[first_index];
+    first_slot.state.final_elem = pass_last_q == '0 && successor_prepare[first_index].wrap;
+  end
+
+  assign second_slot = next_slot(first_index, '0, successor_prepare, elem_slot, pass_last_q);
 
   // issue stage, run cycles s + 2 to e
   logic run_q;
@@ -208,12 +213,7 @@ module gmb_sequencer
   assign elem_load = (prepare_q && !nothing) || (run_q && elem_done && !elem_q.final_elem);
   assign elem_source = prepare_q ? first_slot : next_elem_q;
   assign next_source = prepare_q ? second_slot : next_slot(
-      next_elem_q.state.index,
-      next_elem_q.state.pass,
-      successor_q,
-      issue_seq_prog.elems,
-      pass_last_q,
-      either_down_q
+      next_elem_q.state.index, next_elem_q.state.pass, successor_q, elem_slot, pass_last_q
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
