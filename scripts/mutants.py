@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Run the one-line RTL mutants of dv/mutants/mutants.tsv against their tests, and check the table.
+"""Run the one-line RTL mutants of dv/mutants/mutants.tsv against their tests, prove a survivor
+equivalent, and check the table.
 
 Every mutant is a deliberate test bug. It is applied to a copy of rtl/ under build/mutants/
 and never to the product.
@@ -21,7 +22,8 @@ ROOT = Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 BUILD = ROOT / "build" / "mutants"
 COLUMNS = ("id", "unit", "class", "operator", "file", "line", "old", "new", "test", "note")
-UNITS = ("issue", "lane", "diag_log", "access", "scheduler", "infra")
+UNITS = ("issue", "lane", "diag_log", "access", "scheduler", "infra", "bira", "repair", "online",
+         "apb", "powerup", "core")
 OPERATORS = ("eq-ne", "ne-eq", "lt-le", "le-lt", "gt-ge", "ge-gt", "and-or", "or-and", "bitand-bitor",
              "bitor-bitand", "add-sub", "sub-add", "drop-not", "invert-if", "flip-bit", "const-inc",
              "stuck-zero")
@@ -42,6 +44,22 @@ TESTS = {
         ["env", "RTL_ROOT={rtl}", "GMB_BUILD_DIR={build}", "python3", "dv/unit/access/test_runner.py"],
         ["env", "RTL_ROOT={rtl}", "GMB_BUILD_DIR={build}", "python3", "-m", "pytest", "-q",
          "-p", "no:cacheprovider", "dv/unit/access/test_runner.py"],
+    ),
+    "unit:online": (
+        ["make", "-s", "-C", "dv/unit/online", "build", "RTL_ROOT={rtl}", "BUILD={build}", "LINKS=1 2"],
+        ["make", "-s", "-C", "dv/unit/online", "test", "RTL_ROOT={rtl}", "BUILD={build}", "LINKS=1 2"],
+    ),
+    "unit:repair": (
+        ["make", "-s", "-C", "dv/unit/repair", "build", "RTL_ROOT={rtl}", "BUILD={build}", "TABLE=small",
+         "LINK_STAGES=1", "ACK_MAX=4"],
+        ["make", "-s", "-C", "dv/unit/repair", "all", "RTL_ROOT={rtl}", "BUILD={build}",
+         "CONFIGS=small:1:4 geom:2:3", "SEEDS=1 2"],
+    ),
+    "unit:bira": (
+        ["env", "RTL_ROOT={rtl}", "GMB_BUILD_DIR={build}", "GMB_BUILD_ONLY=1", "python3",
+         "dv/unit/bira/test_runner.py"],
+        ["env", "RTL_ROOT={rtl}", "GMB_BUILD_DIR={build}", "python3", "-m", "pytest", "-q",
+         "-p", "no:cacheprovider", "dv/unit/bira/test_runner.py"],
     ),
     # with no seed the loop of make all builds every configuration and runs none
     "unit:diag_log": (
@@ -227,6 +245,66 @@ def run(args):
     return 0 if all(results) else 1
 
 
+def design_files(rtl):
+    """Design sources of the production file list, taken from the copy at rtl."""
+    files = []
+    for line in (rtl / "gmb_top_prod.f").read_text().splitlines():
+        name = line.split("//", 1)[0].split("#", 1)[0].strip()
+        if name:
+            files.append(str(rtl / name.removeprefix("rtl/")))
+    return files
+
+
+def prove(args):
+    """Equivalence of one mutant with rtl/ by eqy, at the module that holds its line."""
+    rows = {row["id"]: row for row in read_table()}
+    if args.id not in rows:
+        sys.exit(f"mutants: no row {args.id}")
+    row = rows[args.id]
+    top = args.top or Path(row["file"]).stem
+    folder = BUILD / f"eqy{row['id']}"
+    if not apply(None, folder / "gold") or not apply(row, folder / "gate"):
+        sys.exit(f"mutants: row {row['id']}: line gone")
+    if args.table:
+        # a smaller macro table stands in for the full one under the full table's name
+        source = ROOT / "dv" / "tables" / f"gmb_table_{args.table}_pkg.sv"
+        text = source.read_text().replace(f"gmb_table_{args.table}_pkg", "gmb_table_full_pkg")
+        for side in ("gold", "gate"):
+            (folder / side / "rtl" / "cfg" / "gmb_table_full_pkg.sv").write_text(text)
+    config = folder / "mutant.eqy"
+    params = " ".join([f"-G {param}" for param in args.param]
+                      + [f"--blackboxed-module {module}" for module in args.blackbox])
+    sections = []
+    for side in ("gold", "gate"):
+        rtl = folder / side / "rtl"
+        files = [str(rtl / name) for name in args.files] if args.files else design_files(rtl)
+        sections.append(f"[{side}]\nread_slang --top {top} {params} {' '.join(files)}\n"
+                        f"prep -top {top}\nasync2sync\n")
+    # names that carry the changed value are left unmatched, so the proof runs to the
+    # next point that must agree
+    if args.nomatch:
+        sections.append("[match *]\n" + "".join(f"{side}-nomatch {pattern}\n"
+                                                 for pattern in args.nomatch
+                                                 for side in ("gold", "gate")))
+    sections.append(f"[strategy sby]\nuse sby\ndepth {args.depth}\nengine smtbmc yices\n")
+    config.write_text("\n".join(sections))
+    shutil.rmtree(folder / "work", ignore_errors=True)
+    (folder / "eqy.log").unlink(missing_ok=True)
+    command = ["eqy", "-f", "-j", str(args.jobs), "-d", str(folder / "work"), str(config)]
+    code = execute(["yosys", "-m", "slang", "-p", "help read_slang"], folder / "eqy.log", 60)
+    if code != 0:
+        sys.exit("mutants: yosys cannot load the slang front end")
+    code = execute(command, folder / "eqy.log", args.timeout)
+    if code is None:
+        print(f"mutant {row['id']}: eqy time-out, see {folder / 'eqy.log'}")
+        return 1
+    verdict = "equivalent" if code == 0 else "not proved"
+    table = f", table {args.table}" if args.table else ""
+    print(f"mutant {row['id']}: {verdict} at {top}{table} (eqy exit {code}, "
+          f"see {folder / 'eqy.log'})")
+    return 0 if code == 0 else 1
+
+
 def check(args):
     """Every row names a known unit, operator and test, and its line is still there."""
     rows = read_table()
@@ -274,9 +352,23 @@ def main():
     run_cmd.add_argument("--sim", help="simulator for top-level suites (default: the runner's)")
     run_cmd.add_argument("--timeout", type=int, default=1800,
                          help="wall-clock seconds for any build and for the unmutated run")
+    prove_cmd = sub.add_parser("prove", help="prove one mutant equivalent with eqy")
+    prove_cmd.add_argument("id")
+    prove_cmd.add_argument("--top", help="module to compare (default: the row's file)")
+    prove_cmd.add_argument("--table", help="dv/tables table in place of the full one")
+    prove_cmd.add_argument("--files", nargs="+", help="rtl/ files to read (default: the "
+                           "production list)")
+    prove_cmd.add_argument("--param", action="append", default=[], help="NAME=VALUE of the top")
+    prove_cmd.add_argument("--nomatch", action="append", default=[],
+                           help="name pattern eqy does not match between the two sides")
+    prove_cmd.add_argument("--blackbox", action="append", default=[],
+                           help="module kept as a black box on both sides")
+    prove_cmd.add_argument("--depth", type=int, default=4)
+    prove_cmd.add_argument("--jobs", type=int, default=4)
+    prove_cmd.add_argument("--timeout", type=int, default=3600)
     sub.add_parser("check", help="check the table against rtl/")
     args = parser.parse_args()
-    return {"run": run, "check": check}[args.command](args)
+    return {"run": run, "prove": prove, "check": check}[args.command](args)
 
 
 if __name__ == "__main__":

@@ -1,13 +1,17 @@
 # mutant runs, included by the Makefile
 
 # units whose own tests pass; a unit joins when its unit test first passes
-MUTANT_UNITS ?= issue lane diag_log access scheduler infra
+MUTANT_UNITS ?= issue lane diag_log access scheduler infra bira repair online apb powerup core
 MUTANT_JOBS ?= 3
 
-.PHONY: mutants mutants-check
+.PHONY: mutants mutants-check mutants-draw
 
 mutants:
 	$(PYTHON) scripts/mutants.py run $(addprefix --unit ,$(MUTANT_UNITS)) --jobs $(MUTANT_JOBS)
 
 mutants-check:
 	$(PYTHON) scripts/mutants.py check
+
+# make mutants-draw DRAW="bira online repair" ROWS=16 adds rows for units not drawn yet
+mutants-draw:
+	$(PYTHON) scripts/mutant_draw.py $(DRAW) --rows $(ROWS)

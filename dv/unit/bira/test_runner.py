@@ -43,8 +43,8 @@ def checker_sources():
     return [RTL / f"{checker}.sv" for checker in dict.fromkeys(checkers)] + [bind]
 
 
-def run_config(name):
-    spare_rows, spare_cols, width, depth, col_mux_log2, seed = CONFIGS[name]
+def build_config(name):
+    spare_rows, spare_cols, width, depth, col_mux_log2, _ = CONFIGS[name]
     parameters = {"SPARE_ROWS": spare_rows, "SPARE_COLS": spare_cols, "WIDTH": width,
                   "DEPTH": depth, "COL_MUX_LOG2": col_mux_log2}
     folder = BUILD / name
@@ -59,6 +59,12 @@ def run_config(name):
         always=True,
         log_file=folder / "build.log",
     )
+    return sim, folder
+
+
+def run_config(name):
+    seed = CONFIGS[name][-1]
+    sim, folder = build_config(name)
     results = folder / "results.xml"
     try:
         sim.test(
@@ -98,3 +104,13 @@ def test_bira(outcomes, name):
     total, failed = outcome
     assert total > 0, f"{name}: no test ran, see {BUILD / name / 'sim.log'}"
     assert failed == 0, f"{name}: {failed} of {total} tests failed, see {BUILD / name / 'sim.log'}"
+
+
+# GMB_BUILD_ONLY=1 python3 test_runner.py builds every configuration and runs none, so that a
+# mutant that does not build is told apart from one that a test catches
+if __name__ == "__main__":
+    if not os.environ.get("GMB_BUILD_ONLY"):
+        sys.exit("test_runner: run it under pytest, or with GMB_BUILD_ONLY=1 to build only")
+    BUILD.mkdir(parents=True, exist_ok=True)
+    for config in CONFIGS:
+        build_config(config)

@@ -1,0 +1,425 @@
+#!/usr/bin/env python3
+"""Draw one-line RTL mutants of newly built units into dv/mutants/mutants.tsv.
+
+Every mutant is a deliberate test bug. The lines of each unit are shuffled with shuf from a
+fixed random source, and each line's fault is the first operator of the fixed list, taken
+in shuffled order, whose result still parses. scripts/mutants.py applies and runs the rows.
+"""
+
+import argparse
+import csv
+import hashlib
+import os
+import re
+import subprocess
+import sys
+import tempfile
+from dataclasses import dataclass
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+BUILD = ROOT / "build" / "mutants"
+SEED = "gerbil-mbist"
+COLUMNS = ("id", "unit", "class", "operator", "file", "line", "old", "new", "test", "note")
+TABLE_HEAD = (
+    "# Deliberate test bugs, not part of the design. scripts/mutants.py applies each row to a\n"
+    "# copy of rtl/ under build/mutants/ and runs the test named in the row against it.\n"
+    "# Rows are only added by later draws. A row is removed only when its mutant does not\n"
+    "# build or its line is gone, and the commit that removes it gives the reason.\n"
+)
+
+
+@dataclass(frozen=True)
+class Unit:
+    files: tuple
+    test: str
+
+
+UNITS = {
+    "issue": Unit(("gmb_issue", "gmb_sequencer", "gmb_addr_gen", "gmb_data_gen"), "unit:issue"),
+    "lane": Unit(("gmb_lane", "gmb_compare", "gmb_fail_fifo", "gmb_collar", "gmb_mem_wrap"),
+                 "unit:lane"),
+    "diag_log": Unit(("gmb_diag_log", "gmb_fail_slots", "gmb_diag_group", "gmb_log_fifo",
+                      "gmb_controller", "gmb_algo_store", "gmb_ram_2p"), "unit:diag_log"),
+    "access": Unit(("gmb_tap", "gmb_tck_bridge", "gmb_regs", "gmb_tdr_shift", "gmb_tdr_reg_access",
+                    "gmb_tdr_log", "gmb_access"), "unit:access"),
+    "scheduler": Unit(("gmb_scheduler", "gmb_hub"), "suite:sched"),
+    "infra": Unit(("gmb_pkg", "gmb_pipe", "gmb_sync", "gmb_reset_sync", "gmb_top_prod"),
+                  "suite:run_control"),
+    "bira": Unit(("gmb_bira", "gmb_bira_encode", "gmb_bira_queue", "gmb_bira_loop",
+                  "gmb_bira_search"), "unit:bira"),
+    "repair": Unit(("gmb_repair_seg", "gmb_fuse_ctrl", "gmb_fuse_port"), "unit:repair"),
+    "online": Unit(("gmb_online", "gmb_online_seq", "gmb_online_sig"), "unit:online"),
+    "apb": Unit(("gmb_apb",), "suite:apb"),
+    "powerup": Unit(("gmb_powerup", "gmb_fault_report"), "suite:powerup"),
+    "core": Unit(("gmb_core",), "suite:repair"),
+}
+
+
+def committed(path):
+    """Text of a file as committed: a draw never sees work in progress."""
+    relative = path.relative_to(ROOT).as_posix()
+    result = subprocess.run(["git", "show", f"HEAD:{relative}"], cwd=ROOT, capture_output=True,
+                            text=True)
+    if result.returncode != 0:
+        sys.exit(f"mutant_draw: {relative} is not committed")
+    return result.stdout
+
+
+def unit_size(unit):
+    return sum(len(committed(ROOT / "rtl" / f"{name}.sv").splitlines()) for name in unit.files)
+
+
+# line selection
+
+CONTROL_NAME = re.compile(
+    r"(valid|_en$|_en_|enable|start|stop|done|busy|last|first|final|clear|abort|load|step|"
+    r"pause|wrap|state|ready|full|empty|push|pop|req|ack|grant|credit|count|cnt|ptr|level|"
+    r"mask|sel|down|wait|hold|flush|finish|prepare|active|idle|pending|stall|run|mode|"
+    r"phase|kill|lock|shift|capture|update)", re.IGNORECASE)
+
+SKIP_START = re.compile(
+    r"(input|output|inout|import|export|module|endmodule|parameter|localparam|typedef|logic|"
+    r"bit|int|genvar|function|endfunction|task|endtask|struct|enum|union|package|endpackage|"
+    r"always\w*|initial|final|generate|endgenerate|for|foreach|while|repeat|begin|case|"
+    r"unique|priority|endcase|return|assert|assume|cover|property|sequence|bind)\b"
+    r"|default\s*:\s*begin|[`$.(){}]")
+
+BINARY = re.compile(r" (==|!=|<|>|<=|>=|&&|\|\||&|\||\^|\+|-|\?) ")
+ASSIGN = re.compile(r"(?<![<>=!])(<=|=)(?!=)")
+
+
+def code_of(text):
+    return text.split("//", 1)[0].rstrip()
+
+
+def assignment(code):
+    """Span of the first assignment operator outside brackets, or None."""
+    depth = 0
+    index = 0
+    while index < len(code):
+        char = code[index]
+        if char in "([{":
+            depth += 1
+        elif char in ")]}":
+            depth -= 1
+        elif depth == 0:
+            match = ASSIGN.match(code, index)
+            if match and not (index > 0 and code[index - 1] in "<>=!"):
+                return match.span()
+        index += 1
+    return None
+
+
+def logic_lines(path):
+    """(line number, text) of lines that hold an expression worth mutating."""
+    lines = []
+    in_block_comment = False
+    for number, text in enumerate(committed(path).splitlines(), start=1):
+        stripped = text.strip()
+        if in_block_comment:
+            in_block_comment = "*/" not in stripped
+            continue
+        if stripped.startswith("/*"):
+            in_block_comment = "*/" not in stripped
+            continue
+        code = code_of(stripped)
+        if not code:
+            continue
+        body = re.sub(r"^end\s+else\s+", "else ", code)
+        body = re.sub(r"^else\s+", "", body)
+        if SKIP_START.match(body):
+            continue
+        # reset branches and clock edges are left alone: a flipped reset fails every test
+        if re.search(r"rst_n\b|\bposedge\b|\bnegedge\b", code):
+            continue
+        # declarations and argument lists carry no expression
+        if not (assignment(code) or re.match(r"(end\s+)?(else\s+)?if \(", code)
+                or BINARY.search(code)):
+            continue
+        lines.append((number, text))
+    return lines
+
+
+def classify(text):
+    """control: a line that decides or drives a control signal; data: the rest."""
+    code = code_of(text).strip()
+    if re.match(r"(end\s+)?(else\s+)?if\b", code):
+        return "control"
+    span = assignment(code)
+    rhs = code[span[1]:] if span else code
+    if re.search(r"\?|&&|\|\||==|!=| < | > | <= | >= ", rhs):
+        return "control"
+    if span is None:
+        return "data"
+    target = re.sub(r"^(assign\s+|[A-Za-z_]\w*\s*:\s*)", "", code[: span[0]].strip())
+    # the field that is written names the signal: op.valid is control, op.row is data
+    field = re.sub(r"\[[^\]]*\]", "", target).split(".")[-1]
+    return "control" if CONTROL_NAME.search(field) else "data"
+
+
+# operators, in this fixed order
+
+def balanced_end(code, start):
+    depth = 0
+    for index in range(start, len(code)):
+        if code[index] == "(":
+            depth += 1
+        elif code[index] == ")":
+            depth -= 1
+            if depth == 0:
+                return index
+    return None
+
+
+def invert_condition(code, region):
+    match = re.search(r"\bif \(", code[region:])
+    if not match:
+        return None
+    open_at = region + match.end() - 1
+    close_at = balanced_end(code, open_at)
+    if close_at is None:
+        return None
+    condition = code[open_at + 1: close_at]
+    if re.fullmatch(r"!\w+", condition):
+        return code[: open_at + 1] + condition[1:] + code[close_at:]
+    return code[: open_at + 1] + f"!({condition})" + code[close_at:]
+
+
+def stuck_zero(code, span):
+    if span is None or not code.endswith(";"):
+        return None
+    rhs = code[span[1]: -1].strip()
+    if not rhs:
+        return None
+    value = "'1" if rhs in ("'0", "1'b0") else "'0"
+    return code[: span[1]] + f" {value};"
+
+
+def replace_first(pattern, replacement):
+    def apply(code, protected):
+        for match in re.finditer(pattern, code):
+            if protected[0] < match.end() and match.start() < protected[1]:
+                continue
+            new = replacement(match) if callable(replacement) else replacement
+            return code[: match.start()] + new + code[match.end():]
+        return None
+    return apply
+
+
+OPERATORS = (
+    ("eq-ne", replace_first(r" == ", " != ")),
+    ("ne-eq", replace_first(r" != ", " == ")),
+    ("lt-le", replace_first(r" < ", " <= ")),
+    ("le-lt", replace_first(r" <= ", " < ")),
+    ("gt-ge", replace_first(r" > ", " >= ")),
+    ("ge-gt", replace_first(r" >= ", " > ")),
+    ("and-or", replace_first(r" && ", " || ")),
+    ("or-and", replace_first(r" \|\| ", " && ")),
+    ("bitand-bitor", replace_first(r" & ", " | ")),
+    ("bitor-bitand", replace_first(r" \| ", " & ")),
+    ("add-sub", replace_first(r" \+ ", " - ")),
+    ("sub-add", replace_first(r" - ", " + ")),
+    ("drop-not", replace_first(r"[!~](?=[\w(|&^])", "")),
+    ("invert-if", None),
+    ("flip-bit", replace_first(r"1'b[01]|(?<![\w'])'[01]\b",
+                               lambda m: {"1'b0": "1'b1", "1'b1": "1'b0", "'0": "'1",
+                                          "'1": "'0"}[m.group(0)])),
+    ("const-inc", replace_first(r"(?<![\w'$.])\d+(?![\w'.])",
+                                lambda m: str(int(m.group(0)) + 1))),
+    ("stuck-zero", None),
+)
+OPERATOR_NAMES = tuple(name for name, _ in OPERATORS)
+
+
+def protected_span(code):
+    """The assigned name and the assignment operator, which no operator touches."""
+    span = assignment(code)
+    if span is None:
+        return span, (0, 0)
+    start = 0
+    match = re.match(r"(end\s+)?(else\s+)?if \(", code)
+    if match:
+        close_at = balanced_end(code, match.end() - 1)
+        start = close_at + 1 if close_at is not None else 0
+    return span, (start, span[1])
+
+
+def mutations(text):
+    """Every (operator, new line) the fixed list gives for one line, in list order."""
+    indent = text[: len(text) - len(text.lstrip())]
+    code = code_of(text).strip()
+    span, protected = protected_span(code)
+    result = []
+    for name, apply in OPERATORS:
+        if name == "stuck-zero":
+            new = stuck_zero(code, span)
+        elif name == "invert-if":
+            new = invert_condition(code, 0)
+        else:
+            new = apply(code, protected)
+        if new and new != code:
+            result.append((name, indent + new))
+    return result
+
+
+def syntax_ok(path, number, new_text):
+    lines = committed(path).splitlines(keepends=True)
+    lines[number - 1] = new_text + "\n"
+    with tempfile.NamedTemporaryFile("w", suffix=".sv", dir=BUILD, delete=False) as handle:
+        handle.write("".join(lines))
+        name = handle.name
+    try:
+        result = subprocess.run(["verible-verilog-syntax", name], capture_output=True)
+    finally:
+        os.unlink(name)
+    return result.returncode == 0
+
+
+# random order: shuf with a fixed random source per seed and unit
+
+def random_source(seed, salt):
+    path = BUILD / "random" / hashlib.sha256(f"{seed}/{salt}".encode()).hexdigest()[:16]
+    if not path.exists():
+        path.parent.mkdir(parents=True, exist_ok=True)
+        blocks = (hashlib.sha256(f"{seed}/{salt}/{count}".encode()).digest()
+                  for count in range(4096))
+        path.write_bytes(b"".join(blocks))
+    return path
+
+
+def shuffled(items, seed, salt):
+    if not items:
+        return []
+    result = subprocess.run(["shuf", f"--random-source={random_source(seed, salt)}"],
+                            input="".join(f"{index}\n" for index in range(len(items))),
+                            capture_output=True, text=True, check=True)
+    return [items[int(line)] for line in result.stdout.split()]
+
+
+# table
+
+def read_table():
+    if not TABLE.exists():
+        return []
+    with TABLE.open() as handle:
+        body = (line for line in handle if not line.startswith("#"))
+        return list(csv.DictReader(body, delimiter="\t", quoting=csv.QUOTE_NONE))
+
+
+def write_table(rows):
+    TABLE.parent.mkdir(parents=True, exist_ok=True)
+    for row in rows:
+        for column in COLUMNS:
+            if "\t" in row.get(column, "") or "\n" in row.get(column, ""):
+                sys.exit(f"mutant_draw: row {row['id']} column {column} holds a tab or newline")
+    with TABLE.open("w", newline="") as handle:
+        handle.write(TABLE_HEAD)
+        writer = csv.DictWriter(handle, fieldnames=COLUMNS, delimiter="\t",
+                                lineterminator="\n", quoting=csv.QUOTE_NONE, escapechar=None,
+                                quotechar=None)
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def apportion(total, sizes):
+    whole = sum(sizes.values())
+    exact = {name: total * size / whole for name, size in sizes.items()}
+    share = {name: int(value) for name, value in exact.items()}
+    rest = sorted(sizes, key=lambda name: (share[name] - exact[name], name))
+    for name in rest[: total - sum(share.values())]:
+        share[name] += 1
+    return share
+
+
+# draw
+
+def draw(args):
+    rows = read_table()
+    unknown = sorted(set(args.units) - set(UNITS))
+    if unknown:
+        sys.exit(f"mutant_draw: unknown unit {unknown}, known: {sorted(UNITS)}")
+    drawn = {row["unit"] for row in rows}
+    again = sorted(set(args.units) & drawn)
+    if again:
+        sys.exit(f"mutant_draw: {again} drawn already; a later draw only adds units")
+    BUILD.mkdir(parents=True, exist_ok=True)
+
+    # this draw's rows are shared out by the RTL lines of its units
+    sizes = {name: unit_size(UNITS[name]) for name in args.units}
+    share = apportion(args.rows, sizes)
+
+    # odd shares give their extra row to control and data in turn
+    control_share = {}
+    extra_to_control = True
+    for name in args.units:
+        control_share[name] = share[name] // 2
+        if share[name] % 2:
+            control_share[name] += int(extra_to_control)
+            extra_to_control = not extra_to_control
+
+    taken = {re.sub(r"\s+", " ", row["old"]) for row in rows}
+    next_id = 1 + max((int(row["id"]) for row in rows), default=0)
+    added = []
+    for name in args.units:
+        unit = UNITS[name]
+        candidates = {"control": [], "data": []}
+        for module in unit.files:
+            path = ROOT / "rtl" / f"{module}.sv"
+            for number, text in logic_lines(path):
+                # a line that already has a row, even under an earlier file name, is not drawn again
+                if re.sub(r"\s+", " ", text.strip()) in taken or not mutations(text):
+                    continue
+                candidates[classify(text)].append((path, number, text))
+        want = {"control": control_share[name], "data": share[name] - control_share[name]}
+        for kind in ("control", "data"):
+            picked = 0
+            for path, number, text in shuffled(candidates[kind], args.seed, f"{name}/{kind}"):
+                if picked == want[kind]:
+                    break
+                options = mutations(text)
+                order = shuffled(options, args.seed, f"{name}/{path.name}/{number}")
+                choice = next((option for option in order
+                               if syntax_ok(path, number, option[1])), None)
+                if choice is None:
+                    continue
+                operator, new_text = choice
+                added.append({
+                    "unit": name,
+                    "class": kind,
+                    "operator": operator,
+                    "file": path.relative_to(ROOT).as_posix(),
+                    "line": str(number),
+                    "old": text.strip(),
+                    "new": new_text.strip(),
+                    "test": unit.test,
+                    "note": "",
+                })
+                picked += 1
+            if picked < want[kind]:
+                sys.exit(f"mutant_draw: {name} has {picked} {kind} lines, {want[kind]} wanted")
+
+    added.sort(key=lambda row: (args.units.index(row["unit"]), row["file"], int(row["line"])))
+    for row in added:
+        row["id"] = str(next_id)
+        next_id += 1
+    write_table(rows + added)
+    for row in added:
+        print(f"mutant {row['id']:>3} {row['unit']:<10} {row['class']:<7} "
+              f"{row['file']}:{row['line']} {row['operator']}")
+    print(f"{len(added)} rows added for {', '.join(args.units)} "
+          f"({sum(sizes.values())} lines)")
+    return 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("units", nargs="+", help="units drawn for the first time")
+    parser.add_argument("--rows", type=int, required=True, help="rows this draw adds in all")
+    parser.add_argument("--seed", default=SEED)
+    return draw(parser.parse_args())
+
+
+if __name__ == "__main__":
+    sys.exit(main())
