@@ -1,3 +1,5 @@
+import dataclasses
+
 import pytest
 
 from model import ALGO_MARCH_X, RunSettings, Table, run
@@ -15,8 +17,10 @@ def timings(result):
 
 def test_three_macros_small_budget(small_table):
     # a0 (rank 0, weight 4, 1280 ops, RL 2), a1 (rank 1, weight 1, 320 ops, RL 1),
-    # b0 (rank 2, weight 8, 7680 ops, RL 2)
-    result = run(small_table, RunSettings(algo=ALGO_MARCH_X, budget=8, select=frozenset({0, 1, 2})))
+    # b0 (rank 2, weight 8, 7680 ops, RL 2); the ranks are set here, because the generator
+    # ranks the small table for its power-up run
+    table = Table([dataclasses.replace(macro, rank=index) for index, macro in enumerate(small_table)])
+    result = run(table, RunSettings(algo=ALGO_MARCH_X, budget=8, select=frozenset({0, 1, 2})))
     assert timings(result) == {0: (0, 1289, 1293), 1: (1, 329, 333), 2: (1293, 8982, 8986)}
     assert result.run_cycles == 8986
     assert result.ctrl_done_cycle[0] == 1293 and result.ctrl_done_cycle[1] == 8986
