@@ -42,12 +42,14 @@ class Resets:
         self.dut.rst_n.value = 1
 
     async def pulse_func(self, ctrl_mask, cycles=4, offset_ps=700):
+        # controllers outside the mask keep their level, released or held
         await FallingEdge(self.dut.clk)
         await Timer(offset_ps, unit="ps")
-        self.dut.func_rst_n.value = ALL_CTRL & ~ctrl_mask
+        before = int(self.dut.func_rst_n.value)
+        self.dut.func_rst_n.value = before & ~ctrl_mask
         await ClockCycles(self.dut.clk, cycles)
         await Timer(offset_ps, unit="ps")
-        self.dut.func_rst_n.value = ALL_CTRL
+        self.dut.func_rst_n.value = before | ctrl_mask
 
     async def pulse_trst(self, tck_cycles=2, offset_ps=3100):
         await FallingEdge(self.dut.tck)
