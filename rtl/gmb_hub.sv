@@ -159,7 +159,7 @@ module gmb_hub
 
   // repair results for the registers
   always_comb begin
-    hub_access_repair_view = '0;
+    hub_access_repair_view  = '0;
     hub_access_unrepairable = '0;
     for (int unsigned macro = 0; macro < NUM_MACROS; macro++) begin
       hub_access_unrepairable[macro] = wrap_hub_link[macro].bira.done &&
@@ -297,6 +297,7 @@ module gmb_hub
     logic [CTRL_NUM-1:0][NUM_MACROS-1:0] online_win_req;
     gmb_win_down_t [CTRL_NUM-1:0] online_win;
     logic [CTRL_NUM-1:0][MACRO_IDX_W-1:0] online_win_macro;
+    logic [NUM_MACROS-1:0] online_held;
     logic [NUM_MACROS-1:0] wrap_powerup_loaded;
     gmb_safety_status_t powerup_status;
 
@@ -350,9 +351,9 @@ module gmb_hub
 
     for (genvar ctrl = 0; ctrl < CTRL_NUM; ctrl++) begin : g_online
       gmb_online #(
-          .CTRL_INDEX(ctrl),
-          .NUM_MACROS(NUM_MACROS),
-          .MACRO_CFG(MACRO_CFG),
+          .CTRL_INDEX (ctrl),
+          .NUM_MACROS (NUM_MACROS),
+          .MACRO_CFG  (MACRO_CFG),
           .LINK_STAGES(LINK_STAGES)
       ) u_online (
           .clk(clk),
@@ -360,6 +361,7 @@ module gmb_hub
           .func_rst_n(hub_func_rst_n[ctrl]),
           .win_rst_n(hub_win_rst_n[ctrl]),
           .access_online_cfg(access_online_cfg),
+          .hub_online_held(online_held),
           .sched_online_active(sched_access_status.active),
           .online_sched_busy(online_busy[ctrl]),
           .online_win_req(online_win_req[ctrl]),
@@ -374,6 +376,12 @@ module gmb_hub
     end
 
     assign online_sched_busy = |online_busy;
+
+    always_comb begin
+      for (int unsigned macro = 0; macro < NUM_MACROS; macro++) begin
+        online_held[macro] = wrap_hub_link[macro].func_hold;
+      end
+    end
     assign hub_access_online = online_status[access_hub_online_sel];
 
     always_comb begin

@@ -403,6 +403,7 @@ module gmb_mem_wrap
     wrap_hub_link.lane_fail = lane_fail_q;
     wrap_hub_link.repair_loaded = seg_wrap_loaded;
     wrap_hub_link.repair_so = seg_wrap_so;
+    wrap_hub_link.func_hold = wrap_collar_hold;
     wrap_hub_link.bira = bira_result;
   end
 

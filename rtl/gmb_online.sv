@@ -13,6 +13,7 @@ module gmb_online
     input logic win_rst_n,
 
     input gmb_online_cfg_t access_online_cfg,
+    input logic [NUM_MACROS-1:0] hub_online_held,
     input logic sched_online_active,
     output logic online_sched_busy,
 
@@ -153,7 +154,9 @@ module gmb_online
     slot_en  = '0;
     slot_gnt = '0;
     for (int unsigned slot = 0; slot < SLOTS_USED; slot++) begin
-      slot_en[slot]  = access_online_cfg.macro_en[SLOT_MACRO[slot]];
+      // a macro without its repair or held for its power-up test gets no window
+      slot_en[slot]  = access_online_cfg.macro_en[SLOT_MACRO[slot]] &&
+          !hub_online_held[SLOT_MACRO[slot]];
       slot_gnt[slot] = win_gnt[SLOT_MACRO[slot]];
     end
   end

@@ -242,6 +242,7 @@ package gmb_pkg;
     logic lane_fail;
     logic repair_loaded;
     logic repair_so;
+    logic func_hold;
     gmb_bira_t bira;
   } gmb_link_up_t;
 
