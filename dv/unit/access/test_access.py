@@ -275,7 +275,7 @@ async def test_registers(dut):
 @cocotb.test()
 async def test_register_errors(dut):
     bench = await setup(dut)
-    for addr in (0x008, 0x00C, 0x03C, 0x068, 0x07C, 0x0C0, 0xFFC, 0x001, 0x016):
+    for addr in (0x008, 0x00C, 0x03C, 0x068, 0x07C, 0x0F0, 0xFFC, 0x001, 0x016):
         await bench.expect_error(False, addr, 0, ERR_UNMAPPED)
         await bench.expect_error(True, addr, 0, ERR_UNMAPPED)
     for addr in (ID, CONFIG, RUN_STATUS, RUN_CYCLES, MACRO_DONE0, MACRO_FAIL0 + 12,
