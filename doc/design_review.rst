@@ -5,7 +5,8 @@ The architecture was reviewed before design work started, by reviewers who had o
 requirements and the plan. Each row gives a case that broke the plan, its severity, the
 change made and the test or run that covers it. A second set of cases was found later by
 reading the plan and the requirements. Rows whose covering test does not exist yet say
-so, and the known-issues list (``doc/known_issues.rst``) carries them.
+so, and the known-issues list (``doc/known_issues.rst``) carries them. A later review of
+the repair, power-up and online additions is kept in the same form.
 
 Plan review
 -----------
@@ -42,13 +43,15 @@ Plan review
      - high
      - At run start the analyzer loads the spares already in use and allocates only free
        ones.
-     - not built yet (repair)
+     - suite ``bira``, test ``fail_in_a_spare_in_use``, and suite ``repair`` (retest after
+       soft repair)
    * - A mode without logging dropped miscompares, which breaks the rule that every
        miscompare is logged.
      - medium
      - Every run logs. The power-up run raises the safety error line at the first fail so
        that the log can be drained over APB.
-     - not built yet (safety build)
+     - suite ``powerup``, tests ``powerup_run_after_power_on`` (log compared with the model)
+       and ``fault_at_powerup``
    * - A system reset while ``tck`` is parked drops the acknowledge that the TCK side is
        waiting for, and the TAP side hangs.
      - high
@@ -62,29 +65,32 @@ Plan review
      - high
      - A prediction pass copies the window into a buffer, and the transparent March runs
        in strict order with each read and write back to back.
-     - not built yet (online test)
+     - suite ``online``, test ``windows_with_faults`` (coupling faults between words of a
+       window among every fault family)
    * - A reset of the test logic alone during an online window leaves part of the window
        complemented while the owner keeps running.
      - high
      - The online engine and its buffer are not reset by ``rst_n``. The engine restores the
        window before it releases it.
-     - not built yet (online test)
+     - suite ``online``, test ``resets_in_each_element``
    * - First-fit by test length on a mix of two long light macros and many heavy ones
        finishes at 1.5 times the lower bound.
      - high
      - The table generator computes a start rank for the reset budget by simulating the
        start rule, and the power-up run starts macros in rank order.
-     - not built yet (power-up rank)
+     - suite ``powerup``, test ``powerup_run_after_power_on`` (the 32-macro mix at 1.069
+       times its lower bound), and the generator's own check of every table
    * - Fail FIFOs sized for every read in flight come to about 200,000 flops at full size.
      - medium
      - Reads in flight stop with the run clock, so a FIFO only covers the stop latency and
        is as wide as its own macro.
-     - full-table synthesis (not run yet)
+     - full-table synthesis (``make synth``, area by unit in ``syn/README.rst``)
    * - The analyzer's must-repair cascade does not fit one cycle at 425 MHz.
      - high
      - A stage outside the loop extracts the failing columns, the loop makes one
        allocation per cycle, and an input queue absorbs the cascade.
-     - not built yet (repair)
+     - unit bench ``dv/unit/bira`` (cascades at one fail per cycle, queue bound asserted),
+       suite ``bira``, test ``must_repair_rows_and_columns``, and ``make synth``
    * - Collars inside one central block need about 121,000 ports and route every
        functional access through the block twice.
      - medium
@@ -116,34 +122,37 @@ Second review
      - high
      - The power-up test starts only on controllers whose functional reset was also
        asserted (specification rule, safety build).
-     - not built yet (safety build)
+     - suite ``powerup``, tests ``rst_n_alone_keeps_owners_running`` and
+       ``func_rst_n_then_rst_n``
    * - One controller held in functional reset zeroes the repair chain for every segment
        behind it, so other controllers load no repair.
      - high
      - Shift stages are reset by ``rst_n`` only. ``func_rst_n[c]`` clears the update stage
        and the loaded flag and starts a reload of that controller's segments
        (specification rule).
-     - not built yet (repair)
+     - suite ``repair``, tests ``func_rst_held_through_the_power_on_load`` and
+       ``func_rst_pulsed_in_a_load``, and unit bench ``dv/unit/repair``
    * - A macro waiting for its turn in the power-up run is open to its owner, which writes
        boot data that the test later overwrites.
      - high
      - A selected macro is stalled from the start of the run (pending included) until its
        own test has finished. For the power-up run the stall holds from reset.
      - software runs: suite ``review``, test ``pending_macros_stalled_from_start``, and
-       suite ``functional``; power-up: not built yet
+       suite ``functional``; power-up: suite ``powerup``, test
+       ``functional_write_held_until_tested``
    * - A functional reset in the middle of an online window resets the window buffer and
        leaves complemented words in the memory.
      - high
      - A functional reset during a window is an abort request. The owner stays stalled
        while the window is restored from the buffer (specification rule).
-     - not built yet (online test)
+     - suite ``online``, test ``resets_in_each_element``
    * - A fail in a spare column already in use is called unrepairable although a free
        spare row covers it.
      - medium
      - A fail in a used spare column needs a free spare row, and a fail in a used spare
        row a free spare column. The macro is unrepairable only when no free spare covers
        it (specification rule).
-     - not built yet (repair)
+     - suite ``bira``, test ``fail_in_a_spare_in_use``
 
 Review of the run protocol
 --------------------------
@@ -175,5 +184,82 @@ small bench of the real scheduler, controllers and wrappers.
        repository. Through the TAP the bridge handshake alone puts more than 2L ``clk``
        cycles between two accesses, so suite ``run_control``, test
        ``start_right_after_abort`` (``tck`` far faster than ``clk``) restarts as early as
-       the TAP allows but does not reach the window. A committed test that reaches it
-       comes with the APB port.
+       the TAP allows but does not reach the window. Suite ``apb``, test
+       ``start_right_after_abort``, reaches it through the APB port.
+
+Review of the repair, power-up and online additions
+---------------------------------------------------
+
+The specification of the analyzer, the repair chain, the power-up run, the fault report
+and the online window was reviewed before their RTL was written, by working cases
+through it with the existing run protocol. The cases below changed the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 30 22
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - The analyzer searches for its verdict after the lane has finished. If the lane's
+       finish waited for the verdict, every run cycle after it would move and the run
+       cycle count of a macro with spares would depend on the analyzer's pipeline.
+     - medium
+     - The lane finishes as before, the search runs on ``clk`` once the run clock has
+       stopped, and ``ctrl_done`` waits for the verdict of every selected macro.
+     - suite ``cycles`` (two macros with two spare rows and columns whose last read fails, 668 of 672 ``clk`` cycles at N = 64) and unit bench ``dv/unit/bira`` (latency of the verdict)
+   * - ``func_rst_n[c]`` held low through the power-on load. Its segments cannot be loaded
+       while their update stages are in reset, so a fuse controller that repeats the
+       load until every segment is loaded stays busy, refuses every START and holds the
+       power-up run of every other controller.
+     - high
+     - A load updates only segments out of functional reset, and is repeated only while
+       a segment of a controller out of functional reset is not loaded. The end of
+       ``func_rst_n[c]`` starts the load of controller c.
+     - suite ``repair``, test ``func_rst_held_through_the_power_on_load``
+   * - A controller due for its power-up test is still in functional reset. Testing its
+       macros would test them without their repair, and waiting for it would hold every
+       other controller's macros stalled.
+     - high
+     - The power-up run takes only due controllers out of functional reset. A controller
+       still in reset stays due for a later power-up run. START is refused only while a
+       power-up run is waiting to start.
+     - suite ``powerup``, tests ``held_controllers_stay_out`` and ``start_while_due``
+   * - START while an online window is open. A scheduler that holds only run cycle 0
+       would still put the collar into test mode at the run's clear, so the macro pins
+       would have two drivers.
+     - high
+     - A run accepted while a window is open puts no macro into test mode until every
+       window has been released. A macro is never in test mode and in a window at once,
+       which the collar's checker asserts.
+     - suite ``online``, test ``start_and_abort_during_window``, and the collar's checker
+   * - ``func_rst_n[c]`` clears the repair of controller c's macros. The online engine
+       then opens a window on an unrepaired macro and reports a signature mismatch in a
+       row that is repaired in normal operation.
+     - medium
+     - No window is requested on a macro whose repair is not loaded or that is held for
+       its power-up test.
+     - suite ``online``, test ``withdrawn_requests`` (a ``func_rst_n`` before the grant). No test opens a window on an unloaded macro on purpose (known issues).
+   * - A soft repair while owners run changes what an owner reads from a repaired row.
+     - low
+     - The specification restricts SOFT_REPAIR and LOAD to idle owners. Not enforced by
+       the block.
+     - none (usage rule)
+   * - A fail inside a spare already in use (soft repair of row 10, then a retest that
+       finds row 40 failing and a fail in the spare row itself).
+     - high
+     - The analyzer reads the spares in use at START, allocates only free ones, and
+       covers a fail in a used spare row only with a free spare column.
+     - suite ``bira``, test ``fail_in_a_spare_in_use``, and unit bench ``dv/unit/bira``
+   * - A read in a window ahead of the preceding write hides a coupling fault from one
+       word of the window to the next.
+     - high
+     - Strict March order with each read and its write back to back, write data from the
+       window buffer.
+     - suite ``online``, test ``windows_with_faults``
+   * - ``rst_n`` alone or ``func_rst_n[c]`` alone in each element of a window.
+     - high
+     - The window state is reset only when both are asserted. Either alone makes the
+       engine write back every word it has written, then release the window.
+     - suite ``online``, test ``resets_in_each_element``
