@@ -337,10 +337,25 @@ module gmb_mem_wrap
 
   // power-up hold, set by the owner's reset until the macro's power-up test has finished
   if (POWERUP_HOLD) begin : g_powerup_hold
+    localparam int unsigned HOLD_GUARD = LINK_STAGES + 3;
+    localparam int unsigned HOLD_GUARD_W = $clog2(HOLD_GUARD + 1);
+
+    logic [HOLD_GUARD_W-1:0] hold_guard_q;
+
+    // A release pulse that was already on the link when the owner's reset came belongs to
+    // the run before it, so releases are ignored until the link has emptied.
+    always_ff @(posedge clk or negedge func_rst_n) begin
+      if (!func_rst_n) begin
+        hold_guard_q <= HOLD_GUARD_W'(HOLD_GUARD);
+      end else if (hold_guard_q != '0) begin
+        hold_guard_q <= hold_guard_q - 1'b1;
+      end
+    end
+
     always_ff @(posedge clk or negedge func_rst_n) begin
       if (!func_rst_n) begin
         powerup_hold_q <= 1'b1;
-      end else if (hub_wrap_link.powerup_release) begin
+      end else if (hub_wrap_link.powerup_release && (hold_guard_q == '0)) begin
         powerup_hold_q <= 1'b0;
       end
     end
