@@ -541,7 +541,7 @@ whole register, and reserved bits read 0.
    * - 0x064
      - ``PROG_DATA``
      - RW
-     - 0
+     - store
      - the selected element word, or the element count (1 to 8) in [3:0]
    * - 0x070
      - ``LOG_SEL``
@@ -576,7 +576,7 @@ whole register, and reserved bits read 0.
    * - 0x0C4
      - ``REPAIR_STATUS``
      - RO
-     - 0
+     - live
      - [0] ``DONE``, [1] ``REPAIRABLE``, [3:2] ``ROW_NEW``, [5:4] ``COL_NEW``, [7:6] ``ROW_EN``, [9:8] ``COL_EN``, [10] ``LOADED``, [13:12] spare rows of the macro, [15:14] spare columns
    * - 0x0C8
      - ``REPAIR_ROWS``
@@ -601,12 +601,12 @@ whole register, and reserved bits read 0.
    * - 0x0E4
      - ``FUSE_STATUS``
      - RO
-     - 0
+     - live
      - [0] ``BUSY``, [1] ``LOADED`` (every segment), [2] ``MARKER``, [3] ``PARITY_ERR``, [4] ``CONFLICT``, [5] ``VERIFY_ERR``
    * - 0x0E8
      - ``FUSE_COUNT``
      - RO
-     - 0
+     - live
      - [7:0] ``PROGRAMMED``, [15:8] ``CONFLICTS``, [23:16] ``MISMATCHES``, [31:24] ``PARITY_ERRORS``
    * - 0x100
      - ``SAFETY_STATUS``
@@ -674,7 +674,10 @@ whole register, and reserved bits read 0.
      - 0
      - safety build: [0] ``REQ``, [1] ``OPEN``, [2] ``RESTORE``, [10:4] ``MACRO`` of the current or last window
 
-In the production build the safety build's addresses (0x100 to 0x14C) are unmapped.
+In the production build the safety build's addresses (0x100 to 0x14C) are unmapped. A
+reset value of "store" reads the selected program word, March C- after reset. "live"
+registers show state that ``rst_n`` does not reset (``LOADED`` and the macro's spare counts)
+or that the load after reset sets at once (``FUSE_STATUS`` and ``FUSE_COUNT``).
 ``LOG_HEAD`` words read all zeros when the selected log is empty.
 
 .. list-table::

@@ -13,32 +13,15 @@ Features not built yet
 
    * - Item
      - Reason and state
-   * - Redundancy analyzer, repair chain, fuse controller
-     - Not built. ``mem_spare_row_en`` and ``mem_spare_col_en`` are driven low, the eFuse
-       requests stay low, and every wrapper reports its repair as loaded, so
-       ``func_stall`` has no repair term yet.
-   * - Safety build (``gmb_top_safety``): APB4 port, power-up self-test, online
-       transparent test, ``safety_error``, ``win_req`` and ``win_gnt``
-     - Not built. Only the production build exists. The specification fixes their rules.
-   * - Power-up start rank
-     - The table generator numbers the rank in table order. The rank computed by
-       simulating the start rule comes with the power-up run.
-   * - Synthesis, layout and equivalence targets (``make synth``, ``make pnr``)
-     - Not written. ``syn/`` holds no constraints or layout settings yet.
+   * - Layout and equivalence (``make pnr``)
+     - Not written. ``make synth`` synthesizes and times both tops (``syn/README.rst``), but
+       no placement, routing, hold analysis, fast corner, equivalence check or gate-level
+       simulation has been run.
 
 Failing tests
 -------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Test
-     - Reason
-   * - suite ``repair_stall``, test ``func_rst_n_stall``
-     - ``func_stall`` stays low while ``func_rst_n[c]`` is asserted. The specification
-       raises it until the repair is loaded again, and the repair chain that loads it is
-       not built. The suite is flagged as a known issue in ``dv/tests/suites.yaml``.
+No test of ``make test`` is known to fail.
 
 Missed targets and weaknesses
 -----------------------------
@@ -79,15 +62,32 @@ Missed targets and weaknesses
    * - ABORTED at the TDR
      - The ABORTED answer of a stale request after ``rst_n`` is checked on the bridge's own
        signals in the access unit bench, not through a TDR capture.
-   * - Clock-domain crossing constraints
-     - The bridge's request bus (about 50 bits) and response bus (about 296 bits) cross as
-       held buses and need a maximum delay of one period of the faster clock. The
-       constraint is not written.
    * - Fail FIFO margin
      - A fail FIFO reports low from two entries at every link depth, so a lane whose fails
        come faster than one per few cycles stops the run clock often. The log and the run
        cycle count are unchanged, only the ``clk`` time grows.
-   * - Restart within 2L ``clk`` cycles of an ABORT
-     - Fixed in the scheduler, and checked by a directed run kept outside the repository.
-       No committed test reaches the window, because the TAP cannot place two accesses
-       that close. It will be tested through the APB port of the safety build.
+   * - Online settings across reset domains
+     - The online engine's window state is reset only when ``rst_n`` and ``func_rst_n[c]``
+       are both asserted, but its settings and the run-active level come from flops on
+       ``rst_n``. When ``rst_n`` alone is asserted they change asynchronously to ``clk``. The
+       engine takes settings only when it requests a window and the reset levels reach it
+       through synchronizers, so no failure is known, but the crossing has not been
+       analysed with a CDC tool.
+   * - Windows on unloaded macros
+     - No window is requested on a macro whose repair is not loaded or that is held for its
+       power-up test. Suite ``online`` passes with this rule, but no test opens the case on
+       purpose.
+   * - Power-up release after a functional reset
+     - A wrapper ignores power-up releases for ``LINK_STAGES`` + 3 cycles after its
+       controller's ``func_rst_n`` ends, so a release pulse already on the link cannot open
+       a macro that the reset has just held again. No test places ``func_rst_n`` that close
+       to a release.
+   * - Repair stall check of ``repair_stall``
+     - The suite checks a macro's stall a few cycles after bring-up. It passes because the
+       power-on load of a blank eFuse block takes about 30 cycles. With programmed fuses
+       the load of the small table takes about 300 cycles and the check would need to wait
+       for it.
+   * - Suite run times
+     - ``bira`` (about 420 s), ``repair`` (about 270 s) and ``powerup`` (about 430 s) run
+       longer than the few minutes a suite aims at. Register accesses through the TAP cost
+       about 1,000 ``clk`` cycles each and set these times.
