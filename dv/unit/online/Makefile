@@ -17,7 +17,7 @@ SRCS := $(RTL)/gmb_pkg.sv $(RTL)/gmb_online_pkg.sv tb_online_pkg.sv \
         $(RTL)/gmb_online_bind.sv tb_online_bind.sv tb_online.sv
 
 VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN \
-          --top-module tb_online -j 4
+          --top-module tb_online -j 2
 
 .PHONY: test build
 build:

@@ -28,7 +28,7 @@ RTL := $(RTL_ROOT)/gmb_pkg.sv \
 	$(RTL_ROOT)/gmb_fuse_ctrl_bind.sv
 TB := $(CURDIR)/tb_repair.sv
 
-VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O1 -j 4 \
+VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O1 -j 2 \
 	--top-module tb_repair
 
 SHELL := bash
