@@ -34,6 +34,7 @@ help:
 	@echo "make test          model tests and every suite of dv/tests/suites.yaml"
 	@echo "make sim SUITE=s   one suite (TESTCASE=t, SIM=verilator, SEED=n)"
 	@echo "make model         Murphi models of dv/protocol"
+	@echo "make synth         synthesis and timing of both tops (SYNTH_TABLE=ctrl1 for one controller)"
 	@echo "make format        format rtl/ and dv/ SystemVerilog in place"
 	@echo "make format-check  fail where formatting would change a file"
 

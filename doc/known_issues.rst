@@ -33,9 +33,13 @@ Missed targets and weaknesses
    * - Item
      - Reason and state
    * - 425 MHz at the ASAP7 slow corner
-     - Not measured for the whole design. Trial syntheses of one issue stage with its data
-       generator and of one controller with 16 lanes met 2,353 ps with 35 ps and 6 ps of
-       estimated slack when optimised for area. These were not kept as make targets.
+     - ``make synth`` on the full table misses 2,353 ps before buffering on two units, and
+       no second attempt has been made on them: the analyzer's search
+       (``cost_s1_q`` to ``result_q``, -95 ps, 39 levels, both tops) and the fuse
+       controller's program word (``state_q`` to ``u_port/pgm_word_q``, -15 ps production,
+       -467 ps safety). The register block's read path meets by 197 ps but has 62 levels.
+       The synthesis tool's layout estimate meets the clock by 16 ps and 72 ps. No layout,
+       hold or fast corner analysis has been run.
    * - CI time
      - ``make test`` takes longer than the ten minutes CI aims at: 865 s on eight cores in
        the last ``.ci/run``, before ``make mutants``. The full-table suite and the register
