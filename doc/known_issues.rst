@@ -21,7 +21,23 @@ Features not built yet
 Failing tests
 -------------
 
-No test of ``make test`` is known to fail.
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Reason
+   * - mutant row 15 (``gmb_bira_loop.sv``, default of ``col_write_addr``)
+     - Survives the analyzer's unit bench. The default is overwritten whenever the scan
+       picks a column, so the row may be equivalent, but no proof or test exists yet. The
+       row is run by ``make mutants`` and reported as a known issue.
+   * - mutant row 22 (``gmb_online_seq.sv``, ``restore_q`` cleared at a window's start)
+     - Survives the online unit bench. No test observes ``restore_q`` at the start of a
+       window. The row is run by ``make mutants`` and reported as a known issue.
+   * - ``unit_diag_log`` under load
+     - Reached its 900 s limit in one ``.ci/run`` while the new unit benches built on eight
+       jobs in parallel. It passes alone (30 of 30). The new benches now build on two jobs
+       each, which has not yet been through a whole ``.ci/run``.
 
 Missed targets and weaknesses
 -----------------------------
