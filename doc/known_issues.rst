@@ -34,6 +34,10 @@ Failing tests
    * - mutant row 22 (``gmb_online_seq.sv``, ``restore_q`` cleared at a window's start)
      - Survives the online unit bench. No test observes ``restore_q`` at the start of a
        window. The row is run by ``make mutants`` and reported as a known issue.
+   * - mutant row 24 (``gmb_fuse_ctrl.sv``, previous segment of the chain order)
+     - Survives the repair unit bench in the two configurations that ``make mutants`` runs
+       (small and geometry tables). The row is run by ``make mutants`` and reported as a
+       known issue.
    * - ``unit_diag_log`` under load
      - Reached its 900 s limit in one ``.ci/run`` while the new unit benches built on eight
        jobs in parallel. It passes alone (30 of 30). The new benches now build on two jobs
