@@ -15,13 +15,10 @@ import subprocess
 import sys
 import tempfile
 from dataclasses import dataclass
-from pathlib import Path
 
-ROOT = Path(__file__).resolve().parent.parent
-TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
-BUILD = ROOT / "build" / "mutants"
+from mutants import BUILD, COLUMNS, ROOT, TABLE, read_table
+
 SEED = "gerbil-mbist"
-COLUMNS = ("id", "unit", "class", "operator", "file", "line", "old", "new", "test", "note")
 TABLE_HEAD = (
     "# Deliberate test bugs, not part of the design. scripts/mutants.py applies each row to a\n"
     "# copy of rtl/ under build/mutants/ and runs the test named in the row against it.\n"
@@ -299,14 +296,6 @@ def shuffled(items, seed, salt):
 
 
 # table
-
-def read_table():
-    if not TABLE.exists():
-        return []
-    with TABLE.open() as handle:
-        body = (line for line in handle if not line.startswith("#"))
-        return list(csv.DictReader(body, delimiter="\t", quoting=csv.QUOTE_NONE))
-
 
 def write_table(rows):
     TABLE.parent.mkdir(parents=True, exist_ok=True)
