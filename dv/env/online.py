@@ -1,7 +1,7 @@
 from dataclasses import dataclass, field
 
 import cocotb
-from cocotb.triggers import FallingEdge, ValueChange
+from cocotb.triggers import ClockCycles, FallingEdge, Timer, ValueChange
 
 from .functional import DATA_W, _bit, _field
 
@@ -100,3 +100,86 @@ class WindowTracker:
 
     def stop(self):
         self.running = False
+
+
+class EdgeLog:
+    """Records every change of win_req[m] and func_stall[m] of one macro, sampled at the
+    falling edge of clk, as (cycle, signal, value)."""
+
+    def __init__(self, bench, macro):
+        self.bench = bench
+        self.macro = macro
+        self.events = []
+        self.running = True
+        self.task = cocotb.start_soon(self._run())
+
+    async def _run(self):
+        dut = self.bench.dut
+        last = {}
+        while self.running:
+            await FallingEdge(dut.clk)
+            now = {
+                "win_req": _bit(dut.win_req.value, self.macro),
+                "func_stall": _bit(dut.func_stall.value, self.macro),
+            }
+            for name, value in now.items():
+                if last.get(name) != value:
+                    self.events.append((self.bench.cycle(), name, value))
+            last = now
+
+    def rises(self, name, after=None):
+        return [c for c, n, v in self.events if n == name and v == 1 and (after is None or c >= after)]
+
+    def falls(self, name, after=None):
+        return [c for c, n, v in self.events if n == name and v == 0 and (after is None or c >= after)]
+
+    def stop(self):
+        self.running = False
+
+
+class ResetAtGrant:
+    """Asserts rst_n, func_rst_n[ctrl] or both, offset falling edges of clk after the one in
+    which the owner raises win_gnt[macro] and 700 ps into that cycle, and releases them
+    after hold rising edges. The func_rst_n bits of other controllers keep the level."""
+
+    def __init__(self, bench, macro, ctrl, kind, offset, hold=4, released=0xFF):
+        self.bench = bench
+        self.macro = macro
+        self.ctrl = ctrl
+        self.kind = kind
+        self.offset = offset
+        self.hold = hold
+        self.released = released
+        self.grant = None
+        self.asserted = None
+        self.task = None
+        bench.granter.on_grant = self._granted
+
+    def _granted(self, macro):
+        if macro == self.macro and self.task is None:
+            self.grant = self.bench.cycle()
+            self.task = cocotb.start_soon(self._strike())
+
+    async def _strike(self):
+        dut = self.bench.dut
+        for _ in range(self.offset):
+            await FallingEdge(dut.clk)
+        # between edges: the resets are asynchronous
+        await Timer(700, unit="ps")
+        self.asserted = self.bench.cycle()
+        if self.kind in ("rst_n", "both"):
+            dut.rst_n.value = 0
+        if self.kind in ("func_rst_n", "both"):
+            dut.func_rst_n.value = self.released & ~(1 << self.ctrl)
+        await ClockCycles(dut.clk, self.hold)
+        await Timer(700, unit="ps")
+        dut.rst_n.value = 1
+        dut.func_rst_n.value = self.released
+
+    @property
+    def done(self):
+        return self.task is not None and self.task.done()
+
+    def detach(self):
+        if self.bench.granter.on_grant == self._granted:
+            self.bench.granter.on_grant = None
