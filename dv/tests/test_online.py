@@ -8,11 +8,12 @@ from cocotb.triggers import FallingEdge, Timer  # noqa: E402
 
 from env.faults import Fault, FaultKind  # noqa: E402
 from env.functional import DATA_W, _bit, _field  # noqa: E402
-from env.online import WindowTracker  # noqa: E402
+from env.online import EdgeLog, ResetAtGrant, WindowTracker  # noqa: E402
+from env.pkg import CONST  # noqa: E402
 from env.predict import model_faults  # noqa: E402
 from env.resets import ALL_CTRL  # noqa: E402
 from env.safety import REG, SafetyBench  # noqa: E402
-from model import MacroMemory, RunSettings  # noqa: E402
+from model import MacroMemory, MacroSetup, RunSettings  # noqa: E402
 from model.online import (  # noqa: E402
     Engine,
     fault_info_word,
@@ -21,6 +22,7 @@ from model.online import (  # noqa: E402
     transparent_window,
     window_addresses,
 )
+from model.powerup import run_powerup  # noqa: E402
 
 TABLE = "safety"
 # controller 0 holds the power-up macro and stays in functional reset
@@ -29,6 +31,7 @@ ONLINE_MACROS = (2, 3, 4, 5)
 FUNC_MASK = 0x5
 INTERVAL = 200
 TIMEOUT = 256
+RESET_KINDS = ("rst_n", "func_rst_n", "both")
 # the model's clk of the reads in a window with a retention fault, long after the last write
 LATE = 1 << 40
 
@@ -61,11 +64,11 @@ class Online:
     """The online engines as the tests drive them, beside the model's window order and a
     Python copy of every online macro."""
 
-    def __init__(self, bench):
+    def __init__(self, bench, macros=ONLINE_MACROS):
         self.bench = bench
         self.engines = {ctrl: Engine(bench.mtable, ctrl) for ctrl in range(8)}
         self.memories = {}
-        self.tracker = WindowTracker(bench, ONLINE_MACROS)
+        self.tracker = WindowTracker(bench, macros)
         self.windows = {ctrl: 0 for ctrl in range(8)}
 
     async def load(self, macro, faults=()):
@@ -85,14 +88,14 @@ class Online:
             if fault.kind == FaultKind.STUCK:
                 await bench.faults.poke(macro, fault.addr_a, self.memories[macro].words[fault.addr_a])
 
-    async def window(self, macro, words, timeout=TIMEOUT, max_cycles=20_000):
+    async def window(self, macro, words, timeout=TIMEOUT, max_cycles=20_000, interval=INTERVAL):
         """Enables the engine of the macro's controller for this macro alone, waits for one
         window to be released, disables the engine and returns (trace, model window)."""
         bench = self.bench
         ctrl = ctrl_of(bench, macro)
         expected = self.engines[ctrl].take({macro}, words)
         seen_before = len(self.tracker.opened(macro))
-        await bench.online_setup(enable=1 << ctrl, words=words, interval=INTERVAL, timeout=timeout, macros=(macro,))
+        await bench.online_setup(enable=1 << ctrl, words=words, interval=interval, timeout=timeout, macros=(macro,))
         waited = 0
         while True:
             opened = self.tracker.opened(macro)
@@ -787,5 +790,347 @@ async def withdrawn_requests(dut):
     trace, expected = await online.window(macro, 16)
     if trace is not None:
         online.check_ops(trace, macro, expected, outcome, "the window after the withdrawn ones")
+    online.tracker.stop()
+    bench.finish()
+
+
+SWEEP_WORDS = 4
+SWEEP_INTERVAL = 60
+
+
+async def refresh(bench, online, macro, addresses):
+    """New random words on the given addresses, in the macro and in its model."""
+    memory = online.memories[macro]
+    width = bench.table[macro]["width"]
+    for address in addresses:
+        memory.words[address] = bench.rng_data.getrandbits(width)
+        await bench.faults.poke(macro, address, memory.words[address])
+
+
+async def completed_window(bench, online, macro, words, what):
+    """One window left to complete, against the model, with ONLINE_STATUS read over APB
+    throughout. RESTORE must read 0 in a window that no reset met. Returns the clk cycles
+    from the grant to the first write of the first element."""
+    dut = bench.dut
+    ctrl = ctrl_of(bench, macro)
+    expected = online.engines[ctrl].take({macro}, words)
+    addresses = window_addresses(bench.mtable[macro], expected.start, expected.length)
+    outcome = transparent_window(online.memories[macro], addresses)
+    before = len(online.tracker.opened(macro))
+    await bench.write(REG["ONLINE_SEL"], ctrl)
+    await bench.online_setup(enable=1 << ctrl, words=words, interval=SWEEP_INTERVAL, timeout=TIMEOUT,
+                             macros=(macro,))
+    statuses = []
+    trace = None
+    for _ in range(4000):
+        statuses.append(await bench.read(REG["ONLINE_STATUS"]))
+        opened = online.tracker.opened(macro)
+        if len(opened) > before and opened[before].stall_fall is not None:
+            trace = opened[before]
+            break
+    await bench.write(REG["ONLINE_CTRL"], 0)
+    if trace is None:
+        bench.scoreboard.error(f"{what}: no window released")
+        return None
+    online.windows[ctrl] += 1
+
+    open_words = [word for word in statuses if word >> 1 & 1]
+    if not open_words:
+        bench.scoreboard.error(f"{what}: ONLINE_STATUS never read OPEN")
+    bench.scoreboard.check_equal(f"{what}: ONLINE_STATUS while open (RESTORE, MACRO)",
+                                 sorted({(word >> 2 & 1, word >> 4 & 0x7F) for word in open_words}), [(0, macro)])
+    online.check_ops(trace, macro, expected, outcome, what)
+    online.check_offline(trace, macro, expected.length, what)
+    bench.scoreboard.check_equal(f"{what}: safety_error", (int(dut.safety_error.value) >> ctrl) & 1, 0)
+    await online.check_contents(macro, addresses, what)
+    count, timeouts = await bench.online_count(ctrl)
+    bench.scoreboard.check_equal(f"{what}: ONLINE_COUNT", (count, timeouts), (online.windows[ctrl], 0))
+    granted = [c for kind, m, c in bench.granter.events if kind == "gnt" and m == macro]
+    first_write = next((c for c, write, _, _ in trace.ops if write), None)
+    if not granted or first_write is None:
+        return None
+    return first_write - granted[-1]
+
+
+async def reset_from_grant(bench, online, macro, words, kind, offset, hold=4):
+    """One window with the reset kind asserted offset clk cycles after its grant. Every word
+    of the macro must hold its contents from before the window, except that with both resets
+    a word the engine wrote may be left complemented."""
+    dut = bench.dut
+    ctrl = ctrl_of(bench, macro)
+    what = f"{kind} {offset} clk after the grant"
+    expected = online.engines[ctrl].take({macro}, words)
+    before = len([t for t in online.tracker.traces if t.macro == macro])
+    strike = ResetAtGrant(bench, macro, ctrl, kind, offset, hold=hold, released=RELEASED)
+    await bench.online_setup(enable=1 << ctrl, words=words, interval=SWEEP_INTERVAL, timeout=TIMEOUT,
+                             macros=(macro,))
+    trace = None
+    for _ in range(20_000):
+        traces = [t for t in online.tracker.traces if t.macro == macro]
+        if len(traces) > before:
+            trace = traces[before]
+        if strike.done and trace is not None and online.tracker.current.get(macro) is not trace:
+            break
+        await FallingEdge(dut.clk)
+    strike.detach()
+    await bench.clk_cycles(4)
+    await bench.write(REG["ONLINE_CTRL"], 0)
+    if trace is None or not strike.done:
+        bench.scoreboard.error(f"{what}: no window requested, or the window never ended")
+        return
+    addresses = window_addresses(bench.mtable[macro], expected.start, expected.length)
+    if trace.ops:
+        bench.scoreboard.check_equal(f"{what}: first address of the window", trace.ops[0][2], addresses[0])
+
+    memory = online.memories[macro]
+    seen = await bench.dump_words(macro)
+    if kind == "both":
+        mask = bench.mtable[macro].width_mask
+        written = {addr for _, write, addr, _ in trace.ops if write}
+        wrong = [(a, s, memory.words[a]) for a, s in enumerate(seen)
+                 if s != memory.words[a] and not (a in written and s == memory.words[a] ^ mask)]
+        for address in written:
+            if seen[address] is not None:
+                memory.words[address] = seen[address]
+    else:
+        wrong = [(a, s, memory.words[a]) for a, s in enumerate(seen) if s != memory.words[a]]
+        if trace.stall_rise is not None:
+            limit = offline_limit(expected.length)
+            if trace.offline is None or trace.offline > limit:
+                bench.scoreboard.error(f"{what}: offline {trace.offline} clk, limit {limit}")
+    if wrong:
+        bench.scoreboard.error(f"{what}: {len(wrong)} words changed by the window at {expected.start}, first "
+                               f"(addr, seen, before) {wrong[0]}")
+    bench.scoreboard.check_equal(f"{what}: safety_error", (int(dut.safety_error.value) >> ctrl) & 1, 0)
+    bench.scoreboard.check_equal(f"{what}: fault record", await bench.fault_record(ctrl), (0, 0))
+
+    if kind == "func_rst_n":
+        count, timeouts = await bench.online_count(ctrl)
+        bench.scoreboard.check_equal(f"{what}: ONLINE_COUNT", (count, timeouts), (online.windows[ctrl], 0))
+    else:
+        online.windows = {c: 0 for c in range(8)}
+        bench.forget_settings()
+        count, timeouts = await bench.online_count(ctrl)
+        bench.scoreboard.check_equal(f"{what}: ONLINE_COUNT after rst_n", (count, timeouts), (0, 0))
+    if kind == "both":
+        online.engines[ctrl] = Engine(bench.mtable, ctrl)
+    return trace.stall_rise is not None
+
+
+@cocotb.test()
+async def reset_at_window_start(dut):
+    """rst_n alone, func_rst_n alone and both together asserted in every clk cycle from the
+    grant through the prediction pass into the first writes of the first element. Each reset
+    window follows a completed window whose buffer held other words, so a write-back of stale
+    buffer words would change the memory. Every word keeps its contents, no fault is reported,
+    and the next window completes against the model."""
+    bench = await bring_up(dut)
+    online = Online(bench)
+    macro = 3
+    words = SWEEP_WORDS
+    ctrl = ctrl_of(bench, macro)
+    depth = bench.table[macro]["depth"]
+    await online.load(macro)
+
+    first_write = await completed_window(bench, online, macro, words, "first window")
+    if first_write is None:
+        bench.scoreboard.error("first window: no grant or no write seen")
+        first_write = 2 * words + 8
+    last = max(2 * words + 8, first_write + 4)
+    bench.log.info("first write %d clk after the grant, offsets 0 to %d", first_write, last)
+
+    opened = {kind: 0 for kind in RESET_KINDS}
+    for kind in RESET_KINDS:
+        for offset in range(last + 1):
+            start = online.engines[ctrl].positions.get(macro, 0)
+            following = [(start + k) % depth for k in range(2 * words)]
+            await refresh(bench, online, macro,
+                          [a for p in following for a in window_addresses(bench.mtable[macro], p, 1)])
+            await completed_window(bench, online, macro, words, f"window before {kind} at {offset}")
+            if await reset_from_grant(bench, online, macro, words, kind, offset):
+                opened[kind] += 1
+    await completed_window(bench, online, macro, words, "last window")
+    bench.log.info("windows opened before the reset, by kind: %s", opened)
+    online.tracker.stop()
+    bench.finish()
+
+
+ELIGIBLE_INTERVAL = 40
+# slack for the first request once the macro may be tested again
+RESUME_LIMIT = 4 * ELIGIBLE_INTERVAL + 200
+
+
+async def released_window(bench, online, macro, index, max_cycles=20_000):
+    """Waits for the index-th window opened on the macro to be released."""
+    for _ in range(max_cycles):
+        opened = online.tracker.opened(macro)
+        if len(opened) > index and opened[index].stall_fall is not None:
+            return opened[index]
+        await FallingEdge(bench.dut.clk)
+    bench.scoreboard.error(f"macro {macro}: window {index} not released after {max_cycles} clk")
+    return None
+
+
+def check_observed(bench, online, trace, macro, words, what):
+    """A window that the engine opened on its own, against the model's next window."""
+    ctrl = ctrl_of(bench, macro)
+    expected = online.engines[ctrl].take({macro}, words)
+    addresses = window_addresses(bench.mtable[macro], expected.start, expected.length)
+    outcome = transparent_window(online.memories[macro], addresses)
+    online.check_ops(trace, macro, expected, outcome, what)
+    online.check_offline(trace, macro, expected.length, what)
+    online.windows[ctrl] += 1
+
+
+@cocotb.test()
+async def no_window_while_repair_unloaded(dut):
+    """func_rst_n of controller 2 pulsed while its engine is enabled on macro 4, which has
+    spares. From the reset until the repair is loaded again no window is requested on the
+    macro, and afterwards its windows resume where they left off and pass."""
+    bench = await bring_up(dut)
+    online = Online(bench)
+    macro = 4
+    ctrl = ctrl_of(bench, macro)
+    words = SWEEP_WORDS
+    await online.load(macro)
+    # with the marker present the load shifts the whole chain, so the repair stays unloaded
+    # for a few hundred cycles after the reset instead of a few
+    await bench.fuse.write(0, CONST["FUSE_MARKER"])
+    await bench.write(REG["REPAIR_SEL"], macro)
+    edges = EdgeLog(bench, macro)
+
+    await bench.online_setup(enable=1 << ctrl, words=words, interval=ELIGIBLE_INTERVAL, timeout=TIMEOUT,
+                             macros=(macro,))
+    for index in range(2):
+        trace = await released_window(bench, online, macro, index)
+        if trace is None:
+            bench.finish()
+            return
+        check_observed(bench, online, trace, macro, words, f"window {index} before the reset")
+    last_fall = trace.req_fall
+
+    # func_rst_n in the gap before the next request
+    await Timer(700, unit="ps")
+    dut.func_rst_n.value = RELEASED & ~(1 << ctrl)
+    asserted = bench.cycle()
+    await bench.clk_cycles(8)
+    dut.func_rst_n.value = RELEASED
+    released = bench.cycle()
+
+    samples = []
+    for _ in range(2000):
+        status = await bench.read(REG["REPAIR_STATUS"])
+        samples.append((bench.cycle(), status >> 10 & 1))
+        if samples[-1][1]:
+            break
+    trace = await released_window(bench, online, macro, 2, max_cycles=RESUME_LIMIT + 2000)
+    await bench.write(REG["ONLINE_CTRL"], 0)
+    edges.stop()
+
+    unloaded = [cycle for cycle, loaded in samples if not loaded]
+    stall_falls = edges.falls("func_stall", after=asserted)
+    loaded_at = stall_falls[0] if stall_falls else None
+    requests = edges.rises("win_req", after=asserted)
+    first_request = requests[0] if requests else None
+    bench.log.info("func_rst_n at %d to %d, last request fell at %d, LOADED 0 read until %s, stall fell at %s, "
+                   "next request at %s", asserted, released, last_fall, unloaded[-1] if unloaded else None,
+                   loaded_at, first_request)
+    if not unloaded or unloaded[-1] < released:
+        bench.scoreboard.error("REPAIR_STATUS.LOADED never read 0 after the reset")
+    if loaded_at is None or loaded_at - last_fall <= ELIGIBLE_INTERVAL + 2:
+        bench.scoreboard.error(f"the repair was loaded at {loaded_at}, before the interval from {last_fall} ran "
+                               "out, so the case was not opened")
+    if first_request is None or loaded_at is None:
+        bench.scoreboard.error("no request after the reset")
+    else:
+        if first_request <= loaded_at:
+            bench.scoreboard.error(f"window requested at {first_request} while the repair was not loaded "
+                                   f"(loaded at {loaded_at})")
+        if first_request - loaded_at > RESUME_LIMIT:
+            bench.scoreboard.error(f"first request {first_request - loaded_at} clk after the load")
+    if trace is not None:
+        check_observed(bench, online, trace, macro, words, "window after the reload")
+    await online.check_contents(macro, list(range(bench.table[macro]["depth"])), "after the reload")
+    count, timeouts = await bench.online_count(ctrl)
+    bench.scoreboard.check_equal("ONLINE_COUNT", (count, timeouts), (online.windows[ctrl], 0))
+    bench.scoreboard.check_equal("safety_error", int(dut.safety_error.value), 0)
+    await bench.fuse.clear()
+    online.tracker.stop()
+    bench.finish()
+
+
+async def check_powerup_pass(bench, ctrl, what):
+    status = await bench.safety_status()
+    bench.scoreboard.check_equal(f"{what}: POWERUP_DONE and POWERUP_PASS",
+                                 (status.powerup_done >> ctrl & 1, status.powerup_pass >> ctrl & 1), (1, 1))
+
+
+@cocotb.test()
+async def no_window_while_held_for_powerup(dut):
+    """Macro 0 is held for its power-up test while controller 0 is in functional reset and
+    until its test in the power-up run has finished. With the engine enabled on it, no window
+    is requested while it is held, both after the reset held since power-on and after a
+    second pulse, and the windows that follow restore the contents the power-up run left."""
+    bench = await bring_up(dut)
+    online = Online(bench, macros=(0,))
+    macro = 0
+    ctrl = ctrl_of(bench, macro)
+    words = SWEEP_WORDS
+    await online.load(macro)
+    edges = EdgeLog(bench, macro)
+    await bench.online_setup(enable=1 << ctrl, words=words, interval=ELIGIBLE_INTERVAL, timeout=TIMEOUT,
+                             macros=(macro,))
+    await bench.clk_cycles(ELIGIBLE_INTERVAL + 40)
+    bench.scoreboard.check_equal("requests while func_rst_n is held", edges.rises("win_req"), [])
+
+    windows = 0
+    rounds = ("reset from power-on", "second reset")
+    for what in rounds:
+        if windows:
+            # right at the release of the window before, so that no window is open
+            await Timer(700, unit="ps")
+            dut.func_rst_n.value = RELEASED
+            asserted = bench.cycle()
+            await check_powerup_pass(bench, ctrl, rounds[windows - 1])
+            await bench.clk_cycles(8)
+        else:
+            asserted = 0
+        setups = {macro: MacroSetup(initial=list(online.memories[macro].words))}
+        powerup = run_powerup(bench.mtable, {ctrl}, bench.table.data["budget"], bench.link_stages, setups)
+        online.memories[macro] = MacroMemory(bench.mtable[macro], initial=list(powerup.run.memories[macro].words))
+        await Timer(700, unit="ps")
+        dut.func_rst_n.value = RELEASED | 1 << ctrl
+        released = bench.cycle()
+
+        trace = await released_window(bench, online, macro, windows)
+        stall_falls = edges.falls("func_stall", after=released)
+        hold_end = stall_falls[0] if stall_falls else None
+        requests = edges.rises("win_req", after=asserted)
+        first_request = requests[0] if requests else None
+        if trace is not None:
+            check_observed(bench, online, trace, macro, words, f"{what}: first window")
+        windows += 1
+        bench.log.info("%s: func_rst_n released at %d, hold ended at %s, next request at %s", what, released,
+                       hold_end, first_request)
+        if hold_end is None or first_request is None:
+            bench.scoreboard.error(f"{what}: hold end {hold_end}, first request {first_request}")
+        else:
+            if first_request <= hold_end:
+                bench.scoreboard.error(f"{what}: window requested at {first_request} while the macro was held "
+                                       f"(hold ended at {hold_end})")
+            if first_request - hold_end > RESUME_LIMIT:
+                bench.scoreboard.error(f"{what}: first request {first_request - hold_end} clk after the hold")
+
+    trace = await released_window(bench, online, macro, windows)
+    await bench.write(REG["ONLINE_CTRL"], 0)
+    edges.stop()
+    if trace is not None:
+        check_observed(bench, online, trace, macro, words, "window after the second power-up run")
+    await check_powerup_pass(bench, ctrl, rounds[-1])
+    await bench.clk_cycles(ELIGIBLE_INTERVAL)
+    await online.check_contents(macro, list(range(bench.table[macro]["depth"])), "after the windows")
+    count, timeouts = await bench.online_count(ctrl)
+    bench.scoreboard.check_equal("ONLINE_COUNT", (count, timeouts), (online.windows[ctrl], 0))
+    bench.scoreboard.check_equal("safety_error", int(dut.safety_error.value), 0)
     online.tracker.stop()
     bench.finish()
