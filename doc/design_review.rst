@@ -240,7 +240,7 @@ through it with the existing run protocol. The cases below changed the specifica
      - medium
      - No window is requested on a macro whose repair is not loaded or that is held for
        its power-up test.
-     - suite ``online``, test ``withdrawn_requests`` (a ``func_rst_n`` before the grant). No test opens a window on an unloaded macro on purpose (known issues).
+     - suite ``online``, tests ``withdrawn_requests`` (a ``func_rst_n`` before the grant), ``no_window_while_repair_unloaded`` and ``no_window_while_held_for_powerup``
    * - A soft repair while owners run changes what an owner reads from a repaired row.
      - low
      - The specification restricts SOFT_REPAIR and LOAD to idle owners. Not enforced by
@@ -262,4 +262,4 @@ through it with the existing run protocol. The cases below changed the specifica
      - high
      - The window state is reset only when both are asserted. Either alone makes the
        engine write back every word it has written, then release the window.
-     - suite ``online``, test ``resets_in_each_element``
+     - suite ``online``, tests ``resets_in_each_element`` and ``reset_at_window_start``
