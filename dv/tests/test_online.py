@@ -877,7 +877,7 @@ async def reset_from_grant(bench, online, macro, words, kind, offset, hold=4):
     await bench.write(REG["ONLINE_CTRL"], 0)
     if trace is None or not strike.done:
         bench.scoreboard.error(f"{what}: no window requested, or the window never ended")
-        return
+        return False, False
     addresses = window_addresses(bench.mtable[macro], expected.start, expected.length)
     if trace.ops:
         bench.scoreboard.check_equal(f"{what}: first address of the window", trace.ops[0][2], addresses[0])
@@ -895,7 +895,9 @@ async def reset_from_grant(bench, online, macro, words, kind, offset, hold=4):
     else:
         wrong = [(a, s, memory.words[a]) for a, s in enumerate(seen) if s != memory.words[a]]
         if trace.stall_rise is not None:
-            limit = offline_limit(expected.length)
+            # a write-back adds at most n + L + 2 cycles to a completed window
+            completed = offline_cycles(expected.length, bench.table[macro]["read_latency"], bench.link_stages)
+            limit = min(offline_limit(expected.length), completed + expected.length + bench.link_stages + 2)
             if trace.offline is None or trace.offline > limit:
                 bench.scoreboard.error(f"{what}: offline {trace.offline} clk, limit {limit}")
     if wrong:
@@ -914,7 +916,7 @@ async def reset_from_grant(bench, online, macro, words, kind, offset, hold=4):
         bench.scoreboard.check_equal(f"{what}: ONLINE_COUNT after rst_n", (count, timeouts), (0, 0))
     if kind == "both":
         online.engines[ctrl] = Engine(bench.mtable, ctrl)
-    return trace.stall_rise is not None
+    return trace.stall_rise is not None, any(write for _, write, _, _ in trace.ops)
 
 
 @cocotb.test()
@@ -940,6 +942,7 @@ async def reset_at_window_start(dut):
     bench.log.info("first write %d clk after the grant, offsets 0 to %d", first_write, last)
 
     opened = {kind: 0 for kind in RESET_KINDS}
+    written = {kind: 0 for kind in RESET_KINDS}
     for kind in RESET_KINDS:
         for offset in range(last + 1):
             start = online.engines[ctrl].positions.get(macro, 0)
@@ -947,10 +950,11 @@ async def reset_at_window_start(dut):
             await refresh(bench, online, macro,
                           [a for p in following for a in window_addresses(bench.mtable[macro], p, 1)])
             await completed_window(bench, online, macro, words, f"window before {kind} at {offset}")
-            if await reset_from_grant(bench, online, macro, words, kind, offset):
-                opened[kind] += 1
+            was_open, wrote = await reset_from_grant(bench, online, macro, words, kind, offset)
+            opened[kind] += was_open
+            written[kind] += wrote
     await completed_window(bench, online, macro, words, "last window")
-    bench.log.info("windows opened before the reset, by kind: %s", opened)
+    bench.log.info("reset windows that opened %s, that wrote the macro %s", opened, written)
     online.tracker.stop()
     bench.finish()
 
