@@ -795,7 +795,7 @@ async def withdrawn_requests(dut):
 
 
 SWEEP_WORDS = 4
-SWEEP_INTERVAL = 60
+SWEEP_INTERVAL = 30
 
 
 async def refresh(bench, online, macro, addresses):
