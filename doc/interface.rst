@@ -672,7 +672,7 @@ whole register, and reserved bits read 0.
      - ``ONLINE_STATUS``
      - RO
      - 0
-     - safety build: [0] ``REQ``, [1] ``OPEN``, [2] ``RESTORE``, [10:4] ``MACRO`` of the current or last window
+     - safety build: [0] ``REQ``, [1] ``OPEN``, [2] ``RESTORE`` (write-back after a reset until the release), [10:4] ``MACRO`` of the current or last window
 
 In the production build the safety build's addresses (0x100 to 0x14C) are unmapped. A
 reset value of "store" reads the selected program word, March C- after reset. "live"
@@ -1363,7 +1363,9 @@ it. Without a grant ``win_req[m]`` stays high for exactly ``ONLINE_TIMEOUT`` cyc
 and for one cycle when ``ONLINE_TIMEOUT`` is 0. The interval starts when ``ENABLE`` is
 set and again when ``win_req`` falls, and the next ``win_req`` rises two cycles after it
 has run out. No window is requested while ``rst_n`` or ``func_rst_n[c]`` is asserted,
-and a request not yet granted is withdrawn then.
+and a request not yet granted is withdrawn then. The engine sees both resets through a
+synchronizer, so a grant that arrives in the first cycles of a reset can still open the
+window. Such a window is restored and released as for a reset during an open window.
 
 The owner raises ``win_gnt[m]`` when it has no request outstanding. A functional
 request in the cycle in which ``win_gnt[m]`` is first high is still performed.
@@ -1432,7 +1434,11 @@ from the window into test mode.
        The window's own macro then enters test mode only at the release, with
        ``func_stall`` high throughout, and no run cycle passes while the window is open.
    * - a macro whose repair is not loaded, or that is held for its power-up test
-     - no window is requested on it
+     - no window is requested on it. The engine passes over it as if its ``ONLINE_MACRO``
+       bit were clear, and its window position does not advance. The hold reaches the
+       engine over the link, so a request on the macro comes only after its
+       ``func_stall[m]`` has fallen, and ``REPAIR_STATUS.LOADED`` can read 0 for a few
+       cycles after that fall
    * - ABORT while a window is open
      - no effect on the window
    * - a write to an online register during a window

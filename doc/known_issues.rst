@@ -97,10 +97,6 @@ Missed targets and weaknesses
        engine takes settings only when it requests a window and the reset levels reach it
        through synchronizers, so no failure is known, but the crossing has not been
        analysed with a CDC tool.
-   * - Windows on unloaded macros
-     - No window is requested on a macro whose repair is not loaded or that is held for its
-       power-up test. Suite ``online`` passes with this rule, but no test opens the case on
-       purpose.
    * - Power-up release after a functional reset
      - A wrapper ignores power-up releases for ``LINK_STAGES`` + 3 cycles after its
        controller's ``func_rst_n`` ends, so a release pulse already on the link cannot open
