@@ -170,6 +170,34 @@ class SafetyBench(Bench):
         if error:
             self.scoreboard.error(f"APB write 0x{address:03x} = {data:#x}: PSLVERR")
 
+    async def configure_apb(self, settings):
+        """Writes the run settings over APB in one burst and notes them, as configure does
+        through the TAP."""
+        words = {REG["RUN_CFG"]: settings.run_cfg(), REG["RUN_RANGE"]: settings.run_range(),
+                 REG["BUDGET"]: settings.budget}
+        for index, word in enumerate(settings.run_sel()):
+            words[REG["RUN_SEL0"] + 4 * index] = word
+        results = await self.apb.burst([(True, address, word, 0xF, 0) for address, word in words.items()])
+        for (address, word), (_, error) in zip(words.items(), results):
+            if error:
+                self.scoreboard.error(f"APB write 0x{address:03x} = {word:#x}: PSLVERR")
+            self.settings_written[address] = word
+
+    async def prepare_apb(self, settings, faults=None):
+        await self.set_faults(faults or {})
+        for macro in sorted(settings.select):
+            await self.faults.fill_seeded(macro, self.fill_seed(macro))
+        await self.configure_apb(settings)
+
+    async def wait_fuse_idle(self, limit=20_000):
+        """Polls FUSE_STATUS until BUSY is low; returns the last status word."""
+        for _ in range(limit // 4):
+            status = await self.read(REG["FUSE_STATUS"])
+            if not status & 1:
+                return status
+        self.scoreboard.error(f"fuse controller still busy: FUSE_STATUS {status:#x}")
+        return status
+
     async def expect_error(self, bit, address, write=False, data=0, strb=0xF, prot=0, what=None):
         """One access that must fail with PSLVERR, set exactly bit in ERR and read 0."""
         what = what or f"{'write' if write else 'read'} 0x{address:03x}"

@@ -473,3 +473,68 @@ async def abort_releases_held_macros(dut):
     seen = await bench.read_results([OTHER_SHORT], method="apb")
     bench.scoreboard.compare_result(result, seen)
     bench.finish()
+
+
+@cocotb.test()
+async def start_while_held_in_reset(dut):
+    """Every controller held in functional reset after the power-on load: a software START
+    over APB and over the TAP is accepted and runs as any run, and the held macros stay
+    held. Releasing controllers 6 and 7 then starts their power-up run, and releasing the
+    others starts one over controllers 0 to 5."""
+    bench = await bring_up(dut, 0, wait_powerup=False, watchdog_cycles=80_000)
+    fuse = await bench.wait_fuse_idle()
+    bench.log.info("FUSE_STATUS %#x after the power-on load", fuse)
+    watch = StallWatch(bench)
+    everything = range(len(bench.table))
+    bench.scoreboard.check_equal("macros not held after power-on", [m for m in everything if bench.stall(m) != 1], [])
+    bench.scoreboard.check_equal("SAFETY_STATUS with every controller held", (await bench.safety_status()).word, 0)
+
+    # one macro of each short controller, both held
+    select = frozenset({bench.table.ctrl_macros(SHORT)[0], bench.table.ctrl_macros(OTHER_SHORT)[0]})
+    settings = RunSettings(algo=1, bg=0, select=select)
+    ctrls = sorted({bench.table[m]["ctrl"] for m in select})
+    for port in ("APB", "TAP"):
+        result = bench.predict(settings)
+        await bench.prepare_apb(settings)
+        if port == "APB":
+            _, refused = await bench.apb.write(REG["RUN_CTRL"], 1)
+            bench.scoreboard.check_equal("PSLVERR of START over APB", refused, False)
+        else:
+            status, _ = await bench.reg.access(REG["RUN_CTRL"], write=True, data=1)
+            bench.scoreboard.check_equal("TAP status of START", status.name, "READY")
+        bench.scoreboard.check_equal(f"ERR after START over the {port}", await bench.read(REG["ERR"]), 0)
+        safety = await bench.safety_status()
+        bench.scoreboard.check_equal(f"POWERUP_ACTIVE after START over the {port}", safety.powerup_active, 0)
+        await bench.clk_cycles(16)
+        await bench.wait_done(max_cycles=20_000)
+        seen = await bench.read_results(ctrls, method="apb")
+        bench.scoreboard.compare_result(result, seen)
+        bench.check_status(seen, result)
+        bench.scoreboard.check_equal(f"macros not held after the run started over the {port}",
+                                     [m for m in everything if bench.stall(m) != 1], [])
+        bench.scoreboard.check_equal(f"SAFETY_STATUS after the run started over the {port}",
+                                     (await bench.safety_status()).word, 0)
+    bench.scoreboard.check_equal("func_stall falls while every controller is held",
+                                 {m: watch.falls[m] for m in everything if watch.falls[m]}, {})
+
+    # release controllers 6 and 7, still due
+    prediction = predict(bench, {SHORT, OTHER_SHORT})
+    await FallingEdge(dut.clk)
+    dut.func_rst_n.value = ctrl_mask(SHORT, OTHER_SHORT)
+    await busy_while_running(bench, ctrl_mask(SHORT, OTHER_SHORT), "after the release of controllers 6 and 7")
+    await bench.wait_powerup([SHORT, OTHER_SHORT], SHORT_RUN_LIMIT, restart=True)
+    await check_results(bench, prediction, "after the release of controllers 6 and 7")
+    check_releases(bench, watch, prediction, "after the release of controllers 6 and 7")
+    held = [m for m in everything if m not in prediction.run.lanes]
+    bench.scoreboard.check_equal("macros of controllers in functional reset not held",
+                                 [m for m in held if bench.stall(m) != 1], [])
+
+    # the others, still due, make the next power-up run, which ABORT ends
+    await FallingEdge(dut.clk)
+    dut.func_rst_n.value = ALL_CTRL
+    await busy_while_running(bench, ALL_CTRL & ~ctrl_mask(SHORT, OTHER_SHORT), "after the release of the others")
+    await bench.write(REG["RUN_CTRL"], 2)
+    await bench.clk_cycles(40)
+    bench.scoreboard.check_equal("macros held after ABORT", [m for m in everything if bench.stall(m) != 0], [])
+    watch.stop()
+    bench.finish()
