@@ -3,7 +3,7 @@ from collections import deque
 from dataclasses import dataclass
 
 import cocotb
-from cocotb.triggers import Event, FallingEdge, Timer
+from cocotb.triggers import Event, FallingEdge, RisingEdge, Timer
 from cocotb.utils import get_sim_time
 from cocotbext.apb import Apb4Bus, ApbHost
 
@@ -98,6 +98,119 @@ class Apb:
         for transfer in transfers:
             self.queue(*transfer)
         return await self.wait_all()
+
+
+@dataclass(frozen=True)
+class ApbTransfer:
+    setup: int
+    ready: int
+    write: bool
+    address: int
+    data: object
+    error: bool
+    idle_before: int
+
+    @property
+    def wait_states(self):
+        return self.ready - self.setup - 1
+
+
+class ApbTrace:
+    """Follows the APB pins at every falling edge while it runs and keeps one record per
+    completed transfer: the clk cycles of its setup phase and of PREADY, its data (PWDATA of
+    a write, PRDATA of a read), PSLVERR and the idle cycles ahead of it. Cycles with PREADY
+    high while rst_n is low are kept apart."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.transfers = []
+        self.ready_in_reset = []
+        self.task = cocotb.start_soon(self._run())
+
+    async def _run(self):
+        dut = self.dut
+        idle = 0
+        setup = None
+        while True:
+            await FallingEdge(dut.clk)
+            cycle = _cycle()
+            if _one(dut.PREADY) and not _one(dut.rst_n):
+                self.ready_in_reset.append(cycle)
+            if not _one(dut.PSEL):
+                idle += 1
+                setup = None
+                continue
+            if not _one(dut.PENABLE):
+                write = _one(dut.PWRITE)
+                setup = (cycle, write, int(dut.PADDR.value), int(dut.PWDATA.value) if write else None)
+                continue
+            if setup is None or not _one(dut.PREADY):
+                continue
+            start, write, address, wdata = setup
+            if write:
+                data = wdata
+            else:
+                value = dut.PRDATA.value
+                data = int(value) if value.is_resolvable else None
+            error = dut.PSLVERR.value
+            failed = not error.is_resolvable or int(error) != 0
+            self.transfers.append(ApbTransfer(start, cycle, write, address, data, failed, idle))
+            idle = 0
+            setup = None
+
+    def take(self):
+        transfers, self.transfers = self.transfers, []
+        return transfers
+
+    def stop(self):
+        self.task.cancel()
+
+
+class ApbPins:
+    """Drives the APB pins directly, for setup phases placed on a chosen cycle. Like the
+    host, it changes the pins just after a rising edge; the cocotbext host must be idle
+    meanwhile."""
+
+    def __init__(self, dut):
+        self.dut = dut
+
+    def setup(self, write, address, data=0, strb=ALL_BYTES, prot=0):
+        dut = self.dut
+        dut.PSEL.value = 1
+        dut.PENABLE.value = 0
+        dut.PWRITE.value = int(write)
+        dut.PADDR.value = address
+        dut.PWDATA.value = data & DATA_MASK if write else 0
+        dut.PSTRB.value = strb if write else 0
+        dut.PPROT.value = prot
+
+    def idle(self):
+        for name in ("PSEL", "PENABLE", "PWRITE", "PADDR", "PWDATA", "PSTRB", "PPROT"):
+            getattr(self.dut, name).value = 0
+
+    async def complete(self, limit=1000):
+        """From a setup phase: raises PENABLE at the next rising edge and holds it until the
+        rising edge that samples PREADY high; returns the access cycles."""
+        dut = self.dut
+        await RisingEdge(dut.clk)
+        dut.PENABLE.value = 1
+        for cycles in range(1, limit + 1):
+            await FallingEdge(dut.clk)
+            if _one(dut.PREADY):
+                await RisingEdge(dut.clk)
+                return cycles
+        raise TimeoutError(f"no PREADY within {limit} clk")
+
+    async def run(self, transfers):
+        """Transfers (write, address, data, strb, prot) from the next rising edge with no
+        idle cycle between them; returns the access cycles of each."""
+        await RisingEdge(self.dut.clk)
+        cycles = []
+        for transfer in transfers:
+            self.setup(*transfer)
+            cycles.append(await self.complete())
+        self.idle()
+        return cycles
 
 
 def _one(signal):

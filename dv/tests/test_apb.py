@@ -7,6 +7,7 @@ import cocotb  # noqa: E402
 from cocotb.triggers import FallingEdge, RisingEdge, Timer  # noqa: E402
 
 from env import RegStatus  # noqa: E402
+from env.apb import ApbPins, ApbTrace  # noqa: E402
 from env.faults import Fault, FaultKind  # noqa: E402
 from env.resets import ALL_CTRL  # noqa: E402
 from env.safety import (  # noqa: E402
@@ -620,4 +621,233 @@ async def fault_report_and_clear(dut):
     bench.scoreboard.check_equal("fault record after rst_n", await bench.fault_record(0), (0, 0))
     bench.forget_settings()
     await bench.set_faults({})
+    bench.finish()
+
+
+# access cycles of a transfer that meets no other access: PREADY in the second
+ACCESS_CYCLES = 2
+
+
+def check_trace(bench, transfers, expected, what, back_to_back=True):
+    """Compares traced transfers with (label, error, read data or None, exact timing) and
+    checks that each followed the previous with no idle cycle."""
+    bench.scoreboard.check_equal(f"{what}: transfers completed", len(transfers), len(expected))
+    for index, (transfer, (label, error, data, exact)) in enumerate(zip(transfers, expected)):
+        where = f"{what}: {label} ({index})"
+        bench.scoreboard.check_equal(f"{where}: PSLVERR", transfer.error, error)
+        if not transfer.write:
+            bench.scoreboard.check_equal(f"{where}: PRDATA", transfer.data, 0 if error else data)
+        cycles = transfer.ready - transfer.setup
+        if exact:
+            bench.scoreboard.check_equal(f"{where}: access cycles", cycles, ACCESS_CYCLES)
+        elif cycles < ACCESS_CYCLES:
+            bench.scoreboard.error(f"{where}: PREADY after {cycles} access cycles")
+        if back_to_back and index:
+            bench.scoreboard.check_equal(f"{where}: idle cycles before", transfer.idle_before, 0)
+
+
+@cocotb.test()
+async def back_to_back_alternating(dut):
+    """Back-to-back transfers with no idle cycle, errors among them, and reads and writes
+    alternating on one register: every transfer takes three cycles and returns its own
+    PSLVERR and PRDATA, and every read sees the write just before it."""
+    bench = await bring_up(dut)
+    rng = bench.rng
+    trace = ApbTrace(dut)
+    await bench.write(address("BUDGET"), 0x1234)
+    trace.take()
+
+    # errors between good transfers
+    interval = rng.getrandbits(24)
+    burst = [
+        ((True, address("BUDGET"), 0x0BAD, 0xF, 0), ("write BUDGET", False, None, True)),
+        ((False, address("BUDGET"), 0, 0xF, 0), ("read BUDGET", False, 0x0BAD, True)),
+        ((False, 0x008, 0, 0xF, 0), ("read of an unmapped address", True, None, True)),
+        ((False, address("ID"), 0, 0xF, 0), ("read ID", False, REG_ID_VALUE, True)),
+        ((True, address("ID"), 1, 0xF, 0), ("write ID", True, None, True)),
+        ((False, address("ERR"), 0, 0xF, 0), ("read ERR", False, ERR_UNMAPPED | ERR_READ_ONLY, True)),
+        ((True, address("BUDGET"), 0x5555, 0x3, 0), ("partial write BUDGET", True, None, True)),
+        ((False, address("BUDGET"), 0, 0xF, 0), ("read BUDGET", False, 0x0BAD, True)),
+        ((True, address("ERR"), 0xFF, 0xF, 0), ("clear ERR", False, None, True)),
+        ((False, address("ERR"), 0, 0xF, 0), ("read ERR", False, 0, True)),
+        ((True, address("ONLINE_WORDS"), 0, 0xF, 0), ("write ONLINE_WORDS 0", True, None, True)),
+        ((True, address("ONLINE_INTERVAL"), interval, 0xF, 0), ("write ONLINE_INTERVAL", False, None, True)),
+        ((False, address("ONLINE_WORDS"), 0, 0xF, 0), ("read ONLINE_WORDS", False, 16, True)),
+        ((False, address("ONLINE_INTERVAL"), 0, 0xF, 0), ("read ONLINE_INTERVAL", False, interval, True)),
+        ((False, address("ERR"), 0, 0xF, 0), ("read ERR", False, ERR_BAD_VALUE, True)),
+        ((True, address("ERR"), 0xFF, 0xF, 0), ("clear ERR", False, None, True)),
+    ]
+    results = await bench.apb.burst([transfer for transfer, _ in burst])
+    check_trace(bench, trace.take(), [check for _, check in burst], "burst with errors")
+    bench.scoreboard.check_equal("host's view of the burst with errors", [error for _, error in results],
+                                 [check[1] for _, check in burst])
+
+    # reads and writes alternating on one register, each way round
+    await bench.write(address("PROG_SEL"), 0 | (5 << 4))
+    registers = {"RUN_RANGE": 0x3FFF3FFF, "BUDGET": 0xFFFF, "ONLINE_INTERVAL": 0xFFFFFF, "ONLINE_TIMEOUT": 0xFFFF,
+                 "RUN_SEL0": present_bits(bench, 0), "REPAIR_SEL": 0x7F, "LOG_SEL": 0x7, "PROG_DATA": None}
+    for name, mask in registers.items():
+        current = await bench.read(address(name))
+        trace.take()
+        for read_first in (False, True):
+            transfers = []
+            expected = []
+            for _ in range(8):
+                if name == "PROG_DATA":
+                    value = rng.getrandbits(24) << 8 | (rng.randint(1, 6) << 5) | rng.choice((0, 1, 2))
+                else:
+                    value = rng.getrandbits(32)
+                read = (False, address(name), 0, 0xF, 0)
+                write = (True, address(name), value, 0xF, 0)
+                if read_first:
+                    transfers += [read, write]
+                    expected += [(f"read {name}", False, current), (f"write {name}", False, None)]
+                    current = value if mask is None else value & mask
+                else:
+                    current = value if mask is None else value & mask
+                    transfers += [write, read]
+                    expected += [(f"write {name}", False, None), (f"read {name}", False, current)]
+            # the two cycles that a program write holds off the next access end before the next setup phase
+            expected = [check + (True,) for check in expected]
+            await bench.apb.burst(transfers)
+            what = f"{name} {'read then write' if read_first else 'write then read'}"
+            check_trace(bench, trace.take(), expected, what)
+    trace.stop()
+    bench.scoreboard.check_equal("ERR after the alternating transfers", await bench.read(address("ERR")), 0)
+    bench.finish()
+
+
+@cocotb.test()
+async def setup_phase_at_rst_n_release(dut):
+    """Transfers whose setup phase is placed from two cycles before to three cycles after
+    the end of rst_n, back to back: PREADY stays low in reset, and each transfer is
+    performed once after it with its own PSLVERR and PRDATA."""
+    bench = await bring_up(dut)
+    trace = ApbTrace(dut)
+    pins = ApbPins(dut)
+    lead = 4
+
+    async def release(edges):
+        for _ in range(edges):
+            await RisingEdge(dut.clk)
+        await Timer(700, unit="ps")
+        dut.rst_n.value = 1
+        return bench.cycle()
+
+    for offset in (-2, -1, 0, 1, 2, 3):
+        await bench.write(address("ONLINE_WORDS"), 5)
+        await bench.write(address("BUDGET"), 0x77)
+        value = 0x100 + offset + 2
+        transfers = [(False, address("ONLINE_WORDS"), 0, 0xF, 0), (True, address("BUDGET"), value, 0xF, 0),
+                     (False, address("BUDGET"), 0, 0xF, 0), (False, address("ID"), 0, 0xF, 0)]
+        expected = [("read ONLINE_WORDS", False, 16), ("write BUDGET", False, None), ("read BUDGET", False, value),
+                    ("read ID", False, REG_ID_VALUE)]
+        trace.take()
+
+        # rst_n falls after a rising edge and rises lead edges later, the setup phase starts
+        # offset edges from there
+        await RisingEdge(dut.clk)
+        await Timer(700, unit="ps")
+        dut.rst_n.value = 0
+        task = cocotb.start_soon(release(lead))
+        for _ in range(lead + offset):
+            await RisingEdge(dut.clk)
+        await Timer(700, unit="ps")
+        for transfer in transfers:
+            pins.setup(*transfer)
+            await pins.complete()
+        pins.idle()
+        released = await task
+        bench.forget_settings()
+
+        what = f"setup phase {offset} cycles from the end of rst_n"
+        seen = trace.take()
+        check_trace(bench, seen, [check + (False,) for check in expected], what)
+        if seen:
+            # the trace sees a setup phase at the falling edge after it is driven
+            bench.scoreboard.check_equal(f"{what}: setup phase cycle", seen[0].setup - released, offset + 1)
+            if seen[0].ready <= released:
+                bench.scoreboard.error(f"{what}: PREADY at clk {seen[0].ready}, rst_n ended at clk {released}")
+            bench.log.info("%s: access cycles %s", what, [t.ready - t.setup for t in seen])
+    bench.scoreboard.check_equal("clk cycles with PREADY high in rst_n", trace.ready_in_reset, [])
+    trace.stop()
+    bench.finish()
+
+
+@cocotb.test()
+async def wait_states_held(dut):
+    """The master holds PENABLE through the wait states that rst_n in the access phase and
+    program writes through the TAP cause: each transfer ends with one PREADY and its own
+    PSLVERR and PRDATA, a transfer cut by rst_n is performed after it."""
+    bench = await bring_up(dut, tck_period_ps=300)
+    trace = ApbTrace(dut)
+    pins = ApbPins(dut)
+
+    # rst_n asserted in the first access cycle, a read and a write for each length
+    for hold in (2, 7):
+        for write in (False, True):
+            await bench.write(address("ONLINE_WORDS"), 5)
+            await bench.write(address("BUDGET"), 0x77)
+            trace.take()
+            await RisingEdge(dut.clk)
+            if write:
+                pins.setup(True, address("BUDGET"), 0x4242 + hold)
+            else:
+                pins.setup(False, address("ONLINE_WORDS"))
+            task = cocotb.start_soon(pins.complete())
+            await RisingEdge(dut.clk)
+            await Timer(700, unit="ps")
+            dut.rst_n.value = 0
+            asserted = bench.cycle()
+            for _ in range(hold):
+                await RisingEdge(dut.clk)
+            await Timer(700, unit="ps")
+            dut.rst_n.value = 1
+            await task
+            pins.idle()
+            bench.forget_settings()
+            what = f"{'write' if write else 'read'} cut by rst_n for {hold} cycles"
+            seen = trace.take()
+            check_trace(bench, seen, [(what, False, 16, False)], what)
+            if seen:
+                if seen[0].wait_states < hold:
+                    bench.scoreboard.error(f"{what}: {seen[0].wait_states} wait states")
+                bench.log.info("%s: %d wait states, PREADY %d clk after the assertion", what, seen[0].wait_states,
+                               seen[0].ready - asserted)
+            if write:
+                bench.scoreboard.check_equal(f"BUDGET after the {what}", await bench.read(address("BUDGET")),
+                                             0x4242 + hold)
+
+    # program writes through the TAP hold off the register block between APB reads
+    interval = bench.rng.getrandbits(24)
+    await bench.write(address("ONLINE_INTERVAL"), interval)
+    await bench.write(address("PROG_SEL"), 0 | (5 << 4))
+    stop = False
+
+    async def tap_side():
+        count = 0
+        while not stop:
+            await bench.reg.write(address("PROG_DATA"), MARCH_CM[count % 2])
+            count += 1
+        return count
+
+    trace.take()
+    tap = cocotb.start_soon(tap_side())
+    reads = [(False, address("ONLINE_INTERVAL"), 0, 0xF, 0)] * 12
+    held = 0
+    for round_index in range(40):
+        results = await bench.apb.burst(reads)
+        seen = trace.take()
+        check_trace(bench, seen, [("read ONLINE_INTERVAL", False, interval, False)] * len(reads),
+                    f"reads beside TAP program writes, round {round_index}")
+        bench.scoreboard.check_equal(f"host's view, round {round_index}", results, [(interval, False)] * len(reads))
+        held += sum(1 for transfer in seen if transfer.wait_states > ACCESS_CYCLES - 1)
+    stop = True
+    count = await tap
+    bench.log.info("%d TAP program writes, %d of %d APB reads held past one wait state", count, held,
+                   40 * len(reads))
+    if not held:
+        bench.scoreboard.error("no APB transfer was held by a TAP program write")
+    bench.scoreboard.check_equal("clk cycles with PREADY high in rst_n", trace.ready_in_reset, [])
+    trace.stop()
     bench.finish()
