@@ -4,7 +4,7 @@ from pathlib import Path
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
 import cocotb  # noqa: E402
-from cocotb.triggers import FallingEdge, ValueChange  # noqa: E402
+from cocotb.triggers import FallingEdge, Timer, ValueChange  # noqa: E402
 
 from env.faults import Fault, FaultKind  # noqa: E402
 from env.functional import DATA_W, _bit, _field  # noqa: E402
@@ -536,5 +536,144 @@ async def start_while_held_in_reset(dut):
     await bench.write(REG["RUN_CTRL"], 2)
     await bench.clk_cycles(40)
     bench.scoreboard.check_equal("macros held after ABORT", [m for m in everything if bench.stall(m) != 0], [])
+    watch.stop()
+    bench.finish()
+
+
+def ctrl_done_fall(bench, ctrl, after):
+    """clk cycle of the first fall of ctrl_done[ctrl] after cycle after, or None."""
+    previous = None
+    for cycle, value in bench.done_events:
+        if value is None:
+            continue
+        if previous is not None and cycle > after and (previous >> ctrl) & 1 and not (value >> ctrl) & 1:
+            return cycle
+        previous = value
+    return None
+
+
+async def next_run(bench, ctrl, after, limit=SHORT_RUN_LIMIT):
+    """Waits for the next run that clears ctrl_done[ctrl] after cycle after; returns the clk
+    cycle of that fall, or None after limit cycles."""
+    while bench.cycle() - after < limit:
+        cycle = ctrl_done_fall(bench, ctrl, after)
+        if cycle is not None:
+            return cycle
+        await bench.clk_cycles(8)
+    bench.scoreboard.error(f"no run cleared ctrl_done[{ctrl}] within {limit} clk after clk {after}")
+    return None
+
+
+async def timed_write(bench, macro, address, value):
+    """A functional write held while func_stall is high; returns the clk cycle it ends in."""
+    await bench.func.write(macro, address, value, mask=FUNC_MASK)
+    return bench.cycle()
+
+
+async def falling_edge_of(bench, cycle):
+    await bench.clk_cycles(cycle - bench.cycle() - 2)
+    while bench.cycle() < cycle:
+        await FallingEdge(bench.dut.clk)
+
+
+@cocotb.test()
+async def func_rst_n_at_release(dut):
+    """func_rst_n of controller 6 asserted at clk offsets around the release of its first
+    macro in a power-up run, for one cycle and for six: the macros stay held from the
+    assertion with no functional write on their pins, the run releases none of them, and
+    the next power-up run of the controller, still due, releases each at its weight
+    return."""
+    bench = await bring_up(dut, ctrl_mask(SHORT), watchdog_cycles=80_000)
+    macros = bench.table.ctrl_macros(SHORT)
+    prediction = predict(bench, {SHORT})
+    lanes = prediction.run.lanes
+    first = min(macros, key=lambda m: lanes[m].weight_return)
+    watch = StallWatch(bench)
+    leak = PinLeak(bench, macros)
+
+    # reference run: where the releases fall after the run clears ctrl_done
+    before = bench.cycle()
+    await bench.resets.pulse_func(ctrl_mask(SHORT))
+    anchor = await next_run(bench, SHORT, before)
+    await bench.wait_powerup([SHORT], SHORT_RUN_LIMIT, restart=True)
+    await check_results(bench, prediction, "reference run")
+    check_releases(bench, watch, prediction, "reference run")
+    if anchor is None or any(len(watch.falls[m]) != 1 for m in macros):
+        bench.finish()
+        return
+    release_after = {m: watch.falls[m][0] - anchor for m in macros}
+    aim = release_after[first]
+    bench.log.info("releases %s clk after ctrl_done[%d] falls", release_after, SHORT)
+
+    # each pulse falls in the run that the previous one left due, so macros with a later
+    # weight return stay held from the first pulse to the last run
+    cases = [(1, offset) for offset in (-9, -8, -7, -6, -5, -4, 0)] + [(6, -10)]
+    anchors = [anchor]
+    asserted = []
+    writes = {}
+    before = bench.cycle()
+    await bench.resets.pulse_func(ctrl_mask(SHORT))
+    anchor = await next_run(bench, SHORT, before)
+    for width, offset in cases:
+        if anchor is None:
+            break
+        anchors.append(anchor)
+        safety = await bench.safety_status()
+        busy = (await bench.read(REG["RUN_STATUS"])) >> 24
+        if not safety.powerup_active or not (busy >> SHORT) & 1:
+            bench.scoreboard.error(f"pulse {width} at {offset}: run at clk {anchor} is no power-up run of "
+                                   f"controller {SHORT}: {safety}, CTRL_BUSY {busy:#04x}")
+        await falling_edge_of(bench, anchor + aim + offset)
+        await Timer(700, unit="ps")
+        dut.func_rst_n.value = int(dut.func_rst_n.value) & ~ctrl_mask(SHORT)
+        asserted.append(bench.cycle())
+        for macro in macros:
+            if macro not in writes or writes[macro][-1][2].done():
+                address = bench.rng.randrange(bench.table[macro]["depth"])
+                value = bench.rng.getrandbits(bench.table[macro]["width"])
+                writes.setdefault(macro, []).append(
+                    (address, value, cocotb.start_soon(timed_write(bench, macro, address, value))))
+        await FallingEdge(dut.clk)
+        bench.scoreboard.check_equal(f"pulse {width} at {offset}: macros not held after the assertion",
+                                     [m for m in macros if bench.stall(m) != 1], [])
+        await bench.clk_cycles(width - 1)
+        await Timer(700, unit="ps")
+        dut.func_rst_n.value = int(dut.func_rst_n.value) | ctrl_mask(SHORT)
+        anchor = await next_run(bench, SHORT, asserted[-1])
+
+    # the last run has no pulse and releases every macro
+    if anchor is not None:
+        anchors.append(anchor)
+        await bench.wait_powerup([SHORT], SHORT_RUN_LIMIT)
+        await check_results(bench, prediction, "run after the last pulse")
+
+    # a release is due only in a run with no assertion between its start and the release
+    for macro in macros:
+        for fall in watch.falls[macro]:
+            start = max((a for a in anchors if a <= fall), default=None)
+            cut = [t for t in asserted if start is not None and start <= t < fall]
+            if start is None or cut or abs(fall - start - release_after[macro]) > RELEASE_SLACK:
+                bench.scoreboard.error(f"func_stall of macro {macro} fell at clk {fall}, run from clk {start}, "
+                                       f"func_rst_n asserted at {cut}")
+        last = [f for f in watch.falls[macro] if anchor is not None and f >= anchor]
+        bench.scoreboard.check_equal(f"releases of macro {macro} in the run after the last pulse", len(last), 1)
+    outcome = {}
+    for index, case in enumerate(cases[:len(asserted)]):
+        start = anchors[index + 1]
+        outcome[case] = [m for m in macros if any(start <= f <= asserted[index] for f in watch.falls[m])]
+    bench.log.info("macros released before the pulse (width, offset): %s", outcome)
+
+    # a write held into the last run is performed after its macro's release there and stays
+    for macro, entries in writes.items():
+        for address, value, task in entries:
+            if not task.done():
+                bench.scoreboard.error(f"write to macro {macro} word {address} still held")
+                task.cancel()
+            elif anchor is not None and task.result() >= anchor:
+                word = await bench.faults.peek(macro, address)
+                bench.scoreboard.check_equal(f"macro {macro} word {address} after a write held into the last run",
+                                             word, value & FUNC_MASK)
+    bench.scoreboard.check_equal("functional writes on the pins while held", leak.leaks, [])
+    leak.stop()
     watch.stop()
     bench.finish()
