@@ -6,6 +6,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 import cocotb  # noqa: E402
 from cocotb.triggers import FallingEdge, Timer, ValueChange  # noqa: E402
 
+from env import RegStatus  # noqa: E402
 from env.faults import Fault, FaultKind  # noqa: E402
 from env.functional import DATA_W, _bit, _field  # noqa: E402
 from env.predict import model_faults  # noqa: E402
@@ -498,11 +499,13 @@ async def start_while_held_in_reset(dut):
         await bench.prepare_apb(settings)
         if port == "APB":
             _, refused = await bench.apb.write(REG["RUN_CTRL"], 1)
-            bench.scoreboard.check_equal("PSLVERR of START over APB", refused, False)
         else:
             status, _ = await bench.reg.access(REG["RUN_CTRL"], write=True, data=1)
-            bench.scoreboard.check_equal("TAP status of START", status.name, "READY")
+            refused = status != RegStatus.READY
+        bench.scoreboard.check_equal(f"START over the {port} refused", refused, False)
         bench.scoreboard.check_equal(f"ERR after START over the {port}", await bench.read(REG["ERR"]), 0)
+        if refused:
+            bench.finish()
         safety = await bench.safety_status()
         bench.scoreboard.check_equal(f"POWERUP_ACTIVE after START over the {port}", safety.powerup_active, 0)
         await bench.clk_cycles(16)
