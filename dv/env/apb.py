@@ -201,17 +201,6 @@ class ApbPins:
                 return cycles
         raise TimeoutError(f"no PREADY within {limit} clk")
 
-    async def run(self, transfers):
-        """Transfers (write, address, data, strb, prot) from the next rising edge with no
-        idle cycle between them; returns the access cycles of each."""
-        await RisingEdge(self.dut.clk)
-        cycles = []
-        for transfer in transfers:
-            self.setup(*transfer)
-            cycles.append(await self.complete())
-        self.idle()
-        return cycles
-
 
 def _one(signal):
     value = signal.value

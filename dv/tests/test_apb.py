@@ -624,7 +624,7 @@ async def fault_report_and_clear(dut):
     bench.finish()
 
 
-# access cycles of a transfer that meets no other access: PREADY in the second
+# a transfer that meets no other access has PREADY in its second access cycle
 ACCESS_CYCLES = 2
 
 
