@@ -225,7 +225,7 @@ through it with the existing run protocol. The cases below changed the specifica
      - The power-up run takes only due controllers out of functional reset. A controller
        still in reset stays due for a later power-up run. START is refused only while a
        power-up run is waiting to start.
-     - suite ``powerup``, tests ``held_controllers_stay_out`` and ``start_while_due``
+     - suite ``powerup``, tests ``held_controllers_stay_out``, ``start_while_due`` and ``start_while_held_in_reset``
    * - START while an online window is open. A scheduler that holds only run cycle 0
        would still put the collar into test mode at the run's clear, so the macro pins
        would have two drivers.

@@ -1009,7 +1009,7 @@ meet".
 An accepted access is executed in the next cycle and its response (error and read
 data) is returned in the cycle after that. One access is accepted per cycle. After an
 access that starts or aborts a run, writes the program store or pops a log, no access
-is accepted for two cycles, so the next access sees the store, the log head and the
+is accepted in the two cycles after its acceptance, so the next access sees the store, the log head and the
 run state that the effect left.
 
 The scheduler raises ``RUN_STATUS.ACTIVE`` after START. For four cycles after a START
@@ -1304,7 +1304,12 @@ run releases every macro it held. A ``func_rst_n[c]`` asserted during a power-up
 that includes controller c holds its macros again and keeps the controller due after
 the run, and the run releases none of them after it. ``rst_n`` during a power-up run
 ends it without clearing any due flag or hold, so the run starts again after the
-reset. The production build has no power-up run and no hold: it loads the repairs
+reset. A wrapper ignores a power-up release that reaches it within ``LINK_STAGES`` + 3
+``clk`` cycles after its synchronized ``func_rst_n[c]`` ends, so a release that was
+already on the link when ``func_rst_n[c]`` was asserted cannot open a macro that the
+reset has held again. A software run started while ``func_rst_n[c]`` is held tests
+controller c's selected macros like any other run, because the functional reset acts
+on the functional side only. The production build has no power-up run and no hold: it loads the repairs
 after reset and waits.
 
 ``ctrl_done`` and ``ctrl_pass`` behave as for any run, and the log holds every fail of

@@ -97,11 +97,6 @@ Missed targets and weaknesses
        engine takes settings only when it requests a window and the reset levels reach it
        through synchronizers, so no failure is known, but the crossing has not been
        analysed with a CDC tool.
-   * - Power-up release after a functional reset
-     - A wrapper ignores power-up releases for ``LINK_STAGES`` + 3 cycles after its
-       controller's ``func_rst_n`` ends, so a release pulse already on the link cannot open
-       a macro that the reset has just held again. No test places ``func_rst_n`` that close
-       to a release.
    * - Repair stall check of ``repair_stall``
      - The suite checks a macro's stall a few cycles after bring-up. It passes because the
        power-on load of a blank eFuse block takes about 30 cycles. With programmed fuses
