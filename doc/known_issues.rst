@@ -38,10 +38,6 @@ Failing tests
      - Survives the repair unit bench in the two configurations that ``make mutants`` runs
        (small and geometry tables). The row is run by ``make mutants`` and reported as a
        known issue.
-   * - ``unit_diag_log`` under load
-     - Reached its 900 s limit in one ``.ci/run`` while the new unit benches built on eight
-       jobs in parallel. It passes alone (30 of 30). The new benches now build on two jobs
-       each, which has not yet been through a whole ``.ci/run``.
 
 Missed targets and weaknesses
 -----------------------------
@@ -97,11 +93,6 @@ Missed targets and weaknesses
        engine takes settings only when it requests a window and the reset levels reach it
        through synchronizers, so no failure is known, but the crossing has not been
        analysed with a CDC tool.
-   * - Repair stall check of ``repair_stall``
-     - The suite checks a macro's stall a few cycles after bring-up. It passes because the
-       power-on load of a blank eFuse block takes about 30 cycles. With programmed fuses
-       the load of the small table takes about 300 cycles and the check would need to wait
-       for it.
    * - Suite run times
      - ``bira`` (about 420 s), ``repair`` (about 270 s) and ``powerup`` (about 430 s) run
        longer than the few minutes a suite aims at. Register accesses through the TAP cost
