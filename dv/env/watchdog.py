@@ -1,5 +1,7 @@
 import cocotb
-from cocotb.triggers import ClockCycles
+from cocotb.triggers import Timer
+
+from .clocks import CLK_PERIOD_PS
 
 
 class WatchdogExpired(Exception):
@@ -15,7 +17,9 @@ class Watchdog:
         self.task = cocotb.start_soon(self._run())
 
     async def _run(self):
-        await ClockCycles(self.dut.clk, self.cycles)
+        # one timer of the whole limit: the clk period is fixed, and counting edges would
+        # wake Python on every clk cycle of the test
+        await Timer(self.cycles * CLK_PERIOD_PS, unit="ps")
         raise WatchdogExpired(f"watchdog ended the test after {self.cycles} clk cycles")
 
     def stop(self):
