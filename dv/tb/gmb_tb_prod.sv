@@ -120,6 +120,11 @@ module gmb_tb_prod
           cycles: tb_fault_cycles
       };
 
+  // tdo and tdo_en of the last rising edge of tck, read by the TAP master at the falling edge
+  logic [1:0] tb_tdo_sample;
+
+  always @(posedge tck) tb_tdo_sample <= {tdo_en, tdo};
+
   gmb_top_prod #(
       .NUM_MACROS(NUM_MACROS),
       .MACRO_CFG(MACRO_CFG),
