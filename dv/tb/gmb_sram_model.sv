@@ -64,6 +64,8 @@ module gmb_sram_model
 
   // fault table
   gmb_fault_t faults[FAULT_SLOTS];
+  // kinds held by the table, so that an access skips the slot loops of absent kinds
+  logic [2**FAULT_KIND_W-1:0] fault_kinds;
   // a cell never written counts from cycle 0
   longint unsigned retention_time[FAULT_SLOTS];
 
@@ -97,6 +99,8 @@ module gmb_sram_model
       faults[i] = '0;
       retention_time[i] = 0;
     end
+    fault_kinds = '0;
+    fault_kinds[FAULT_NONE] = 1'b1;
     for (int unsigned a = 0; a < DEPTH; a++) mem[a] = fill_word(64'd0, a);
   end
 
@@ -121,6 +125,14 @@ module gmb_sram_model
     return -1;
   endfunction
 
+  // the loops over every data bit of an access run only while a spare column is on
+  function automatic bit spare_col_on();
+    for (int k = 0; k < int'(SPARE_COLS); k++) begin
+      if (spare_col_en[k] === 1'b1) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   function automatic int spare_col_hit(int unsigned bit_index);
     for (int k = 0; k < int'(SPARE_COLS); k++) begin
       if (spare_col_en[k] === 1'b1 && spare_col_addr[k] == bit_index) return k;
@@ -135,6 +147,7 @@ module gmb_sram_model
     int unsigned slot;
     int unsigned entry_addr;
     int unsigned entry_bit;
+    if (spare_faults == '0) return;
     for (int i = 0; i < SPARE_FAULTS; i++) begin
       entry = spare_faults[i];
       slot = int'(entry[SPARE_FAULT_W-3]);
@@ -157,6 +170,7 @@ module gmb_sram_model
   endfunction
 
   function automatic bit fault_at(int unsigned address);
+    if ((fault_kinds & ~(1 << FAULT_NONE)) == '0) return 1'b0;
     for (int i = 0; i < FAULT_SLOTS; i++) begin
       if (faults[i].kind != FAULT_NONE && faults[i].addr_a == address) return 1'b1;
     end
@@ -164,6 +178,7 @@ module gmb_sram_model
   endfunction
 
   function automatic int unsigned decode(int unsigned address);
+    if (!fault_kinds[FAULT_AD_ALIAS]) return address;
     for (int i = 0; i < FAULT_SLOTS; i++) begin
       if (faults[i].kind == FAULT_AD_ALIAS && faults[i].addr_a == address) return faults[i].addr_v;
     end
@@ -172,6 +187,7 @@ module gmb_sram_model
 
   // stuck-at cells hold their value whatever a write or a coupling does
   task automatic force_stuck();
+    if (!fault_kinds[FAULT_STUCK]) return;
     for (int i = 0; i < FAULT_SLOTS; i++) begin
       if (faults[i].kind == FAULT_STUCK && faults[i].addr_a < DEPTH && faults[i].bit_a < WIDTH) begin
         mem[faults[i].addr_a][faults[i].bit_a] = faults[i].value;
@@ -242,6 +258,7 @@ module gmb_sram_model
       spare_row_mem[row_slot][address&(COL_MUX-1)] =
           (spare_row_mem[row_slot][address&(COL_MUX-1)] & ~enable) | (data & enable);
       // a data bit under a spare column lies where the spare row crosses it
+      if (!spare_col_on()) return;
       for (int unsigned b = 0; b < WIDTH; b++) begin
         col_slot = spare_col_hit(b);
         if (col_slot >= 0 && enable[b] === 1'b1) begin
@@ -252,15 +269,17 @@ module gmb_sram_model
     end
 
     core_enable = enable;
-    for (int unsigned b = 0; b < WIDTH; b++) begin
-      col_slot = spare_col_hit(b);
-      if (col_slot >= 0) begin
-        if (enable[b] === 1'b1) spare_col_mem[col_slot][address] = data[b];
-        core_enable[b] = 1'b0;
+    if (spare_col_on()) begin
+      for (int unsigned b = 0; b < WIDTH; b++) begin
+        col_slot = spare_col_hit(b);
+        if (col_slot >= 0) begin
+          if (enable[b] === 1'b1) spare_col_mem[col_slot][address] = data[b];
+          core_enable[b] = 1'b0;
+        end
       end
     end
     write_word(decode(address), data, core_enable);
-    for (int i = 0; i < FAULT_SLOTS; i++) begin
+    for (int i = 0; i < FAULT_SLOTS && fault_kinds[FAULT_AD_MULTI]; i++) begin
       if (faults[i].kind == FAULT_AD_MULTI && faults[i].addr_a == address) begin
         write_word(faults[i].addr_v, data, core_enable);
       end
@@ -276,6 +295,7 @@ module gmb_sram_model
     if (row_slot >= 0) begin
       data = spare_row_mem[row_slot][address&(COL_MUX-1)];
       force_spare(address, row_slot, 1'b0, data);
+      if (!spare_col_on()) return;
       for (b = 0; b < WIDTH; b++) begin
         col_slot = spare_col_hit(b);
         if (col_slot >= 0) data[b] = spare_cross_mem[row_slot][col_slot][address&(COL_MUX-1)];
@@ -288,14 +308,14 @@ module gmb_sram_model
       data = 'x;
       return;
     end
-    for (int i = 0; i < FAULT_SLOTS; i++) begin
+    for (int i = 0; i < FAULT_SLOTS && fault_kinds[FAULT_RETENTION]; i++) begin
       if (faults[i].kind == FAULT_RETENTION && faults[i].addr_a == target &&
           faults[i].bit_a < WIDTH && cycle - retention_time[i] > longint'(faults[i].cycles)) begin
         mem[target][faults[i].bit_a] = faults[i].value;
       end
     end
     force_stuck();
-    for (int i = 0; i < FAULT_SLOTS; i++) begin
+    for (int i = 0; i < FAULT_SLOTS && fault_kinds[FAULT_READ_DESTR]; i++) begin
       b = faults[i].bit_a;
       if (faults[i].kind == FAULT_READ_DESTR && faults[i].addr_a == target && b < WIDTH) begin
         mem[target][b] = ~mem[target][b];
@@ -303,9 +323,11 @@ module gmb_sram_model
     end
     force_stuck();
     data = mem[target];
-    for (b = 0; b < WIDTH; b++) begin
-      col_slot = spare_col_hit(b);
-      if (col_slot >= 0) data[b] = spare_col_mem[col_slot][address];
+    if (spare_col_on()) begin
+      for (b = 0; b < WIDTH; b++) begin
+        col_slot = spare_col_hit(b);
+        if (col_slot >= 0) data[b] = spare_col_mem[col_slot][address];
+      end
     end
     force_spare(address, -1, 1'b1, data);
   endtask
@@ -316,6 +338,10 @@ module gmb_sram_model
     if (fault_we) begin
       faults[fault_index] = fault_data;
       retention_time[fault_index] = 0;
+      fault_kinds = '0;
+      for (int i = 0; i < FAULT_SLOTS; i++) begin
+        if (!$isunknown(faults[i].kind)) fault_kinds[faults[i].kind] = 1'b1;
+      end
     end
     if (bd_clear) begin
       for (int unsigned a = 0; a < DEPTH; a++) mem[a] = 'x;
