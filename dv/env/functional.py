@@ -1,4 +1,7 @@
-from cocotb.triggers import FallingEdge, RisingEdge
+from cocotb.triggers import FallingEdge, First, RisingEdge, Timer, ValueChange
+from cocotb.utils import get_sim_time
+
+from .clocks import CLK_PERIOD_PS
 
 DATA_W = 144
 ADDR_W = 14
@@ -45,12 +48,7 @@ class FuncDriver:
         self.wdata[macro] = data
         self.mask[macro] = mask
         self._drive()
-        held = 0
-        while _bit(self.dut.func_stall.value, macro) != 0:
-            held += 1
-            if held > max_cycles:
-                raise TimeoutError(f"macro {macro}: functional request stalled {held} cycles")
-            await FallingEdge(self.dut.clk)
+        held = await self._held(macro, max_cycles)
         await RisingEdge(self.dut.clk)
         await FallingEdge(self.dut.clk)
         self.ce &= ~(1 << macro)
@@ -65,6 +63,22 @@ class FuncDriver:
         width = self.table[macro]["width"]
         word = _field(value, macro, DATA_W)
         return held, (word & ((1 << width) - 1)) if word is not None else None
+
+    async def _held(self, macro, max_cycles):
+        """Falling edges of clk, from this one on, that see the stall of the macro high.
+
+        The stall is read at falling edges only, and Python wakes only after a change of
+        func_stall or at the cycle limit instead of at every falling edge."""
+        begin = int(get_sim_time("ps"))
+        while True:
+            edges = (int(get_sim_time("ps")) - begin) // CLK_PERIOD_PS
+            if _bit(self.dut.func_stall.value, macro) == 0:
+                return edges
+            if edges + 1 > max_cycles:
+                raise TimeoutError(f"macro {macro}: functional request stalled {edges + 1} cycles")
+            limit = Timer(begin + max_cycles * CLK_PERIOD_PS - int(get_sim_time("ps")), unit="ps")
+            if await First(ValueChange(self.dut.func_stall), limit) is not limit:
+                await FallingEdge(self.dut.clk)
 
     async def write(self, macro, address, data, mask=FULL_MASK):
         held, _ = await self.access(macro, True, address, data, mask)
