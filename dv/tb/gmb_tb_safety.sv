@@ -32,11 +32,9 @@ module gmb_tb_safety
     parameter int unsigned FUSE_DELAY_MAX = `GMB_FUSE_DELAY_MAX,
     parameter logic [31:0] FUSE_SEED = `GMB_FUSE_SEED
 ) (
-    input logic clk,
     input logic rst_n,
     input logic [CTRL_NUM-1:0] func_rst_n,
 
-    input  logic tck,
     input  logic tms,
     input  logic tdi,
     input  logic trst_n,
@@ -101,6 +99,53 @@ module gmb_tb_safety
     output logic [31:0] tb_fuse_rd_count,
     output logic [31:0] tb_fuse_pgm_count
 );
+
+  timeunit 1ps; timeprecision 1ps;
+
+  // clk and tck, run from dv/env/clocks.py: a write to the epoch starts the clock low with the
+  // given times, or stops it at its level when run is clear
+  logic clk;
+  logic tck;
+  int unsigned tb_clk_low_ps;
+  int unsigned tb_clk_high_ps;
+  bit tb_clk_run;
+  int unsigned tb_clk_epoch;
+  int unsigned tb_tck_low_ps;
+  int unsigned tb_tck_high_ps;
+  bit tb_tck_run;
+  int unsigned tb_tck_epoch;
+
+  initial begin
+    forever begin
+      fork
+        if (tb_clk_run) begin
+          clk = 1'b0;
+          forever begin
+            #(tb_clk_low_ps) clk = 1'b1;
+            #(tb_clk_high_ps) clk = 1'b0;
+          end
+        end
+      join_none
+      @(tb_clk_epoch);
+      disable fork;
+    end
+  end
+
+  initial begin
+    forever begin
+      fork
+        if (tb_tck_run) begin
+          tck = 1'b0;
+          forever begin
+            #(tb_tck_low_ps) tck = 1'b1;
+            #(tb_tck_high_ps) tck = 1'b0;
+          end
+        end
+      join_none
+      @(tb_tck_epoch);
+      disable fork;
+    end
+  end
 
   // macro side
   logic [NUM_MACROS-1:0] mem_ce;
