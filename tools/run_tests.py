@@ -3,6 +3,7 @@
 
 import argparse
 import functools
+import json
 import os
 import re
 import shlex
@@ -26,6 +27,18 @@ COMPILE_TIMEOUT = 1800
 MODEL_TIMEOUT = 600
 UNIT_TIMEOUT = 900
 CXX_OPT = "-O1"
+
+# wall seconds of each run of make test at two jobs, for the order of a fresh build folder;
+# later runs go by <build>/test/times.json
+EXPECTED_SECONDS = {
+    "full": 1713, "powerup": 627, "unit_repair": 590, "unit_bira": 374, "march": 242,
+    "unit_access": 235, "unit_online": 180, "bira": 166, "unit_diag_log": 146, "sched": 131,
+    "log_stop": 124, "programs": 103, "cycles_long": 96, "faults": 93, "repair": 92,
+    "run_control": 80, "online": 73, "unit_lane": 60, "tap_regs": 58, "cycles": 54, "resets": 44,
+    "review": 34, "apb": 31, "unit_issue": 30, "functional": 16, "model": 6, "sram_model": 5,
+    "repair_stall": 3,
+}
+TIMES_FILE = Path("test") / "times.json"
 
 SUITE_DEFAULTS = {
     "parameters": {},
@@ -422,16 +435,57 @@ class Runner:
             outcomes.append(Outcome(name, "(unit bench)", "fail", f"exit code {code}"))
         return outcomes
 
+    # order of the runs
+
+    def load_times(self):
+        try:
+            times = json.loads((self.build / TIMES_FILE).read_text())
+        except (OSError, ValueError):
+            return {}
+        return {name: float(seconds) for name, seconds in times.items() if isinstance(seconds, (int, float))}
+
+    def save_times(self, walls):
+        if self.simulator != "poppy" or self.args.coverage or self.args.testcase or not walls:
+            return
+        path = self.build / TIMES_FILE
+        times = dict(self.load_times(), **{name: round(seconds, 1) for name, seconds in walls.items()})
+        try:
+            path.parent.mkdir(parents=True, exist_ok=True)
+            path.write_text(json.dumps(times, indent=1, sort_keys=True) + "\n")
+        except OSError as error:
+            print(f"run_tests: {rel(path)} not written: {error}")
+
+    def order(self, tasks):
+        """Longest first, so that the parallel jobs end together: the wall time of the last run
+        in this build folder, else the expected time, else a quarter of the time-out."""
+        measured = self.load_times() if self.simulator == "poppy" else {}
+
+        def weight(item):
+            name = task_name(item)
+            if name in measured:
+                return measured[name]
+            if name in EXPECTED_SECONDS:
+                return EXPECTED_SECONDS[name]
+            kind, what = item
+            if kind == "suite":
+                return what.timeout / 4
+            if kind == "unit":
+                return int(what.get("timeout", UNIT_TIMEOUT)) / 4
+            return MODEL_TIMEOUT / 4
+
+        return sorted(tasks, key=weight, reverse=True)
+
     # all of it
 
     def run(self, suites, with_model, units=()):
         tasks = [("model", None)] if with_model else []
         tasks += [("unit", unit) for unit in units]
-        # longest first, so that the longest suite does not start last
-        tasks += [("suite", suite) for suite in sorted(suites, key=lambda s: -s.timeout)]
+        tasks += [("suite", suite) for suite in suites]
+        tasks = self.order(tasks)
         workers = max(1, min(self.jobs, len(tasks)))
         self.threads = max(1, self.jobs // workers)
         self.times = {}
+        self.walls = {}
         started = time.monotonic()
 
         def task(item):
@@ -443,6 +497,7 @@ class Runner:
                 result = self.run_unit(what)
             else:
                 result = self.run_suite(what)
+            self.walls[task_name(item)] = time.monotonic() - begin
             report(result, time.monotonic() - begin, what if kind == "suite" else None, self.times)
             return result
 
@@ -452,7 +507,15 @@ class Runner:
                 outcomes += result
         if self.args.coverage and suites:
             outcomes += self.merge_coverage(suites)
+        self.save_times(self.walls)
         return outcomes, time.monotonic() - started
+
+
+def task_name(item):
+    kind, what = item
+    if kind == "model":
+        return "model"
+    return what["name"] if kind == "unit" else what.name
 
 
 def rel(path):
@@ -493,6 +556,16 @@ def summarise(outcomes):
             print(f"note: suite {group} is flagged as a known issue but passes")
     final = f"{passed} passed, {failed} failed" + (f", {skipped} skipped" if skipped else "")
     return [f"known issues: {known} failed", final], passed + failed + known + skipped, failed
+
+
+def wall_times(walls):
+    if not walls:
+        return []
+    width = max(len(name) for name in walls)
+    lines = ["wall time of each run:"]
+    for name, seconds in sorted(walls.items(), key=lambda item: -item[1]):
+        lines.append(f"  {name:{width}}  {seconds:5.0f} s")
+    return lines
 
 
 def finish(lines, summary):
@@ -542,8 +615,10 @@ def main():
     units = []
     if args.units:
         units = (yaml.safe_load(UNIT_LIST.read_text()) or {}).get("units") or []
-    outcomes, seconds = Runner(args).run(suites, args.model, units)
+    runner = Runner(args)
+    outcomes, seconds = runner.run(suites, args.model, units)
     lines, ran, failed = summarise(outcomes)
+    lines = wall_times(runner.walls) + lines
     print(f"run time {seconds:.0f} s")
     if ran == 0:
         print("run_tests: no test ran, which fails the run")
