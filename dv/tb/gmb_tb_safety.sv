@@ -106,14 +106,14 @@ module gmb_tb_safety
   // given times, or stops it at its level when run is clear
   logic clk;
   logic tck;
-  int unsigned tb_clk_low_ps;
-  int unsigned tb_clk_high_ps;
-  bit tb_clk_run;
-  int unsigned tb_clk_epoch;
-  int unsigned tb_tck_low_ps;
-  int unsigned tb_tck_high_ps;
-  bit tb_tck_run;
-  int unsigned tb_tck_epoch;
+  int unsigned tb_clk_low_ps  /* verilator public_flat_rw */;
+  int unsigned tb_clk_high_ps  /* verilator public_flat_rw */;
+  bit tb_clk_run  /* verilator public_flat_rw */;
+  int unsigned tb_clk_epoch  /* verilator public_flat_rw */;
+  int unsigned tb_tck_low_ps  /* verilator public_flat_rw */;
+  int unsigned tb_tck_high_ps  /* verilator public_flat_rw */;
+  bit tb_tck_run  /* verilator public_flat_rw */;
+  int unsigned tb_tck_epoch  /* verilator public_flat_rw */;
 
   initial begin
     forever begin
