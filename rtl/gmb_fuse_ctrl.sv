@@ -194,6 +194,8 @@ module gmb_fuse_ctrl
   logic last_record;
   logic read_enter;
   logic pgm_enter;
+  logic read_enter_q;
+  logic pgm_enter_q;
   logic [FUSE_DATA_W-1:0] pgm_word;
 
   // loaded flags of the segments, per controller
@@ -282,7 +284,8 @@ module gmb_fuse_ctrl
   assign chain_so = wrap_fuse_link[LAST_SEG].repair_so;
   assign image_bit = (op_q == FUSE_CMD_LOAD) && marker_q && slot_q[slot_bit_q];
 
-  assign pgm_done = ((state_q == FUSE_MARKER_PGM) || (state_q == FUSE_RECORD_PGM)) && pgm_idle;
+  assign pgm_done = ((state_q == FUSE_MARKER_PGM) || (state_q == FUSE_RECORD_PGM)) && pgm_idle &&
+      !pgm_enter_q;
 
   // words read back
   assign marker_found = (port_rdata == FUSE_MARKER);
@@ -490,22 +493,27 @@ module gmb_fuse_ctrl
   assign pgm_enter = (state_d != state_q) &&
       ((state_d == FUSE_MARKER_PGM) || (state_d == FUSE_RECORD_PGM));
 
-  always_comb begin
-    port_addr = record_q + 1'b1;
-    if ((state_d == FUSE_MARKER_READ) || (state_d == FUSE_MARKER_PGM)) begin
-      port_addr = '0;
-    end else if ((op_q == FUSE_CMD_LOAD) && (state_q == FUSE_SHIFT)) begin
-      port_addr = record_q;
+  // The port takes a request in the first cycle of its state, with the address and word
+  // decoded from state_q, to keep the next-state logic off the 32-bit program word.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_enter_q <= 1'b0;
+      pgm_enter_q  <= 1'b0;
+    end else begin
+      read_enter_q <= read_enter;
+      pgm_enter_q  <= pgm_enter;
     end
   end
 
-  assign pgm_word = (state_d == FUSE_MARKER_PGM) ? FUSE_MARKER : wanted_q;
+  assign port_addr = ((state_q == FUSE_MARKER_READ) || (state_q == FUSE_MARKER_PGM)) ? '0 :
+      record_q + 1'b1;
+  assign pgm_word = (state_q == FUSE_MARKER_PGM) ? FUSE_MARKER : wanted_q;
 
   gmb_fuse_port u_port (
       .clk(clk),
       .rst_n(rst_n),
-      .ctrl_port_read(read_enter),
-      .ctrl_port_program(pgm_enter),
+      .ctrl_port_read(read_enter_q),
+      .ctrl_port_program(pgm_enter_q),
       .ctrl_port_addr(port_addr),
       .ctrl_port_word(pgm_word),
       .port_ctrl_read_done(port_read_done),
