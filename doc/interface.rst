@@ -1012,6 +1012,10 @@ access that starts or aborts a run, writes the program store or pops a log, no a
 is accepted for two cycles, so the next access sees the store, the log head and the
 run state that the effect left.
 
+``REPAIR_STATUS``, ``REPAIR_ROWS`` and ``REPAIR_COLS`` are registered in the register
+block, so they show the selected macro as it was one cycle before the access is
+executed. An access right after a ``REPAIR_SEL`` write already shows the new macro.
+
 The scheduler raises ``RUN_STATUS.ACTIVE`` after START. For four cycles after a START
 pulse the register block treats the run as active, so a second START is refused with
 ``RUN_ACTIVE`` and a ``PROG_DATA`` write with ``PROG_LOCKED``. ``ABORT`` is passed to the

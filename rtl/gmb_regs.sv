@@ -105,6 +105,7 @@ module gmb_regs
   logic exec_log_pop_q;
   logic [CTRL_IDX_W-1:0] exec_log_ctrl_q;
   logic exec_strb_bad_q;
+  logic exec_repair_sel_write_q;
 
   // registers
   gmb_run_cfg_t run_cfg_q;
@@ -125,6 +126,8 @@ module gmb_regs
   logic [PROG_WORD_W-1:0] prog_wr_data_q;
   logic [CTRL_NUM-1:0] log_pop_q;
   logic [MACRO_IDX_W-1:0] repair_sel_q;
+  logic [MACRO_IDX_W-1:0] repair_sel_d;
+  gmb_repair_view_t repair_view_q;
   gmb_fuse_cmd_e fuse_cmd_q;
   logic [CTRL_NUM-1:0] safety_clear_q;
   logic [CTRL_IDX_W-1:0] fault_sel_q;
@@ -146,7 +149,6 @@ module gmb_regs
   logic write_err;
   logic write_prog_sel;
   logic write_log_sel;
-  logic write_repair_sel;
   logic do_fuse_cmd;
   logic do_safety_clear;
   logic write_fault_sel;
@@ -207,6 +209,9 @@ module gmb_regs
       exec_log_pop_q <= host_log_pop_padded[grant_index];
       exec_log_ctrl_q <= host_log_ctrl_padded[grant_index];
       exec_strb_bad_q <= host_strb_bad_padded[grant_index];
+      exec_repair_sel_write_q <= host_write_padded[grant_index] &&
+          !host_log_pop_padded[grant_index] && !host_strb_bad_padded[grant_index] &&
+          (host_addr_padded[grant_index] == REG_REPAIR_SEL);
     end
   end
 
@@ -255,7 +260,6 @@ module gmb_regs
     write_err = 1'b0;
     write_prog_sel = 1'b0;
     write_log_sel = 1'b0;
-    write_repair_sel = 1'b0;
     do_fuse_cmd = 1'b0;
     do_safety_clear = 1'b0;
     write_fault_sel = 1'b0;
@@ -442,39 +446,32 @@ module gmb_regs
         end
         REG_REPAIR_SEL: begin
           read_data = REG_DATA_W'(repair_sel_q);
-          write_repair_sel = exec_write_q;
         end
         REG_REPAIR_STATUS: begin
           read_data = {
             16'd0,
-            hub_regs_repair_view.spare_cols,
-            hub_regs_repair_view.spare_rows,
+            repair_view_q.spare_cols,
+            repair_view_q.spare_rows,
             1'b0,
-            hub_regs_repair_view.loaded,
-            hub_regs_repair_view.bira.alloc.col_en,
-            hub_regs_repair_view.bira.alloc.row_en,
-            hub_regs_repair_view.bira.col_new,
-            hub_regs_repair_view.bira.row_new,
-            hub_regs_repair_view.bira.repairable,
-            hub_regs_repair_view.bira.done
+            repair_view_q.loaded,
+            repair_view_q.bira.alloc.col_en,
+            repair_view_q.bira.alloc.row_en,
+            repair_view_q.bira.col_new,
+            repair_view_q.bira.row_new,
+            repair_view_q.bira.repairable,
+            repair_view_q.bira.done
           };
           fail[ERR_READ_ONLY] = exec_write_q;
         end
         REG_REPAIR_ROWS: begin
           read_data = {
-            2'd0,
-            hub_regs_repair_view.bira.alloc.row_addr[1],
-            2'd0,
-            hub_regs_repair_view.bira.alloc.row_addr[0]
+            2'd0, repair_view_q.bira.alloc.row_addr[1], 2'd0, repair_view_q.bira.alloc.row_addr[0]
           };
           fail[ERR_READ_ONLY] = exec_write_q;
         end
         REG_REPAIR_COLS: begin
           read_data = {
-            8'd0,
-            hub_regs_repair_view.bira.alloc.col_addr[1],
-            8'd0,
-            hub_regs_repair_view.bira.alloc.col_addr[0]
+            8'd0, repair_view_q.bira.alloc.col_addr[1], 8'd0, repair_view_q.bira.alloc.col_addr[0]
           };
           fail[ERR_READ_ONLY] = exec_write_q;
         end
@@ -667,10 +664,25 @@ module gmb_regs
     end
   end
 
-  // repair selection and safety build settings
+  // Repair selection. The hub gets the selection of the next cycle and its view is
+  // registered here, so the macro selection of the hub has a cycle of its own and a read
+  // right after a REPAIR_SEL write still sees the new macro.
+  assign repair_sel_d = (exec_valid_q && exec_repair_sel_write_q) ?
+      exec_wdata_q[MACRO_IDX_W-1:0] : repair_sel_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      repair_sel_q <= '0;
+      repair_sel_q  <= '0;
+      repair_view_q <= '0;
+    end else begin
+      repair_sel_q  <= repair_sel_d;
+      repair_view_q <= hub_regs_repair_view;
+    end
+  end
+
+  // safety build settings
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       fault_sel_q <= '0;
       online_sel_q <= '0;
       online_cfg_q <= '{
@@ -681,9 +693,6 @@ module gmb_regs
           macro_en: '0
       };
     end else if (exec_valid_q && (fail == '0)) begin
-      if (write_repair_sel) begin
-        repair_sel_q <= exec_wdata_q[MACRO_IDX_W-1:0];
-      end
       if (write_fault_sel) begin
         fault_sel_q <= exec_wdata_q[CTRL_IDX_W-1:0];
       end
@@ -801,7 +810,7 @@ module gmb_regs
   assign regs_ctrl_prog_sel_ctrl = prog_sel_ctrl_q;
   assign regs_ctrl_prog_sel_index = prog_sel_index_q;
   assign regs_ctrl_log_pop = log_pop_q;
-  assign regs_hub_repair_sel = repair_sel_q;
+  assign regs_hub_repair_sel = repair_sel_d;
   assign regs_fuse_cmd = fuse_cmd_q;
   assign regs_online_cfg = online_cfg_q;
   assign regs_safety_clear = safety_clear_q;

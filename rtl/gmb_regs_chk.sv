@@ -1,7 +1,8 @@
 module gmb_regs_chk
   import gmb_pkg::*;
 #(
-    parameter int unsigned HOSTS = 1
+    parameter int unsigned HOSTS = 1,
+    parameter int unsigned ERR_W = 7
 ) (
     input logic clk,
     input logic rst_n,
@@ -9,6 +10,11 @@ module gmb_regs_chk
     input logic [HOSTS-1:0] regs_host_ready,
     input logic [HOSTS-1:0] regs_host_rsp_valid,
     input logic exec_valid_q,
+    input logic exec_write_q,
+    input logic exec_log_pop_q,
+    input logic [REG_ADDR_W-1:0] exec_addr_q,
+    input logic exec_repair_sel_write_q,
+    input logic [ERR_W-1:0] fail,
     input logic start_q,
     input logic abort_q,
     input logic prog_wr_valid_q,
@@ -26,6 +32,11 @@ module gmb_regs_chk
   ));
   assert property (@(posedge clk) disable iff (!rst_n) effect |-> $past(exec_valid_q));
   assert property (@(posedge clk) disable iff (!rst_n) effect |=> !effect);
+
+  // the early decode of a REPAIR_SEL write agrees with the register decode
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (exec_valid_q && exec_repair_sel_write_q) == (exec_valid_q && exec_write_q &&
+      !exec_log_pop_q && (exec_addr_q == REG_REPAIR_SEL) && (fail == '0)));
 
   // a pop only removes a valid head
   for (genvar ctrl = 0; ctrl < CTRL_NUM; ctrl++) begin : g_pop
@@ -48,7 +59,8 @@ module gmb_regs_chk
 endmodule
 
 bind gmb_regs gmb_regs_chk #(
-    .HOSTS(HOSTS)
+    .HOSTS(HOSTS),
+    .ERR_W(ERR_W)
 ) u_regs_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -56,6 +68,11 @@ bind gmb_regs gmb_regs_chk #(
     .regs_host_ready(regs_host_ready),
     .regs_host_rsp_valid(regs_host_rsp_valid),
     .exec_valid_q(exec_valid_q),
+    .exec_write_q(exec_write_q),
+    .exec_log_pop_q(exec_log_pop_q),
+    .exec_addr_q(exec_addr_q),
+    .exec_repair_sel_write_q(exec_repair_sel_write_q),
+    .fail(fail),
     .start_q(start_q),
     .abort_q(abort_q),
     .prog_wr_valid_q(prog_wr_valid_q),
