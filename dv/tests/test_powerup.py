@@ -70,9 +70,14 @@ class PinLeak:
         dut = self.bench.dut
         while True:
             await FallingEdge(dut.clk)
+            # each bus is read once a cycle, the mask only for a stalled write
+            enable = str(dut.mem_ce.value)
+            stall = str(dut.func_stall.value)
+            write = None
             for macro in self.macros:
-                if _bit(dut.mem_ce.value, macro) == 1 and _bit(dut.func_stall.value, macro) == 1:
-                    if _bit(dut.mem_we.value, macro) == 1 and _field(dut.mem_mask.value, macro, DATA_W) == FUNC_MASK:
+                if _bit(enable, macro) == 1 and _bit(stall, macro) == 1:
+                    write = str(dut.mem_we.value) if write is None else write
+                    if _bit(write, macro) == 1 and _field(dut.mem_mask.value, macro, DATA_W) == FUNC_MASK:
                         self.leaks.append((macro, self.bench.cycle()))
 
     def stop(self):
