@@ -1129,10 +1129,9 @@ analysis takes one fail from it in every ``clk`` cycle except a cycle in which i
 allocates a must-repair spare and keeps the fail for the next cycle. A run has at most
 ``spare_rows`` + ``spare_cols`` such cycles, and one fail at most arrives per cycle, so
 the queue never holds more than one fail beyond them, even when every read fails. The
-verdict is ready 4 ``clk`` cycles after the lane's finish, plus one cycle for each
-such allocation that still holds fails back at the finish, so 4 + ``spare_rows`` +
-``spare_cols`` cycles at most. The unit bench ``dv/unit/bira`` (``make test``) checks
-this bound on every case.
+verdict is ready 3 ``clk`` cycles after the lane's finish, plus one cycle for each
+such allocation that still holds fails back at the finish, so 3 + ``spare_rows`` +
+``spare_cols`` cycles at most.
 
 The result of a macro is cleared by a START that selects it, by ABORT (for every macro)
 and by ``rst_n``, and stays until then. ``ROW_EN``, ``COL_EN``, ``REPAIR_ROWS`` and
