@@ -149,11 +149,6 @@ module gmb_bira_search
   logic [1:0][ROW_BITS-1:0] pick_row;
   logic [1:0][COLUMN_IDX_W-1:0] pick_index;
   logic [1:0][BIT_IDX_W-1:0] pick_col;
-  cand_vec_t cand_pick_s2_q;
-  logic [1:0] pick_rows_s2_q;
-  logic [1:0] pick_cols_s2_q;
-  logic valid_s2_q;
-  logic repairable_s2_q;
 
   assign row_open = bira_search_row_free & ~loop_search_row_en;
   assign col_open = bira_search_col_free & ~loop_search_col_en;
@@ -248,56 +243,25 @@ module gmb_bira_search
 
   assign cand_pick = cand_first(cand_match);
 
-  // The pick and each cost class are one-hot, and the selects of S2 and S3 OR their choices
-  // together. An if chain would leave a priority mux as deep as the candidate list.
   always_comb begin
-    pick_rows = '0;
-    pick_cols = '0;
-    for (int unsigned cand = 0; cand < CAND_N; cand++) begin
-      if (cand_pick[cand]) begin
-        pick_rows = pick_rows | CAND_ROWS[cand];
-      end
-      for (int unsigned klass = 0; klass < COST_N; klass++) begin
-        if (cand_pick[cand] && cost_s1_q[cand][klass]) begin
-          pick_cols = pick_cols | 2'(klass - int'(CAND_ROWS[cand]));
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_s2_q <= 1'b0;
-      repairable_s2_q <= 1'b0;
-    end else if (bira_search_clear) begin
-      valid_s2_q <= 1'b0;
-      repairable_s2_q <= 1'b0;
-    end else begin
-      valid_s2_q <= valid_s1_q;
-      repairable_s2_q <= !unrep_s1_q && (cost_any != '0);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (valid_s1_q) begin
-      cand_pick_s2_q <= cand_pick;
-      pick_rows_s2_q <= pick_rows;
-      pick_cols_s2_q <= pick_cols;
-    end
-  end
-
-  // S3: rows and columns of the pick
-  always_comb begin
+    pick_rows  = '0;
+    pick_cols  = '0;
     pick_row   = '0;
     pick_index = '0;
     for (int unsigned cand = 0; cand < CAND_N; cand++) begin
-      if (cand_pick_s2_q[cand]) begin
-        pick_index = pick_index | cand_col_s1_q[cand];
+      if (cand_pick[cand]) begin
+        pick_rows = CAND_ROWS[cand];
+        for (int unsigned klass = 0; klass < COST_N; klass++) begin
+          if (cost_s1_q[cand][klass]) begin
+            pick_cols = 2'(klass - int'(CAND_ROWS[cand]));
+          end
+        end
+        pick_index = cand_col_s1_q[cand];
         if (CAND_FIRST[cand] < ENTRY_IDX_W'(ENTRY_N)) begin
-          pick_row[0] = pick_row[0] | loop_search_entry_row[CAND_FIRST[cand]];
+          pick_row[0] = loop_search_entry_row[CAND_FIRST[cand]];
         end
         if (CAND_SECOND[cand] < ENTRY_IDX_W'(ENTRY_N)) begin
-          pick_row[1] = pick_row[1] | loop_search_entry_row[CAND_SECOND[cand]];
+          pick_row[1] = loop_search_entry_row[CAND_SECOND[cand]];
         end
       end
     end
@@ -309,7 +273,7 @@ module gmb_bira_search
       pick_col[index] = '0;
       for (int unsigned column = 0; column < COLUMN_N; column++) begin
         if (pick_index[index] == COLUMN_IDX_W'(column)) begin
-          pick_col[index] = pick_col[index] | loop_search_column[column];
+          pick_col[index] = loop_search_column[column];
         end
       end
     end
@@ -322,26 +286,26 @@ module gmb_bira_search
     search_bira_col_en   = '0;
     search_bira_col_addr = '0;
     if (row_open[0]) begin
-      search_bira_row_en[0]   = pick_rows_s2_q != '0;
+      search_bira_row_en[0]   = pick_rows != '0;
       search_bira_row_addr[0] = pick_row[0];
-      search_bira_row_en[1]   = pick_rows_s2_q == 2'd2;
+      search_bira_row_en[1]   = pick_rows == 2'd2;
       search_bira_row_addr[1] = pick_row[1];
     end else begin
-      search_bira_row_en[1]   = pick_rows_s2_q != '0;
+      search_bira_row_en[1]   = pick_rows != '0;
       search_bira_row_addr[1] = pick_row[0];
     end
     if (col_open[0]) begin
-      search_bira_col_en[0]   = pick_cols_s2_q != '0;
+      search_bira_col_en[0]   = pick_cols != '0;
       search_bira_col_addr[0] = pick_col[0];
-      search_bira_col_en[1]   = pick_cols_s2_q == 2'd2;
+      search_bira_col_en[1]   = pick_cols == 2'd2;
       search_bira_col_addr[1] = pick_col[1];
     end else begin
-      search_bira_col_en[1]   = pick_cols_s2_q != '0;
+      search_bira_col_en[1]   = pick_cols != '0;
       search_bira_col_addr[1] = pick_col[0];
     end
   end
 
-  assign search_bira_valid = valid_s2_q;
-  assign search_bira_repairable = repairable_s2_q;
+  assign search_bira_valid = valid_s1_q;
+  assign search_bira_repairable = !unrep_s1_q && (cost_any != '0);
 
 endmodule

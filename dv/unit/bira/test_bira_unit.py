@@ -13,7 +13,7 @@ CLK_PERIOD_PS = 2353
 SCALE = int(os.environ.get("GMB_BIRA_SCALE", 1))
 DONE_WAIT = 64
 # done comes at most this many clk cycles after the finish when the queue is empty
-DONE_LATENCY = 4
+DONE_LATENCY = 3
 
 Fail = namedtuple("Fail", "row fail_bits")
 Result = namedtuple("Result", "done repairable row_new col_new row_en row_addr col_en col_addr")
