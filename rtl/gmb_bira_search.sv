@@ -243,6 +243,8 @@ module gmb_bira_search
 
   assign cand_pick = cand_first(cand_match);
 
+  // The pick, each cost class and each list position are one-hot, so the selects below OR
+  // their choices together. An if chain would leave a priority mux as deep as the list.
   always_comb begin
     pick_rows  = '0;
     pick_cols  = '0;
@@ -250,18 +252,18 @@ module gmb_bira_search
     pick_index = '0;
     for (int unsigned cand = 0; cand < CAND_N; cand++) begin
       if (cand_pick[cand]) begin
-        pick_rows = CAND_ROWS[cand];
+        pick_rows = pick_rows | CAND_ROWS[cand];
         for (int unsigned klass = 0; klass < COST_N; klass++) begin
           if (cost_s1_q[cand][klass]) begin
-            pick_cols = 2'(klass - int'(CAND_ROWS[cand]));
+            pick_cols = pick_cols | 2'(klass - int'(CAND_ROWS[cand]));
           end
         end
-        pick_index = cand_col_s1_q[cand];
+        pick_index = pick_index | cand_col_s1_q[cand];
         if (CAND_FIRST[cand] < ENTRY_IDX_W'(ENTRY_N)) begin
-          pick_row[0] = loop_search_entry_row[CAND_FIRST[cand]];
+          pick_row[0] = pick_row[0] | loop_search_entry_row[CAND_FIRST[cand]];
         end
         if (CAND_SECOND[cand] < ENTRY_IDX_W'(ENTRY_N)) begin
-          pick_row[1] = loop_search_entry_row[CAND_SECOND[cand]];
+          pick_row[1] = pick_row[1] | loop_search_entry_row[CAND_SECOND[cand]];
         end
       end
     end
@@ -273,7 +275,7 @@ module gmb_bira_search
       pick_col[index] = '0;
       for (int unsigned column = 0; column < COLUMN_N; column++) begin
         if (pick_index[index] == COLUMN_IDX_W'(column)) begin
-          pick_col[index] = loop_search_column[column];
+          pick_col[index] = pick_col[index] | loop_search_column[column];
         end
       end
     end
