@@ -148,27 +148,33 @@ def cocotb_config(*args):
     return subprocess.run(command, capture_output=True, text=True, check=True).stdout.strip()
 
 
-def run_command(command, cwd, env, log_path, timeout):
-    """Exit code, or None when the wall-clock limit killed the whole process group."""
+def run_command(command, cwd, env, log_path, timeout, stop=None):
+    """Exit code, None when the wall-clock limit killed the process group, or what stop returned."""
     with open(log_path, "w") as log:
         log.write("$ " + shlex.join(command) + "\n")
         log.flush()
         process = subprocess.Popen(command, cwd=cwd, env=env, stdout=log, stderr=subprocess.STDOUT,
                                    stdin=subprocess.DEVNULL, start_new_session=True)
-        try:
-            return process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            for sig in (signal.SIGTERM, signal.SIGKILL):
-                try:
-                    os.killpg(process.pid, sig)
-                    process.wait(timeout=10)
+        deadline = time.monotonic() + timeout
+        reason = None
+        while reason is None:
+            try:
+                return process.wait(timeout=min(2, max(0, deadline - time.monotonic())) if stop else timeout)
+            except subprocess.TimeoutExpired:
+                reason = stop() if stop else None
+                if reason is None and time.monotonic() >= deadline:
                     break
-                except ProcessLookupError:
-                    break
-                except subprocess.TimeoutExpired:
-                    continue
-            log.write(f"\nrun_tests: killed after {timeout} s\n")
-            return None
+        for sig in (signal.SIGTERM, signal.SIGKILL):
+            try:
+                os.killpg(process.pid, sig)
+                process.wait(timeout=10)
+                break
+            except ProcessLookupError:
+                break
+            except subprocess.TimeoutExpired:
+                continue
+        log.write(f"\nrun_tests: {f'stopped at {reason}' if reason else f'killed after {timeout} s'}\n")
+        return reason
 
 
 def parse_junit(path):
@@ -259,7 +265,10 @@ class Runner:
             GMB_TABLE=suite.table,
         )
         if self.args.testcase:
-            env["COCOTB_TEST_FILTER"] = rf"^{re.escape(suite.module)}\.{re.escape(self.args.testcase)}(/.*)?$"
+            names = "|".join(re.escape(name) for name in self.args.testcase.split(","))
+            env["COCOTB_TEST_FILTER"] = rf"^{re.escape(suite.module)}\.({names})(/.*)?$"
+        if self.args.fail_fast:
+            env["COCOTB_MAX_FAILURES"] = "1"
         return env
 
     def poppy_commands(self, suite, folder):
@@ -328,10 +337,15 @@ class Runner:
             built = time.monotonic()
 
         log = folder / "sim.log"
-        code = run_command(run, folder, env, log, suite.timeout)
+        # the first simulator error and the test it fell in end the run
+        stop = lambda: next(iter(scan_log(log, self.simulator)[0]), None)  # noqa: E731
+        code = run_command(run, folder, env, log, suite.timeout, stop if self.args.fail_fast else None)
         self.times[suite.name] = (built - begin if build else None, time.monotonic() - built)
         if code is None:
             return failed(f"timed out after {suite.timeout} s, see {rel(log)}")
+        if isinstance(code, tuple):
+            detail = f"simulator: {code[1]}, run stopped"
+            return [Outcome(group, code[0] or "(simulator)", "fail", detail, flag)]
         try:
             cases = parse_junit(results)
         except (OSError, ET.ParseError) as error:
@@ -505,7 +519,9 @@ def finish(lines, summary):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--suite", action="append", help="run only this suite (repeatable)")
-    parser.add_argument("--testcase", help="run only this test of the suite")
+    parser.add_argument("--testcase", help="run only these tests of the suite, separated by commas")
+    parser.add_argument("--fail-fast", action="store_true",
+                        help="end a suite at its first failed test or simulator error")
     parser.add_argument("--sim", choices=SIMULATORS, help="simulator (default: poppy)")
     parser.add_argument("--seed", type=int, help="seed for every suite in place of its own")
     parser.add_argument("--jobs", type=int, help="parallel runs (default: nproc)")
