@@ -1,10 +1,5 @@
 #!/usr/bin/env python3
-"""Draw one-line RTL mutants of newly built units into dv/mutants/mutants.tsv.
-
-Every mutant is a deliberate test bug. The lines of each unit are shuffled with shuf from a
-fixed random source, and each line's fault is the first operator of the fixed list, taken
-in shuffled order, whose result still parses. scripts/mutants.py applies and runs the rows.
-"""
+"""Draw one-line RTL mutants of newly built units into dv/mutants/mutants.tsv."""
 
 import argparse
 import csv
@@ -14,7 +9,6 @@ import re
 import subprocess
 import sys
 import tempfile
-from dataclasses import dataclass
 
 from mutants import BUILD, COLUMNS, ROOT, TABLE, read_table
 
@@ -27,30 +21,23 @@ TABLE_HEAD = (
 )
 
 
-@dataclass(frozen=True)
-class Unit:
-    files: tuple
-    test: str
-
-
+# RTL files and test of each unit
 UNITS = {
-    "issue": Unit(("gmb_issue", "gmb_sequencer", "gmb_addr_gen", "gmb_data_gen"), "unit:issue"),
-    "lane": Unit(("gmb_lane", "gmb_compare", "gmb_fail_fifo", "gmb_collar", "gmb_mem_wrap"),
-                 "unit:lane"),
-    "diag_log": Unit(("gmb_diag_log", "gmb_fail_slots", "gmb_diag_group", "gmb_log_fifo",
-                      "gmb_controller", "gmb_algo_store", "gmb_ram_2p"), "unit:diag_log"),
-    "access": Unit(("gmb_tap", "gmb_tck_bridge", "gmb_regs", "gmb_tdr_shift", "gmb_tdr_reg_access",
-                    "gmb_tdr_log", "gmb_access"), "unit:access"),
-    "scheduler": Unit(("gmb_scheduler", "gmb_hub"), "suite:sched"),
-    "infra": Unit(("gmb_pkg", "gmb_pipe", "gmb_sync", "gmb_reset_sync", "gmb_top_prod"),
-                  "suite:run_control"),
-    "bira": Unit(("gmb_bira", "gmb_bira_encode", "gmb_bira_queue", "gmb_bira_loop",
-                  "gmb_bira_search"), "unit:bira"),
-    "repair": Unit(("gmb_repair_seg", "gmb_fuse_ctrl", "gmb_fuse_port"), "unit:repair"),
-    "online": Unit(("gmb_online", "gmb_online_seq", "gmb_online_sig"), "unit:online"),
-    "apb": Unit(("gmb_apb",), "suite:apb"),
-    "powerup": Unit(("gmb_powerup", "gmb_fault_report"), "suite:powerup"),
-    "core": Unit(("gmb_core",), "suite:repair"),
+    "issue": (("gmb_issue", "gmb_sequencer", "gmb_addr_gen", "gmb_data_gen"), "unit:issue"),
+    "lane": (("gmb_lane", "gmb_compare", "gmb_fail_fifo", "gmb_collar", "gmb_mem_wrap"), "unit:lane"),
+    "diag_log": (("gmb_diag_log", "gmb_fail_slots", "gmb_diag_group", "gmb_log_fifo", "gmb_controller",
+                  "gmb_algo_store", "gmb_ram_2p"), "unit:diag_log"),
+    "access": (("gmb_tap", "gmb_tck_bridge", "gmb_regs", "gmb_tdr_shift", "gmb_tdr_reg_access",
+                "gmb_tdr_log", "gmb_access"), "unit:access"),
+    "scheduler": (("gmb_scheduler", "gmb_hub"), "suite:sched"),
+    "infra": (("gmb_pkg", "gmb_pipe", "gmb_sync", "gmb_reset_sync", "gmb_top_prod"), "suite:run_control"),
+    "bira": (("gmb_bira", "gmb_bira_encode", "gmb_bira_queue", "gmb_bira_loop", "gmb_bira_search"),
+             "unit:bira"),
+    "repair": (("gmb_repair_seg", "gmb_fuse_ctrl", "gmb_fuse_port"), "unit:repair"),
+    "online": (("gmb_online", "gmb_online_seq", "gmb_online_sig"), "unit:online"),
+    "apb": (("gmb_apb",), "suite:apb"),
+    "powerup": (("gmb_powerup", "gmb_fault_report"), "suite:powerup"),
+    "core": (("gmb_core",), "suite:repair"),
 }
 
 
@@ -65,7 +52,7 @@ def committed(path):
 
 
 def unit_size(unit):
-    return sum(len(committed(ROOT / "rtl" / f"{name}.sv").splitlines()) for name in unit.files)
+    return sum(len(committed(ROOT / "rtl" / f"{name}.sv").splitlines()) for name in unit[0])
 
 
 # line selection
@@ -352,9 +339,9 @@ def draw(args):
     next_id = 1 + max((int(row["id"]) for row in rows), default=0)
     added = []
     for name in args.units:
-        unit = UNITS[name]
+        files, test = UNITS[name]
         candidates = {"control": [], "data": []}
-        for module in unit.files:
+        for module in files:
             path = ROOT / "rtl" / f"{module}.sv"
             for number, text in logic_lines(path):
                 # a line that already has a row, even under an earlier file name, is not drawn again
@@ -382,7 +369,7 @@ def draw(args):
                     "line": str(number),
                     "old": text.strip(),
                     "new": new_text.strip(),
-                    "test": unit.test,
+                    "test": test,
                     "note": "",
                 })
                 picked += 1

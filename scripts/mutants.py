@@ -1,10 +1,5 @@
 #!/usr/bin/env python3
-"""Run the one-line RTL mutants of dv/mutants/mutants.tsv against their tests, prove a survivor
-equivalent, and check the table.
-
-Every mutant is a deliberate test bug. It is applied to a copy of rtl/ under build/mutants/
-and never to the product.
-"""
+"""Run, prove and check the mutants of dv/mutants/mutants.tsv, each applied to a copy of rtl/."""
 
 import argparse
 import csv
@@ -18,70 +13,81 @@ import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
+sys.path.insert(0, str(Path(__file__).resolve().parent.parent / "tools"))
+from run_tests import run_command  # noqa: E402
+
 ROOT = Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 BUILD = ROOT / "build" / "mutants"
 COLUMNS = ("id", "unit", "class", "operator", "file", "line", "old", "new", "test", "note")
-UNITS = ("issue", "lane", "diag_log", "access", "scheduler", "infra", "bira", "repair", "online",
-         "apb", "powerup", "core")
-OPERATORS = ("eq-ne", "ne-eq", "lt-le", "le-lt", "gt-ge", "ge-gt", "and-or", "or-and", "bitand-bitor",
-             "bitor-bitand", "add-sub", "sub-add", "drop-not", "invert-if", "flip-bit", "const-inc",
-             "stuck-zero")
 
-# unit tests: a build step, then a run step; {rtl} and {build} are filled in per mutant
+# unit benches: a build step, a run step, the line by which the run names a failed test, and
+# the logs besides the run's own output where that line can appear; {rtl} and {build} are
+# filled in per mutant, and {narrow} by what the row names after the bench
+MAKE_FAIL = r"^FAIL (?P<name>.+?) \((?P<log>\S+)\)$"
+COCOTB_FAIL = r"cocotb\.regression\s+(?P<name>\S+) failed\b|(?P<assertion>Assertion failed.*)"
+PYTEST = ["python3", "-m", "pytest", "-q", "-x", "-s", "-p", "no:cacheprovider"]
+BIRA = ("import sys\nsys.path.insert(0, 'dv/unit/bira')\nimport test_runner as bench\n"
+        "for name in sys.argv[2].split(','):\n"
+        "    counts = bench.build_config(name) if sys.argv[1] == 'build' else bench.run_config(name)\n"
+        "    if sys.argv[1] == 'run' and (counts[1] or not counts[0]):\n"
+        "        sys.exit(f'{name}: {counts[1]} of {counts[0]} failed')\n")
+
+
+def make_bench(bench, build, run, *settings):
+    """Steps of a bench run by its Makefile; make all with no seed builds and runs nothing."""
+    base = ["make", "-s", "-C", f"dv/unit/{bench}", "RTL_ROOT={rtl}", "BUILD={build}", *settings, "{narrow}"]
+    return [*base, build] + (["SEEDS="] if build == "all" else []), [*base, run], MAKE_FAIL, ()
+
+
+ISSUE = ["python3", "dv/unit/issue/run_issue_test.py", "--rtl-root", "{rtl}", "--build-dir", "{build}"]
 TESTS = {
-    "unit:issue": (
-        ["python3", "dv/unit/issue/run_issue_test.py", "--rtl-root", "{rtl}", "--build-dir", "{build}",
-         "--build-only"],
-        ["python3", "dv/unit/issue/run_issue_test.py", "--rtl-root", "{rtl}", "--build-dir", "{build}",
-         "--skip-build"],
-    ),
-    "unit:lane": (
-        ["make", "-s", "-C", "dv/unit/lane", "build", "RTL_ROOT={rtl}", "BUILD={build}"],
-        ["make", "-s", "-C", "dv/unit/lane", "test", "RTL_ROOT={rtl}", "BUILD={build}"],
-    ),
-    "unit:access": (
+    "issue": (ISSUE + ["--build-only"], ISSUE + ["--skip-build"],
+              r"^(?P<name>case \d+) \(.*first difference|tb_gmb_issue: (?P<limit>case \d+ timed out)"
+              r"|(?P<assertion>Assertion failed.*)", ()),
+    "lane": make_bench("lane", "build", "test"),
+    "online": make_bench("online", "build", "test", "LINKS=1 2"),
+    "repair": make_bench("repair", "all", "all", "CONFIGS=small:1:4 geom:2:3", "SEEDS=1 2"),
+    "diag_log": make_bench("diag_log", "all", "all"),
+    "access": (
         ["env", "RTL_ROOT={rtl}", "GMB_BUILD_DIR={build}", "python3", "dv/unit/access/test_runner.py"],
-        ["env", "RTL_ROOT={rtl}", "GMB_BUILD_DIR={build}", "python3", "-m", "pytest", "-q",
-         "-p", "no:cacheprovider", "dv/unit/access/test_runner.py"],
-    ),
-    "unit:online": (
-        ["make", "-s", "-C", "dv/unit/online", "build", "RTL_ROOT={rtl}", "BUILD={build}", "LINKS=1 2"],
-        ["make", "-s", "-C", "dv/unit/online", "test", "RTL_ROOT={rtl}", "BUILD={build}", "LINKS=1 2"],
-    ),
-    "unit:repair": (
-        ["make", "-s", "-C", "dv/unit/repair", "build", "RTL_ROOT={rtl}", "BUILD={build}", "TABLE=small",
-         "LINK_STAGES=1", "ACK_MAX=4"],
-        ["make", "-s", "-C", "dv/unit/repair", "all", "RTL_ROOT={rtl}", "BUILD={build}",
-         "CONFIGS=small:1:4 geom:2:3", "SEEDS=1 2"],
-    ),
-    "unit:bira": (
+        ["env", "RTL_ROOT={rtl}", "GMB_BUILD_DIR={build}", "COCOTB_MAX_FAILURES=1", *PYTEST,
+         "dv/unit/access/test_runner.py", "{narrow}"],
+        COCOTB_FAIL, ()),
+    "bira": (
         ["env", "RTL_ROOT={rtl}", "GMB_BUILD_DIR={build}", "GMB_BUILD_ONLY=1", "python3",
          "dv/unit/bira/test_runner.py"],
-        ["env", "RTL_ROOT={rtl}", "GMB_BUILD_DIR={build}", "python3", "-m", "pytest", "-q",
-         "-p", "no:cacheprovider", "dv/unit/bira/test_runner.py"],
-    ),
-    # with no seed the loop of make all builds every configuration and runs none
-    "unit:diag_log": (
-        ["make", "-s", "-C", "dv/unit/diag_log", "all", "RTL_ROOT={rtl}", "BUILD={build}", "SEEDS="],
-        ["make", "-s", "-C", "dv/unit/diag_log", "all", "RTL_ROOT={rtl}", "BUILD={build}"],
-    ),
+        ["env", "RTL_ROOT={rtl}", "GMB_BUILD_DIR={build}", "GMB_JOBS=1", "COCOTB_MAX_FAILURES=1",
+         *PYTEST, "dv/unit/bira/test_runner.py"],
+        COCOTB_FAIL, ("build/*/sim.log",)),
 }
+# a row can name after its bench: make variables (VAR=value;VAR=value), a pytest -k expression,
+# or analyzer configurations (a,b), which then run through the bench's own functions
+NARROW = {"lane": "make", "online": "make", "repair": "make", "diag_log": "make", "access": "pytest",
+          "bira": "config"}
+# a failed case of a make bench counts once its own log shows the bench's failure
+CASE_FAILED = re.compile(r"TEST FAILED|%Error|Assertion failed|ERROR|watchdog|\b[1-9]\d* failed")
 
 # a top-level suite runs in a copy of the tree whose rtl/ holds the mutant, because the
 # suite runner reads rtl/ from its own tree
 TREE = ("dv", "tools")
-SUITE_COMMAND = ["python3", "tools/run_tests.py", "--jobs", "1", "--suite"]
+SUITE_COMMAND = ["python3", "tools/run_tests.py", "--jobs", "1", "--fail-fast", "--suite"]
 SUITE_BUILD_ERROR = re.compile(r"^FAIL .*\(suite\): (set-up|compile exit code)", re.MULTILINE)
 SUITE_TIMEOUT = re.compile(r"^FAIL .*\(suite\): (compile )?timed out", re.MULTILINE)
+SUITE_FAIL = re.compile(r"^FAIL(?: \(known issue\))? +\S+: (?P<name>\S+)(?:: (?P<detail>.*))?$",
+                        re.MULTILINE)
 
 # a test runner's own wall-clock limit
 TIMEOUT_EXIT = 124
 
 
+def execute(command, log, timeout, cwd=ROOT, watch=None):
+    """Exit code, None when wall-clock time ran out, or the failed test at which watch stopped it."""
+    code = run_command(command, cwd, None, log, timeout, watch)
+    return None if code == TIMEOUT_EXIT else code
+
+
 def read_table():
-    if not TABLE.exists():
-        return []
     with TABLE.open() as handle:
         body = (line for line in handle if not line.startswith("#"))
         return list(csv.DictReader(body, delimiter="\t", quoting=csv.QUOTE_NONE))
@@ -121,54 +127,73 @@ def apply(row, dest):
     return True
 
 
-def execute(command, log, timeout, cwd=ROOT):
-    """Exit code of command, or None when wall-clock time ran out."""
-    with log.open("a") as handle:
-        handle.write("$ " + " ".join(command) + "\n")
-        handle.flush()
-        process = subprocess.Popen(command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
-                                   stdin=subprocess.DEVNULL, start_new_session=True)
-        try:
-            code = process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            handle.write(f"\nwall-clock time-out after {timeout} s\n")
-            return None
-    return None if code == TIMEOUT_EXIT else code
+def first_failure(dest, pattern, logs):
+    """Name of the first failed test in a bench's output and logs, or None."""
+    paths = [dest / "test.log"] + sorted(path for name in logs for path in dest.glob(name))
+    for path in paths:
+        for match in re.finditer(pattern, path.read_text(errors="replace"), re.MULTILINE):
+            case_log = match.groupdict().get("log")
+            if case_log and not CASE_FAILED.search(Path(case_log).read_text(errors="replace")):
+                continue
+            return next(value for value in match.groups() if value).strip()
+    return None
 
 
-def run_one(row, test, dest, timeout, sim=None, build_timeout=None):
+def commands(test, fill):
+    """Build step, run step, failure line and logs of a unit bench row."""
+    _, name, *rest = test.split(":", 2)
+    build, run, pattern, logs = TESTS[name]
+    narrow = rest[0] if rest else ""
+    if narrow and NARROW.get(name) == "config":
+        script = ["env", "RTL_ROOT={rtl}", "GMB_BUILD_DIR={build}", "COCOTB_MAX_FAILURES=1",
+                  "python3", "-c", BIRA]
+        build, run = script + ["build", narrow], script + ["run", narrow]
+    words = {"make": narrow.split(";"), "pytest": ["-k", narrow]}.get(NARROW.get(name), [])
+    words = words if narrow else []
+    steps = []
+    for step in (build, run):
+        expanded = []
+        for word in step:
+            expanded += [value for value in words if value] if word == "{narrow}" else [word]
+        steps.append([re.sub("{rtl}|{build}", lambda key: fill[key[0]], word) for word in expanded])
+    return steps[0], steps[1], pattern, logs
+
+
+def known_test(test):
+    kind, name, *rest = test.split(":", 2) + [""]
+    unit = kind == "unit" and name in TESTS and (not rest[0] or name in NARROW)
+    return bool(name) if kind == "suite" else unit
+
+
+def run_one(row, test, dest, timeout, build_timeout=None):
     """Verdict of one mutant, or of the unmutated copy when row is None, and the run time."""
-    if test not in TESTS and not test.startswith("suite:"):
+    if not known_test(test):
         return "no test", 0.0
     if not apply(row, dest):
         return "line gone", 0.0
     log = dest / "test.log"
     log.unlink(missing_ok=True)
     if test.startswith("suite:"):
-        command = SUITE_COMMAND + [test.split(":", 1)[1]] + (["--sim", sim] if sim else [])
+        _, name, *cases = test.split(":", 2)
+        command = SUITE_COMMAND + [name] + (["--testcase", cases[0]] if cases else [])
         return run_suite(command, dest, log, timeout)
 
     fill = {"{rtl}": str(dest / "rtl"), "{build}": str(dest / "build")}
-    build_cmd, run_cmd = ([substitute(word, fill) for word in step] for step in TESTS[test])
-    code = execute(build_cmd, log, build_timeout or timeout)
+    build_cmd, run_cmd, pattern, logs = commands(test, fill)
+    code = execute(build_cmd, dest / "build.log", build_timeout or timeout)
     if code is None:
         return "time-out", 0.0
     if code != 0:
         return "build error", 0.0
     start = time.monotonic()
-    code = execute(run_cmd, log, timeout)
+    code = execute(run_cmd, log, timeout, watch=lambda: first_failure(dest, pattern, logs))
     seconds = time.monotonic() - start
     if code is None:
         return "time-out", seconds
-    return ("survived" if code == 0 else "killed"), seconds
-
-
-def substitute(word, fill):
-    for key, value in fill.items():
-        word = word.replace(key, value)
-    return word
+    if code == 0:
+        return "survived", seconds
+    failure = code if isinstance(code, str) else first_failure(dest, pattern, logs)
+    return (f"killed by {failure}" if failure else "failed without a failed test"), seconds
 
 
 def run_suite(command, dest, log, timeout):
@@ -190,20 +215,23 @@ def run_suite(command, dest, log, timeout):
         return "build error", seconds
     if SUITE_TIMEOUT.search(output):
         return "time-out", seconds
-    return "killed", seconds
+    # a crash of the simulator or a missing results file is no failed test
+    for match in SUITE_FAIL.finditer(output):
+        if match["name"] != "(suite)" and not (match["detail"] or "").startswith("exit code"):
+            return f"killed by {match['name']}", seconds
+    return "failed without a failed test", seconds
 
 
-def accounted(row):
-    return row.get("note", "").startswith(("equivalent", "waived"))
+def accounted(row, states=("equivalent", "waived")):
+    return row.get("note", "").startswith(states)
 
 
 def run(args):
     rows = read_table()
-    if not rows:
-        sys.exit(f"mutants: {TABLE.relative_to(ROOT)} has no rows")
     waived = sum(row["note"].startswith("waived") for row in rows)
     if waived > 2:
         sys.exit(f"mutants: {waived} rows waived, two at most")
+    from mutant_draw import UNITS
     unknown = sorted(set(args.units or []) - set(UNITS))
     if unknown:
         sys.exit(f"mutants: unknown unit {unknown}")
@@ -211,38 +239,49 @@ def run(args):
             and (not args.ids or row["id"] in args.ids)]
     if not rows:
         sys.exit("mutants: no row selected")
+    results = []
+    for row in (row for row in rows if accounted(row, "proved")):
+        results.append(check_proof(row) is None)
+        state = "PASS" if results[-1] else "FAIL"
+        print(f"mutant {row['id']:>3} {row['unit']:<10} {row['test']:<18} {state} proved, not run",
+              flush=True)
+    rows = [row for row in rows if not accounted(row, "proved")]
 
     # each test first runs on the unmutated copy, which must pass
-    baseline = {}
-    for test in sorted({row["test"] for row in rows}):
-        dest = BUILD / "base" / re.sub(r"\W", "_", test + (f"_{args.sim}" if args.sim else ""))
-        verdict, seconds = run_one(None, test, dest, args.timeout, args.sim)
-        baseline[test] = (verdict, seconds)
+    def clean(test):
+        verdict, seconds = run_one(None, test, BUILD / "base" / re.sub(r"\W", "_", test), args.timeout)
         took = f" in {seconds:.0f} s" if verdict == "survived" else ""
         print(f"test {test}: {'passes' if verdict == 'survived' else verdict} on rtl/{took}", flush=True)
+        return test, (verdict, seconds)
+
+    jobs = max(1, args.jobs)
+    with ThreadPoolExecutor(max_workers=jobs) as pool:
+        baseline = dict(pool.map(clean, sorted({row["test"] for row in rows})))
 
     def one(row):
         state, seconds = baseline[row["test"]]
         if state != "survived":
-            return row, f"not run, {row['test']} does not pass on rtl/"
+            return row, f"not run, {row['test']} does not pass on rtl/", 0.0
         # other jobs share the machine, so a mutant gets twenty times the clean run, at least
         # five minutes, before a time-out is called
         limit = max(300, int(20 * seconds))
-        verdict, _ = run_one(row, row["test"], BUILD / f"m{row['id']}", limit, args.sim, args.timeout)
-        return row, verdict
+        start = time.monotonic()
+        verdict, _ = run_one(row, row["test"], BUILD / f"m{row['id']}", limit, args.timeout)
+        return row, verdict, time.monotonic() - start
 
-    results = []
-    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        for row, verdict in pool.map(one, rows):
-            passed = verdict == "killed" or (verdict == "survived" and accounted(row))
+    # the longest clean runs start first, so that none of them is left to run alone at the end
+    rows.sort(key=lambda row: -baseline[row["test"]][1])
+    with ThreadPoolExecutor(max_workers=jobs) as pool:
+        for row, verdict, seconds in pool.map(one, rows):
+            passed = verdict.startswith("killed") or (verdict == "survived" and accounted(row))
             if verdict == "survived" and accounted(row):
                 verdict = "survived, " + row["note"].split(":", 1)[0]
             # a survivor listed in doc/known_issues.rst is reported and does not fail the run
             known = not passed and row.get("note", "").startswith("known issue")
             results.append(passed or known)
             state = "PASS" if passed else ("KNOWN" if known else "FAIL")
-            print(f"mutant {row['id']:>3} {row['unit']:<10} {row['test']:<18} {state} {verdict}",
-                  flush=True)
+            print(f"mutant {row['id']:>3} {row['unit']:<10} {row['test']:<18} {state} {verdict} "
+                  f"({seconds:.0f} s)", flush=True)
 
     failed = len(results) - sum(results)
     print(f"{sum(results)} passed, {failed} failed")
@@ -290,14 +329,11 @@ def prove(args):
         sections.append("[match *]\n" + "".join(f"{side}-nomatch {pattern}\n"
                                                  for pattern in args.nomatch
                                                  for side in ("gold", "gate")))
-    sections.append(f"[strategy sby]\nuse sby\ndepth {args.depth}\nengine smtbmc yices\n")
+    # yosys sat clears the plain partitions without starting a solver process for each
+    sections.append(f"[strategy sat]\nuse sat\ndepth {args.depth}\n")
+    sections.append(f"[strategy sby]\nuse sby\ndepth {args.depth}\nengine {args.engine}\n")
     config.write_text("\n".join(sections))
-    shutil.rmtree(folder / "work", ignore_errors=True)
-    (folder / "eqy.log").unlink(missing_ok=True)
     command = ["eqy", "-f", "-j", str(args.jobs), "-d", str(folder / "work"), str(config)]
-    code = execute(["yosys", "-m", "slang", "-p", "help read_slang"], folder / "eqy.log", 60)
-    if code != 0:
-        sys.exit("mutants: yosys cannot load the slang front end")
     code = execute(command, folder / "eqy.log", args.timeout)
     if code is None:
         print(f"mutant {row['id']}: eqy time-out, see {folder / 'eqy.log'}")
@@ -311,6 +347,7 @@ def prove(args):
 
 def check(args):
     """Every row names a known unit, operator and test, and its line is still there."""
+    from mutant_draw import OPERATOR_NAMES, UNITS
     rows = read_table()
     bad = 0
     ids = set()
@@ -323,12 +360,14 @@ def check(args):
         ids.add(row["id"])
         if row["unit"] not in UNITS:
             problems.append("unknown unit")
-        if row["operator"] not in OPERATORS:
+        if row["operator"] not in OPERATOR_NAMES:
             problems.append("unknown operator")
         if row["class"] not in ("control", "data"):
             problems.append("unknown class")
-        if row["test"] not in TESTS and not row["test"].startswith("suite:"):
+        if not known_test(row["test"]):
             problems.append("unknown test")
+        if accounted(row, "proved") and check_proof(row):
+            problems.append(check_proof(row))
         path = ROOT / row["file"]
         index = locate(row, path.read_text().splitlines() if path.is_file() else [])
         if index is None:
@@ -346,6 +385,14 @@ def check(args):
     return 1 if bad else 0
 
 
+def check_proof(row):
+    """None when a proved row's note names the command that proved it and its result."""
+    note = row["note"]
+    if f"scripts/mutants.py prove {row['id']}" not in note or f"mutant {row['id']}: equivalent" not in note:
+        return "proof command or result missing from the note"
+    return None
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     sub = parser.add_subparsers(dest="command", required=True)
@@ -353,21 +400,20 @@ def main():
     run_cmd.add_argument("ids", nargs="*")
     run_cmd.add_argument("--unit", dest="units", action="append")
     run_cmd.add_argument("--jobs", type=int, default=2)
-    run_cmd.add_argument("--sim", help="simulator for top-level suites (default: the runner's)")
     run_cmd.add_argument("--timeout", type=int, default=1800,
                          help="wall-clock seconds for any build and for the unmutated run")
     prove_cmd = sub.add_parser("prove", help="prove one mutant equivalent with eqy")
     prove_cmd.add_argument("id")
     prove_cmd.add_argument("--top", help="module to compare (default: the row's file)")
     prove_cmd.add_argument("--table", help="dv/tables table in place of the full one")
-    prove_cmd.add_argument("--files", nargs="+", help="rtl/ files to read (default: the "
-                           "production list)")
+    prove_cmd.add_argument("--files", nargs="+", help="rtl/ files to read (default: production)")
     prove_cmd.add_argument("--param", action="append", default=[], help="NAME=VALUE of the top")
     prove_cmd.add_argument("--nomatch", action="append", default=[],
                            help="name pattern eqy does not match between the two sides")
     prove_cmd.add_argument("--blackbox", action="append", default=[],
                            help="module kept as a black box on both sides")
     prove_cmd.add_argument("--depth", type=int, default=4)
+    prove_cmd.add_argument("--engine", default="smtbmc yices", help="sby engine, e.g. abc pdr")
     prove_cmd.add_argument("--jobs", type=int, default=4)
     prove_cmd.add_argument("--timeout", type=int, default=3600)
     sub.add_parser("check", help="check the table against rtl/")

@@ -2,7 +2,7 @@
 
 # units whose own tests pass; a unit joins when its unit test first passes
 MUTANT_UNITS ?= issue lane diag_log access scheduler infra bira repair online apb powerup core
-MUTANT_JOBS ?= 3
+MUTANT_JOBS ?= $(shell nproc)
 
 .PHONY: mutants mutants-check mutants-draw
 
