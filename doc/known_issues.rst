@@ -27,10 +27,6 @@ Failing tests
 
    * - Test
      - Reason
-   * - mutant row 15 (``gmb_bira_loop.sv``, default of ``col_write_addr``)
-     - Survives the analyzer's unit bench. The default is overwritten whenever the scan
-       picks a column, so the row may be equivalent, but no proof or test exists yet. The
-       row is run by ``make mutants`` and reported as a known issue.
    * - mutant row 22 (``gmb_online_seq.sv``, ``restore_q`` cleared at a window's start)
      - Survives the online unit bench. No test observes ``restore_q`` at the start of a
        window. The row is run by ``make mutants`` and reported as a known issue.

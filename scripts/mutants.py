@@ -333,7 +333,8 @@ def prove(args):
     sections.append(f"[strategy sat]\nuse sat\ndepth {args.depth}\n")
     sections.append(f"[strategy sby]\nuse sby\ndepth {args.depth}\nengine {args.engine}\n")
     config.write_text("\n".join(sections))
-    command = ["eqy", "-f", "-j", str(args.jobs), "-d", str(folder / "work"), str(config)]
+    command = ["eqy", "-c" if args.resume else "-f", "-j", str(args.jobs), "-d", str(folder / "work")]
+    command.append(str(config))
     code = execute(command, folder / "eqy.log", args.timeout)
     if code is None:
         print(f"mutant {row['id']}: eqy time-out, see {folder / 'eqy.log'}")
@@ -416,6 +417,7 @@ def main():
     prove_cmd.add_argument("--engine", default="smtbmc yices", help="sby engine, e.g. abc pdr")
     prove_cmd.add_argument("--jobs", type=int, default=4)
     prove_cmd.add_argument("--timeout", type=int, default=3600)
+    prove_cmd.add_argument("--resume", action="store_true", help="go on with the partitions left open")
     sub.add_parser("check", help="check the table against rtl/")
     args = parser.parse_args()
     return {"run": run, "prove": prove, "check": check}[args.command](args)
