@@ -3,11 +3,8 @@
 
 import argparse
 import csv
-import os
 import re
 import shutil
-import signal
-import subprocess
 import sys
 import time
 from concurrent.futures import ThreadPoolExecutor
