@@ -21,19 +21,8 @@ Features not built yet
 Failing tests
 -------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Test
-     - Reason
-   * - mutant row 22 (``gmb_online_seq.sv``, ``restore_q`` cleared at a window's start)
-     - Survives the online unit bench. No test observes ``restore_q`` at the start of a
-       window. The row is run by ``make mutants`` and reported as a known issue.
-   * - mutant row 24 (``gmb_fuse_ctrl.sv``, previous segment of the chain order)
-     - Survives the repair unit bench in the two configurations that ``make mutants`` runs
-       (small and geometry tables). The row is run by ``make mutants`` and reported as a
-       known issue.
+No test fails, and every mutant row of ``dv/mutants/mutants.tsv`` is killed, proved
+equivalent by eqy or waived with its reason (row 10).
 
 Missed targets and weaknesses
 -----------------------------

@@ -326,6 +326,8 @@ def prove(args):
         sections.append("[match *]\n" + "".join(f"{side}-nomatch {pattern}\n"
                                                  for pattern in args.nomatch
                                                  for side in ("gold", "gate")))
+    if args.merge:
+        sections.append("[partition *]\n" + "".join(f"merge {names}\n" for names in args.merge))
     # yosys sat clears the plain partitions without starting a solver process for each
     sections.append(f"[strategy sat]\nuse sat\ndepth {args.depth}\n")
     sections.append(f"[strategy sby]\nuse sby\ndepth {args.depth}\nengine {args.engine}\n")
@@ -410,6 +412,8 @@ def main():
                            help="name pattern eqy does not match between the two sides")
     prove_cmd.add_argument("--blackbox", action="append", default=[],
                            help="module kept as a black box on both sides")
+    prove_cmd.add_argument("--merge", action="append", default=[],
+                           help="comma-separated names whose partitions are proved as one")
     prove_cmd.add_argument("--depth", type=int, default=4)
     prove_cmd.add_argument("--engine", default="smtbmc yices", help="sby engine, e.g. abc pdr")
     prove_cmd.add_argument("--jobs", type=int, default=4)
