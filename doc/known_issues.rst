@@ -34,13 +34,15 @@ Missed targets and weaknesses
    * - Item
      - Reason and state
    * - 425 MHz at the ASAP7 slow corner
-     - ``make synth`` on the full table misses 2,353 ps before buffering on two units, and
-       no second attempt has been made on them: the analyzer's search
-       (``cost_s1_q`` to ``result_q``, -95 ps, 39 levels, both tops) and the fuse
-       controller's program word (``state_q`` to ``u_port/pgm_word_q``, -15 ps production,
-       -467 ps safety). The register block's read path meets by 197 ps but has 62 levels.
-       The synthesis tool's layout estimate meets the clock by 16 ps and 72 ps. No layout,
-       hold or fast corner analysis has been run.
+     - ``make synth`` on the full table still misses 2,353 ps before buffering in the
+       analyzer, after two attempts on that unit. Both attempts met on its search, which
+       missed by 95 ps, and the and-or selects were kept. The group now misses on the path
+       from the must-repair loop into its queue (``u_loop/entry_cols_q`` to
+       ``u_queue/slot_q``), by 230 ps in production and 214 ps in safety in the last run,
+       and by 7 ps at best in an earlier run of the same queue and loop RTL. The fail slots
+       miss by 15 ps in production in the last run (best 220 ps of slack), behind an
+       unbuffered net of high fan-out. The synthesis tool's layout estimate meets the clock
+       by 6 ps and 19 ps. No layout, hold or fast corner analysis has been run.
    * - CI time
      - ``make test`` takes longer than the ten minutes CI aims at: 865 s on eight cores in
        the last ``.ci/run``, before ``make mutants``. The full-table suite and the register
