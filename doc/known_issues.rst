@@ -81,6 +81,10 @@ Missed targets and weaknesses
        through synchronizers, so no failure is known, but the crossing has not been
        analysed with a CDC tool.
    * - Suite run times
-     - ``bira`` (about 420 s), ``repair`` (about 270 s) and ``powerup`` (about 430 s) run
-       longer than the few minutes a suite aims at. Register accesses through the TAP cost
-       about 1,000 ``clk`` cycles each and set these times.
+     - ``full`` takes about 1,700 s alone and ``powerup`` 500 to 590 s, against the few
+       minutes a suite aims at. On the full table one ``clk`` cycle costs about 8 ms of
+       simulation with the design idle, and a drain of the log through the LOG TDR about
+       2,000 cycles per entry. Running ``full`` on eight simulator threads took as long as
+       on one. The TAP master, the clocks, the watchdog and the SRAM model's fault loops
+       were made cheaper, which cut five suites run side by side with the earlier
+       testbench by 1.4 to 2.5 times, with the same time-stamped simulation logs.
