@@ -64,8 +64,9 @@ Missed targets and weaknesses
        ``build/coverage/``, not in CI. The ``faults`` suite alone reached 79 % of the line
        points and 80 % of the branch points of the design and the testbench.
    * - Tests that need X
-     - ``test_sram_model.read_latency_and_x`` and ``test_sram_model.random_faults_repaired``
-       run on the four-state simulator only and are skipped, with the reason, on Verilator.
+     - ``test_sram_model.read_latency_and_x``, ``test_sram_model.random_faults_repaired``
+       and ``test_repair.access_after_func_rst`` run on the four-state simulator only and
+       are skipped, with the reason, on Verilator.
    * - ABORTED at the TDR
      - The ABORTED answer of a stale request after ``rst_n`` is checked on the bridge's own
        signals in the access unit bench, not through a TDR capture.

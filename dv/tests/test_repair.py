@@ -19,6 +19,7 @@ from env.repair import (  # noqa: E402
     PinMonitor,
     RepairBench,
 )
+from env.simulator import four_state_only  # noqa: E402
 from model import RunSettings, SpareState  # noqa: E402
 from model import fuse as fuse_model  # noqa: E402
 
@@ -480,7 +481,10 @@ async def rst_n_in_functional_traffic(dut):
     bench.finish()
 
 
+# a write that reached the core row would leave a defined word there, which only a
+# four-state simulator tells from the unwritten word
 @cocotb.test()
+@four_state_only("the core word under the spare row is checked to be X after the write")
 async def access_after_func_rst(dut):
     """A functional write in the first cycle after func_rst_n[3] ends waits for the reload
     and lands in the spare row; a register access at the same time completes."""
