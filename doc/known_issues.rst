@@ -44,10 +44,10 @@ Missed targets and weaknesses
        unbuffered net of high fan-out. The synthesis tool's layout estimate meets the clock
        by 6 ps and 19 ps. No layout, hold or fast corner analysis has been run.
    * - CI time
-     - ``make test`` takes longer than the ten minutes CI aims at: 865 s on eight cores in
-       the last ``.ci/run``, before ``make mutants``. The full-table suite and the register
-       accesses through the TAP dominate (a ``REG_ACCESS`` scan at 50 MHz ``tck`` costs
-       several hundred ``clk`` cycles of simulation).
+     - ``.ci/run`` took 1,731 s on eight cores with an empty ``HOME`` (7,044 s of CPU time),
+       against the ten minutes CI aims at. ``make test`` took 1,068 s, which is the ``full``
+       suite alone, and lint, elab and ``make mutants`` took the rest. On two cores the CPU
+       time alone would take about an hour.
    * - TAP master of the top-level suites
      - The suites drive the TAP with their own bit-banging master instead of
        cocotbext-jtag, because that driver reseeds Python's global random generator, owns
