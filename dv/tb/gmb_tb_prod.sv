@@ -85,50 +85,13 @@ module gmb_tb_prod
 
   timeunit 1ps; timeprecision 1ps;
 
-  // clk and tck, run from dv/env/clocks.py: a write to the epoch starts the clock low with the
-  // given times, or stops it at its level when run is clear
+  // clk and tck, run from dv/env/clocks.py
   logic clk;
   logic tck;
-  int unsigned tb_clk_low_ps  /* verilator public_flat_rw */;
-  int unsigned tb_clk_high_ps  /* verilator public_flat_rw */;
-  bit tb_clk_run  /* verilator public_flat_rw */;
-  int unsigned tb_clk_epoch  /* verilator public_flat_rw */;
-  int unsigned tb_tck_low_ps  /* verilator public_flat_rw */;
-  int unsigned tb_tck_high_ps  /* verilator public_flat_rw */;
-  bit tb_tck_run  /* verilator public_flat_rw */;
-  int unsigned tb_tck_epoch  /* verilator public_flat_rw */;
 
-  initial begin
-    forever begin
-      fork
-        if (tb_clk_run) begin
-          clk = 1'b0;
-          forever begin
-            #(tb_clk_low_ps) clk = 1'b1;
-            #(tb_clk_high_ps) clk = 1'b0;
-          end
-        end
-      join_none
-      @(tb_clk_epoch);
-      disable fork;
-    end
-  end
+  gmb_tb_clock u_clk_gen (.clock(clk));
 
-  initial begin
-    forever begin
-      fork
-        if (tb_tck_run) begin
-          tck = 1'b0;
-          forever begin
-            #(tb_tck_low_ps) tck = 1'b1;
-            #(tb_tck_high_ps) tck = 1'b0;
-          end
-        end
-      join_none
-      @(tb_tck_epoch);
-      disable fork;
-    end
-  end
+  gmb_tb_clock u_tck_gen (.clock(tck));
 
   // macro side
   logic [NUM_MACROS-1:0] mem_ce;

@@ -1,4 +1,5 @@
 dv/tb/gmb_tb_pkg.sv
 dv/tb/gmb_sram_model.sv
 dv/tb/gmb_efuse_model.sv
+dv/tb/gmb_tb_clock.sv
 dv/tb/gmb_tb_safety.sv
