@@ -366,8 +366,9 @@ def check(args):
             problems.append("unknown class")
         if not known_test(row["test"]):
             problems.append("unknown test")
-        if accounted(row, "proved") and check_proof(row):
-            problems.append(check_proof(row))
+        proof_problem = check_proof(row) if accounted(row, "proved") else None
+        if proof_problem:
+            problems.append(proof_problem)
         path = ROOT / row["file"]
         index = locate(row, path.read_text().splitlines() if path.is_file() else [])
         if index is None:
