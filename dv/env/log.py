@@ -12,6 +12,9 @@ class LogDrain:
         self.reg = reg
         self.table = table
         self.selected = None
+        # tck cycles in Run-Test/Idle after a popping scan, so that the next capture finds the
+        # pop done rather than BUSY, which would cost a whole scan
+        self.pop_settle = 20
 
     async def _select(self, ctrl):
         await self.reg.tap.shift_dr(LOG_TDR_LEN, ctrl & 7, ir=IR_LOG)
@@ -52,6 +55,8 @@ class LogDrain:
             if self.table[entry.macro]["ctrl"] != ctrl:
                 raise RuntimeError(f"LOG TDR of controller {ctrl} gave an entry of macro {entry.macro}")
             entries.append(entry)
+            if self.pop_settle:
+                await self.reg.tap.idle(self.pop_settle)
         return entries
 
     async def head_regs(self, ctrl):

@@ -61,8 +61,9 @@ class Reg:
         self.tap = tap
         self.poll_limit = poll_limit
         self.last_status = None
-        # tck cycles in Run-Test/Idle between the GO scan and the first polling scan
-        self.settle = 0
+        # tck cycles in Run-Test/Idle between the GO scan and the first polling scan; without
+        # them the first poll of every access captured BUSY
+        self.settle = 16
 
     @staticmethod
     def word(address, write=False, data=0, go=True):
