@@ -242,7 +242,12 @@ def run(args):
         state = "PASS" if results[-1] else "FAIL"
         print(f"mutant {row['id']:>3} {row['unit']:<10} {row['test']:<18} {state} proved, not run",
               flush=True)
-    rows = [row for row in rows if not accounted(row, "proved")]
+    # a waived row passes whatever its test does, so its run would only cost time
+    for row in (row for row in rows if accounted(row, "waived")):
+        results.append(True)
+        print(f"mutant {row['id']:>3} {row['unit']:<10} {row['test']:<18} PASS waived, not run",
+              flush=True)
+    rows = [row for row in rows if not accounted(row, ("proved", "waived"))]
 
     # each test first runs on the unmutated copy, which must pass
     def clean(test):
