@@ -1,0 +1,43 @@
+// port lists of the platform macros for lint, which has no black box of its own
+`pragma diagnostic ignore="-Wunused-port"
+`pragma diagnostic ignore="-Wundriven-port"
+
+module fakeram7_256x32 (
+    input logic clk,
+    input logic ce_in,
+    input logic we_in,
+    input logic [7:0] addr_in,
+    input logic [31:0] wd_in,
+    output logic [31:0] rd_out
+);
+endmodule
+
+module fakeram7_256x34 (
+    input logic clk,
+    input logic ce_in,
+    input logic we_in,
+    input logic [7:0] addr_in,
+    input logic [33:0] wd_in,
+    output logic [33:0] rd_out
+);
+endmodule
+
+module fakeram7_2048x39 (
+    input logic clk,
+    input logic ce_in,
+    input logic we_in,
+    input logic [10:0] addr_in,
+    input logic [38:0] wd_in,
+    output logic [38:0] rd_out
+);
+endmodule
+
+module fakeram7_128x64 (
+    input logic clk,
+    input logic ce_in,
+    input logic we_in,
+    input logic [6:0] addr_in,
+    input logic [63:0] wd_in,
+    output logic [63:0] rd_out
+);
+endmodule

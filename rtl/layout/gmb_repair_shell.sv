@@ -1,0 +1,128 @@
+module gmb_repair_shell
+  import gmb_pkg::*;
+#(
+    parameter gmb_macro_cfg_t CFG = '0,
+    parameter int unsigned RAM_WORDS = 256,
+    parameter int unsigned RAM_BITS = 32,
+    localparam int unsigned RAM_ADDR_W = clog2_min1(RAM_WORDS)
+) (
+    input logic clk,
+
+    input logic mem_ce,
+    input logic mem_we,
+    input logic [ADDR_W-1:0] mem_addr,
+    input logic [DATA_W-1:0] mem_wdata,
+    output logic [DATA_W-1:0] mem_rdata,
+    input logic [SPARE_MAX-1:0] mem_spare_row_en,
+    input logic [SPARE_MAX-1:0][ROW_W-1:0] mem_spare_row_addr,
+    input logic [SPARE_MAX-1:0] mem_spare_col_en,
+    input logic [SPARE_MAX-1:0][BIT_IDX_W-1:0] mem_spare_col_addr,
+
+    output logic macro_ce,
+    output logic macro_we,
+    output logic [RAM_ADDR_W-1:0] macro_addr,
+    output logic [RAM_BITS-1:0] macro_wdata,
+    input logic [RAM_BITS-1:0] macro_rdata
+);
+
+  localparam int unsigned WIDTH = int'(CFG.width);
+  localparam int unsigned DEPTH = int'(CFG.depth);
+  localparam int unsigned COL_MUX_LOG2 = int'(CFG.col_mux_log2);
+  localparam int unsigned COL_MUX = 1 << COL_MUX_LOG2;
+  localparam int unsigned SPARE_ROWS = int'(CFG.spare_rows);
+  localparam int unsigned SPARE_COLS = int'(CFG.spare_cols);
+  localparam int unsigned READ_LAT = (CFG.read_latency == 2'd2) ? 2 : 1;
+  localparam int unsigned ROW_BITS = int'(CFG.scramble.row_bits);
+  localparam int unsigned ROW_IDX_W = $clog2(ROW_W);
+
+  // physical row of the address, as the scrambling table places it
+  logic [ROW_W-1:0] logical_row;
+  logic [ROW_W-1:0] physical_row;
+
+  assign logical_row = ROW_W'(mem_addr >> COL_MUX_LOG2);
+
+  always_comb begin
+    physical_row = logical_row;
+    for (int j = 0; j < int'(ROW_BITS); j++) begin
+      physical_row[ROW_IDX_W'(CFG.scramble.row_sel[j])] = logical_row[j] ^ CFG.scramble.row_inv[j];
+    end
+  end
+
+  // spare rows are the words past DEPTH, one column-mux group each; slot 0 wins a tie
+  logic [SPARE_MAX-1:0] row_hit;
+
+  always_comb begin
+    row_hit = '0;
+    for (int k = 0; k < int'(SPARE_ROWS); k++) begin
+      row_hit[k] = mem_spare_row_en[k] && (mem_spare_row_addr[k] == physical_row);
+    end
+  end
+
+  always_comb begin
+    macro_addr = RAM_ADDR_W'(mem_addr);
+    for (int k = int'(SPARE_ROWS) - 1; k >= 0; k--) begin
+      if (row_hit[k]) begin
+        macro_addr = RAM_ADDR_W'(DEPTH + k * COL_MUX) | RAM_ADDR_W'(mem_addr & ADDR_W'(COL_MUX - 1));
+      end
+    end
+  end
+
+  assign macro_ce = mem_ce;
+  assign macro_we = mem_we;
+
+  // spare columns are the bits past WIDTH, each written with the data bit it replaces
+  always_comb begin
+    macro_wdata = RAM_BITS'(mem_wdata[WIDTH-1:0]);
+    for (int k = 0; k < int'(SPARE_COLS); k++) begin
+      macro_wdata[WIDTH+k] = 1'b0;
+      for (int unsigned b = 0; b < WIDTH; b++) begin
+        if (mem_spare_col_addr[k] == BIT_IDX_W'(b)) begin
+          macro_wdata[WIDTH+k] = mem_wdata[b];
+        end
+      end
+    end
+  end
+
+  logic [WIDTH-1:0] read_data;
+
+  always_comb begin
+    read_data = macro_rdata[WIDTH-1:0];
+    for (int unsigned b = 0; b < WIDTH; b++) begin
+      for (int k = int'(SPARE_COLS) - 1; k >= 0; k--) begin
+        if (mem_spare_col_en[k] && mem_spare_col_addr[k] == BIT_IDX_W'(b)) begin
+          read_data[b] = macro_rdata[WIDTH+k];
+        end
+      end
+    end
+  end
+
+  // read latency 2: the register loads on every clk, because the macro's read data only
+  // changes after a read, so it needs neither an enable nor a reset
+  if (READ_LAT == 2) begin : g_out_reg
+    logic [WIDTH-1:0] read_data_q;
+
+    always_ff @(posedge clk) begin
+      read_data_q <= read_data;
+    end
+
+    assign mem_rdata = DATA_W'(read_data_q);
+  end else begin : g_out_wire
+    logic unused_clk;
+
+    assign unused_clk = clk;
+    assign mem_rdata  = DATA_W'(read_data);
+  end
+
+  // address and data bits past the macro, and spare pins of slots that are not fitted
+  logic unused_pins;
+
+  assign unused_pins = ^{
+          mem_addr,
+          mem_wdata,
+          mem_spare_row_en,
+          mem_spare_row_addr,
+          mem_spare_col_en,
+          mem_spare_col_addr
+      };
+
+endmodule
