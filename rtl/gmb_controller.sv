@@ -199,7 +199,7 @@ module gmb_controller
     wrap_log_fail = '0;
     wrap_log_mark = '0;
     wrap_log_mark_inf = '1;
-    for (int lane = 0; lane < LANE_COUNT; lane++) begin
+    for (int lane = 0; lane < int'(LANE_COUNT); lane++) begin
       wrap_log_fail_valid[lane] = wrap_ctrl_link[LANE_MACRO[lane]].fail_valid;
       wrap_log_fail[lane] = wrap_ctrl_link[LANE_MACRO[lane]].fail;
       wrap_log_mark[lane] = wrap_ctrl_link[LANE_MACRO[lane]].mark;
@@ -216,6 +216,11 @@ module gmb_controller
       assign ctrl_wrap_fail_credit[macro] = 1'b0;
     end
   end
+
+  // credits of lanes that no macro of the table uses
+  logic unused_credit;
+
+  assign unused_credit = ^log_wrap_fail_credit;
 
   // fail merge and log
   gmb_diag_log #(

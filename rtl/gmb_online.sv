@@ -43,7 +43,7 @@ module gmb_online
   endfunction
 
   localparam int unsigned SLOTS_USED = slot_count();
-  localparam int unsigned SLOTS = (SLOTS_USED == 0) ? 1 : SLOTS_USED;
+  localparam int unsigned SLOTS = (SLOTS_USED == 0) ? 2 : SLOTS_USED;  // slot index in range
   localparam int unsigned SLOT_W = clog2_min1(SLOTS);
 
   typedef int unsigned slot_macro_t[SLOTS];
@@ -68,7 +68,7 @@ module gmb_online
 
   function automatic slot_cfg_t slot_cfgs();
     slot_cfg_t cfgs = '0;
-    for (int unsigned slot = 0; slot < SLOTS_USED; slot++) begin
+    for (int slot = 0; slot < int'(SLOTS_USED); slot++) begin
       cfgs[slot] = MACRO_CFG[SLOT_MACRO[slot]];
     end
     return cfgs;
@@ -78,7 +78,7 @@ module gmb_online
 
   function automatic int unsigned buffer_width();
     int unsigned width = 1;
-    for (int unsigned slot = 0; slot < SLOTS_USED; slot++) begin
+    for (int slot = 0; slot < int'(SLOTS_USED); slot++) begin
       if (int'(SLOT_CFG[slot].width) > width) begin
         width = int'(SLOT_CFG[slot].width);
       end
@@ -153,7 +153,7 @@ module gmb_online
   always_comb begin
     slot_en  = '0;
     slot_gnt = '0;
-    for (int unsigned slot = 0; slot < SLOTS_USED; slot++) begin
+    for (int slot = 0; slot < int'(SLOTS_USED); slot++) begin
       // a macro without its repair or held for its power-up test gets no window
       slot_en[slot]  = access_online_cfg.macro_en[SLOT_MACRO[slot]] &&
           !hub_online_held[SLOT_MACRO[slot]];
@@ -338,7 +338,7 @@ module gmb_online
 
   always_comb begin
     online_win_req = '0;
-    for (int unsigned slot = 0; slot < SLOTS_USED; slot++) begin
+    for (int slot = 0; slot < int'(SLOTS_USED); slot++) begin
       online_win_req[SLOT_MACRO[slot]] = req_slot_q[slot];
     end
   end

@@ -183,6 +183,7 @@ module gmb_online_seq
   // S1: buffer data in hand
   online_op_t s1_q;
   logic [BUF_W-1:0] s1_mask;
+  logic [BUF_W-1:0] s1_write_data;
   logic [SLOTS-1:0][ADDR_W-1:0] slot_addr;
   logic [ADDR_W-1:0] s1_addr;
 
@@ -213,6 +214,7 @@ module gmb_online_seq
   assign seq_sig_issue.first = s1_q.first;
   assign seq_sig_issue.last = s1_q.last;
   assign seq_sig_expect = buf_seq_read_data ^ (phase_read_inv(s1_q.phase) ? s1_mask : '0);
+  assign s1_write_data = buf_seq_read_data ^ (phase_write_inv(s1_q.phase) ? s1_mask : '0);
 
   // window bus word and the tag of its read
   gmb_win_down_t win_q;
@@ -228,7 +230,7 @@ module gmb_online_seq
       if (s1_q.valid) begin
         win_q.we <= s1_q.write;
         win_q.addr <= s1_addr;
-        win_q.wdata <= DATA_W'(buf_seq_read_data ^ (phase_write_inv(s1_q.phase) ? s1_mask : '0));
+        win_q.wdata <= DATA_W'(s1_write_data);
       end
       tag_q.valid <= s1_q.valid && !s1_q.write;
       tag_q.phase <= s1_q.phase;

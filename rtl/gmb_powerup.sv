@@ -253,4 +253,9 @@ module gmb_powerup
       fuse_powerup_status.parity_errors
   };
 
+  // controllers without a power-up macro keep no due flag
+  logic unused_ctrl;
+
+  assign unused_ctrl = ^{func_rst_n, due_clear};
+
 endmodule
