@@ -18,6 +18,18 @@ $(BUILDS:%=elab-%): elab-%: rtl/%.f
 	  echo "elab $*: findings in $(BUILD_DIR)/elab/$*.log"; exit 1; fi
 	@echo "elab $*: clean"
 
+# the layout top: the platform macros are black boxes declared by their port lists
+elab-layout: $(LAYOUT_FILELIST) $(LAYOUT_BLACKBOX)
+	@mkdir -p $(BUILD_DIR)/elab
+	@rm -f $(BUILD_DIR)/elab/$(LAYOUT_TOP).run.json
+	gatesyn --run-record $(BUILD_DIR)/elab/$(LAYOUT_TOP).run.json lint --top $(LAYOUT_TOP) $(ELAB_RULES) \
+	  --ours $(LAYOUT_BLACKBOX) --empty-blackboxes \
+	  $(foreach box,$(ELAB_BLACKBOX),--blackbox $(box)) -f $(LAYOUT_FILELIST) 2>&1 \
+	  | tee $(BUILD_DIR)/elab/$(LAYOUT_TOP).log
+	@if grep -q -E '^(Warning|ERROR|Error)' $(BUILD_DIR)/elab/$(LAYOUT_TOP).log; then \
+	  echo "elab $(LAYOUT_TOP): findings in $(BUILD_DIR)/elab/$(LAYOUT_TOP).log"; exit 1; fi
+	@echo "elab $(LAYOUT_TOP): clean"
+
 # synthesis at the ASAP7 slow corner, outside CI: make synth [SYNTH_TOPS=top]
 
 SYNTH_TOPS ?= gmb_top_prod gmb_top_safety
