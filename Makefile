@@ -5,6 +5,11 @@ SHELL := bash
 # shipped builds, each with its file list rtl/<top>.f
 BUILDS := gmb_top_prod gmb_top_safety
 
+# the layout build is not shipped; lint and elab take it with port lists of the platform's macros
+LAYOUT_TOP := gmb_top_layout
+LAYOUT_FILELIST := rtl/layout/gmb_top_layout.f
+LAYOUT_BLACKBOX := lint/fakeram7_blackbox.sv
+
 PYTHON ?= python3
 JOBS ?= $(shell nproc)
 BUILD_DIR := build
@@ -25,12 +30,13 @@ SV_SOURCES = $(shell find rtl dv -name '*.sv' -o -name '*.svh' | sort \
 
 .PHONY: all help lint elab test sim model format format-check clean
 .PHONY: $(BUILDS:%=lint-verilator-%) $(BUILDS:%=lint-slang-%) $(BUILDS:%=elab-%)
+.PHONY: lint-verilator-layout lint-slang-layout elab-layout
 
 all: lint test elab
 
 help:
-	@echo "make lint          Verilator and slang on $(BUILDS)"
-	@echo "make elab          the synthesis tool's lint on $(BUILDS)"
+	@echo "make lint          Verilator and slang on $(BUILDS) and $(LAYOUT_TOP)"
+	@echo "make elab          the synthesis tool's lint on $(BUILDS) and $(LAYOUT_TOP)"
 	@echo "make test          model tests and every suite of dv/tests/suites.yaml"
 	@echo "make sim SUITE=s   one suite (TESTCASE=t, SIM=verilator, SEED=n)"
 	@echo "make model         Murphi models of dv/protocol"
@@ -43,7 +49,7 @@ include dv/mutants/mutants.mk
 
 # lint
 
-lint: $(BUILDS:%=lint-verilator-%) $(BUILDS:%=lint-slang-%)
+lint: $(BUILDS:%=lint-verilator-%) $(BUILDS:%=lint-slang-%) lint-verilator-layout lint-slang-layout
 
 $(BUILDS:%=lint-verilator-%): lint-verilator-%: rtl/%.f lint/verilator.vlt
 	@mkdir -p $(BUILD_DIR)/lint
@@ -55,9 +61,19 @@ $(BUILDS:%=lint-slang-%): lint-slang-%: rtl/%.f lint/slang.f
 	slang --top $* -f rtl/$*.f -Weverything -Werror --error-limit=0 -f lint/slang.f 2>&1 \
 	  | tee $(BUILD_DIR)/lint/$*.slang.log
 
+lint-verilator-layout: $(LAYOUT_FILELIST) $(LAYOUT_BLACKBOX) lint/verilator.vlt
+	@mkdir -p $(BUILD_DIR)/lint
+	verilator --lint-only -Wall --top-module $(LAYOUT_TOP) lint/verilator.vlt -f $(LAYOUT_FILELIST) \
+	  $(LAYOUT_BLACKBOX) 2>&1 | tee $(BUILD_DIR)/lint/$(LAYOUT_TOP).verilator.log
+
+lint-slang-layout: $(LAYOUT_FILELIST) $(LAYOUT_BLACKBOX) lint/slang.f
+	@mkdir -p $(BUILD_DIR)/lint
+	slang --top $(LAYOUT_TOP) -f $(LAYOUT_FILELIST) $(LAYOUT_BLACKBOX) -Weverything -Werror --error-limit=0 \
+	  -f lint/slang.f 2>&1 | tee $(BUILD_DIR)/lint/$(LAYOUT_TOP).slang.log
+
 # elab: the recipes are in tools/flow.mk
 
-elab: $(BUILDS:%=elab-%)
+elab: $(BUILDS:%=elab-%) elab-layout
 
 # simulation
 
