@@ -243,8 +243,8 @@ class Runner:
         if suite.chk_filelist:
             read_filelist(REPO / suite.chk_filelist, tokens, sources)
         package = REPO / "dv" / "tables" / f"gmb_table_{suite.table}_pkg.sv"
-        if suite.table == "full":
-            package = REPO / "rtl" / "cfg" / "gmb_table_full_pkg.sv"
+        if not package.is_file():
+            package = REPO / "rtl" / "cfg" / f"gmb_table_{suite.table}_pkg.sv"
         if not package.is_file():
             raise ConfigError(f"table {suite.table}: {rel(package)} is missing")
         if package.resolve() not in sources:
