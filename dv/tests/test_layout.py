@@ -1,0 +1,104 @@
+import random
+import sys
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+
+import cocotb  # noqa: E402
+
+from env.faults import Fault, FaultKind, random_faults  # noqa: E402
+from env.repair import FUSE_SOFT_REPAIR, RepairBench  # noqa: E402
+from env.safety import SafetyBench  # noqa: E402
+from model import RunSettings  # noqa: E402
+
+TABLE = "layout"
+ALGO_MARCH_CM = 0
+
+# macros of the layout table
+PLAIN = 0
+COLUMNS = 1
+ROWS_RL2 = 2
+BOTH = 3
+
+
+class LayoutRepair(RepairBench):
+    """The spare pins lie inside the layout top, between the collars and the repair shells,
+    and this testbench reads no signal of the design below its ports. The analyzer's
+    results and the repair outputs are read through the registers instead."""
+
+    def check_pins(self, what, expected=None):
+        pass
+
+
+async def bring_up(dut):
+    bench = SafetyBench(dut, TABLE, watchdog_cycles=2_000_000)
+    await bench.start()
+    return bench, LayoutRepair(bench)
+
+
+def stuck(config, row, bit, value, col=0):
+    return Fault(FaultKind.STUCK, config.logical(row, col), bit, value=value)
+
+
+def fault_sets(rng, table):
+    """Stuck cells laid out so that each spared macro needs its spares, a must-repair row or
+    column included, and random faults of every static kind on the macro without spares."""
+    plain, columns, rows, both = (table[m] for m in (PLAIN, COLUMNS, ROWS_RL2, BOTH))
+    bits = rng.sample(range(columns.width), 2)
+    column_rows = rng.sample(range(columns.rows), 5)
+    row_pair = rng.sample(range(rows.rows), 2)
+    both_row = rng.randrange(both.rows)
+    both_bits = rng.sample(range(both.width), 4)
+    return {
+        PLAIN: random_faults(rng, plain, 4, rng.sample(range(plain.depth), 16)),
+        # two data bits failing in several rows: a must-repair spare column each
+        COLUMNS: [stuck(columns, r, bits[i % 2], rng.randint(0, 1), rng.randrange(columns.col_mux))
+                  for i, r in enumerate(column_rows)],
+        # many bits of two rows at the last address of the macro's down elements
+        ROWS_RL2: [stuck(rows, row_pair[0], b, 1, rows.col_mux - 1) for b in rng.sample(range(rows.width), 3)]
+        + [stuck(rows, row_pair[1], b, 0, 0) for b in rng.sample(range(rows.width), 2)],
+        # three bits of one row with two spare columns takes the spare row, and one more cell
+        # elsewhere takes a spare column
+        BOTH: [stuck(both, both_row, b, rng.randint(0, 1), 1) for b in both_bits[:3]]
+        + [stuck(both, (both_row + 7) % both.rows, both_bits[3], 1, 2)],
+    }
+
+
+@cocotb.test()
+async def march_cm_with_faults(dut):
+    """March C- through the TAP on the four macros of the layout build, with faults in the
+    macro models: the log drained and compared with the model entry by entry, then the
+    analyzer's verdict, coverage and new spares of every macro against the model's
+    exhaustive search."""
+    bench, repair = await bring_up(dut)
+    rng = random.Random(bench.seed)
+    faults = fault_sets(rng, bench.mtable)
+    settings = RunSettings(algo=ALGO_MARCH_CM, bg=1, either_down=True, select=frozenset(faults))
+    result, verdicts, start, _ = await repair.run(settings, faults)
+    for macro in (COLUMNS, ROWS_RL2, BOTH):
+        bench.scoreboard.check_equal(f"model verdict of macro {macro}", verdicts[macro].repairable, True)
+    bench.scoreboard.check_equal("macro 0 fails", bool(result.fails[PLAIN]), True)
+    await repair.check_analyzer(result, verdicts, start)
+    bench.finish()
+
+
+@cocotb.test()
+async def soft_repair_through_the_shells(dut):
+    """Stuck cells that need every spare row and column, soft repair from the analyzer's
+    allocation, then a retest through the repair shells: the spared macros pass and the
+    macro without spares still fails."""
+    bench, repair = await bring_up(dut)
+    rng = random.Random(bench.seed + 1)
+    faults = fault_sets(rng, bench.mtable)
+    faults[PLAIN] = [stuck(bench.mtable[PLAIN], rng.randrange(bench.mtable[PLAIN].rows), 5, 1)]
+    settings = RunSettings(algo=ALGO_MARCH_CM, bg=2, select=frozenset(faults))
+    result, verdicts, start, _ = await repair.run(settings, faults)
+    await repair.check_analyzer(result, verdicts, start)
+
+    await repair.fuse_command(FUSE_SOFT_REPAIR)
+    repair.expect_soft_repair()
+    settings = RunSettings(algo=ALGO_MARCH_CM, bg=0, either_down=True, select=frozenset(faults))
+    result, verdicts, start, _ = await repair.run(settings, faults)
+    bench.scoreboard.check_equal("failing macros after the soft repair", sorted(result.macro_fail), [PLAIN])
+    await repair.check_analyzer(result, verdicts, start)
+    bench.finish()
