@@ -12,7 +12,8 @@ SEED ?= 1
 
 RTL := $(RTL_ROOT)/gmb_pkg.sv \
 	$(RTL_ROOT)/cfg/gmb_table_layout_pkg.sv \
-	$(RTL_ROOT)/layout/gmb_repair_shell.sv
+	$(RTL_ROOT)/layout/gmb_repair_shell.sv \
+	$(RTL_ROOT)/layout/gmb_repair_shell_chk.sv
 TB := $(ROOT)/dv/tb/gmb_tb_pkg.sv \
 	$(ROOT)/dv/tb/gmb_sram_model.sv \
 	$(wildcard $(ROOT)/dv/tb/fakeram/*.sv) \

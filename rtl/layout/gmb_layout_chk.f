@@ -1,0 +1,2 @@
+-f rtl/gmb_chk.f
+rtl/layout/gmb_repair_shell_chk.sv
