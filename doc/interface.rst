@@ -1476,6 +1476,133 @@ A write whose ``PSTRB`` is not 4'b1111 is refused with ``BAD_VALUE`` after the a
 checks (``UNMAPPED`` and ``READ_ONLY`` come first) and changes nothing. Reads ignore
 ``PSTRB``. ``PPROT`` is ignored, so every protection level reaches every register.
 
+Layout build
+------------
+
+The layout build takes the safety top through layout around real macros of the ASAP7
+platform. Its top, ``gmb_top_layout`` (file list ``rtl/layout/gmb_top_layout.f``), holds
+``gmb_top_safety`` on the table ``gmb_table_layout_pkg`` (macro list
+``rtl/cfg/layout.yaml``) with one controller and four macros, and places one platform
+macro per table entry behind a repair shell (``gmb_repair_shell``). It is not a shipped
+build. ``LINK_STAGES``, ``LOG_DEPTH`` and ``IDCODE`` keep their defaults of Builds and
+parameters.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Macro
+     - Platform macro
+     - Table entry (words x bits)
+     - Column mux
+     - Spare rows
+     - Spare columns
+     - RL
+   * - 0
+     - ``fakeram7_256x32``
+     - 256 x 32, power-up test
+     - 2
+     - 0
+     - 0
+     - 1
+   * - 1
+     - ``fakeram7_256x34``
+     - 256 x 32, rows scrambled
+     - 2
+     - 0
+     - 2
+     - 1
+   * - 2
+     - ``fakeram7_2048x39``
+     - 2,040 x 39, rows scrambled
+     - 4
+     - 2
+     - 0
+     - 2
+   * - 3
+     - ``fakeram7_128x64``
+     - 124 x 62, columns scrambled
+     - 4
+     - 1
+     - 2
+     - 1
+
+The ports of ``gmb_top_layout`` are those of the safety top without the memory side,
+which stays inside. The functional buses are narrowed to the table, and the lines of
+controllers 1 to 7, which have no macro, keep their widths.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Note
+   * - ``func_addr[m]``
+     - 11
+     - ``FUNC_ADDR_W``, below the macro's depth (see Spare rows)
+   * - ``func_wdata[m]``, ``func_mask[m]``, ``func_rdata[m]``
+     - 62
+     - ``FUNC_DATA_W``, bits above the macro's width are ignored and read 0
+   * - ``func_ce``, ``func_we``, ``func_stall``, ``win_req``, ``win_gnt``
+     - 4
+     - one bit per macro
+
+The platform macros have one port (``clk``, ``ce_in``, ``we_in``, ``addr_in``, ``wd_in``
+and ``rd_out``), no write mask and no spares. A read sampled on a rising edge of ``clk``
+returns its word on ``rd_out`` after that edge.
+
+Write mask
+~~~~~~~~~~
+
+The shell has no mask input. Every write stores the whole macro word, spare bits
+included, so ``mem_mask`` and ``func_mask`` have no effect on a layout macro. Test writes
+and window writes are whole words and lose nothing. A functional owner of a layout macro
+must write whole words, because a write with a partial mask changes every bit.
+
+Spare columns
+~~~~~~~~~~~~~
+
+A macro with C spare columns and a table width of W data bits is W + C bits wide. Macro
+bit W + k is spare column k. Every write stores data bit ``mem_spare_col_addr[k]`` in bit
+W + k, whether or not the spare is enabled, and stores every data bit in its own bit as
+well, replaced bits included. A read takes data bit ``mem_spare_col_addr[k]`` from bit
+W + k while ``mem_spare_col_en[k]`` is 1. When both spares name the same bit, spare 0 is
+read.
+
+Spare rows
+~~~~~~~~~~
+
+A macro with R spare rows, a table depth of D words and a column mux of M has at least
+D + R x M words. Spare row k is words D + k x M to D + k x M + M - 1. While
+``mem_spare_row_en[k]`` is 1 and the physical row of ``mem_addr``, which the shell forms
+through the macro's scrambling table, equals ``mem_spare_row_addr[k]``, the access goes to
+word D + k x M + (``mem_addr`` mod M). When both spares name the same row, spare 0 is
+used. Spare columns apply inside a spare row as in every other word, so the cell where a
+spare row meets a spare column is a cell of its own. An address at or above D reaches a
+spare word or, past the macro, wraps within it, so a functional owner must keep its
+addresses below D.
+
+The shell steers an access and its read data by the repair outputs of the cycles in
+which they pass, and those change only under the rules of Repair chain and fuses. The
+contents of a spare are undefined from the moment it is enabled or moved until its cells
+are written.
+
+Read latency 2
+~~~~~~~~~~~~~~
+
+The shell of macro 2 has an output register after the column steering. It loads on
+every rising edge of ``clk``, so a read sampled on edge k returns its word on
+``mem_rdata`` after edge k + 1, for one cycle, as Macro pins defines for RL 2. The
+register has no reset and no enable, because ``rd_out`` changes only after a read. The
+other shells pass ``rd_out`` through the column steering to ``mem_rdata`` at RL 1.
+
+Memories of the hub
+~~~~~~~~~~~~~~~~~~~
+
+Synthesis of the layout build defines ``GMB_RAM_MACROS``. Every array behind the RAM
+wrapper ``gmb_ram_2p`` of over 4,096 bits is then built from the platform's
+``fakeregfile_64x64`` macros (in this table, the fail log), and smaller ones (the window
+buffer, 64 x 62 bits) from registers.
+
 Targets
 -------
 
