@@ -1,4 +1,50 @@
--f rtl/gmb_top_safety.f
+rtl/gmb_pkg.sv
+rtl/cfg/gmb_table_full_pkg.sv
 rtl/cfg/gmb_table_layout_pkg.sv
+rtl/gmb_pipe.sv
+rtl/gmb_sync.sv
+rtl/gmb_reset_sync.sv
+rtl/gmb_ram_2p.sv
+rtl/gmb_tap.sv
+rtl/gmb_tdr_shift.sv
+rtl/gmb_tdr_reg_access.sv
+rtl/gmb_tdr_log.sv
+rtl/gmb_tck_bridge.sv
+rtl/gmb_regs.sv
+rtl/gmb_apb.sv
+rtl/gmb_access.sv
+rtl/gmb_algo_store.sv
+rtl/gmb_fail_slots.sv
+rtl/gmb_diag_group.sv
+rtl/gmb_log_fifo.sv
+rtl/gmb_diag_log.sv
+rtl/gmb_controller.sv
+rtl/gmb_scheduler.sv
+rtl/gmb_fuse_port.sv
+rtl/gmb_fuse_ctrl.sv
+rtl/gmb_powerup.sv
+rtl/gmb_fault_report.sv
+rtl/gmb_online_pkg.sv
+rtl/gmb_online_seq.sv
+rtl/gmb_online_sig.sv
+rtl/gmb_online.sv
+rtl/gmb_hub.sv
+rtl/gmb_data_gen.sv
+rtl/gmb_addr_gen.sv
+rtl/gmb_sequencer.sv
+rtl/gmb_issue.sv
+rtl/gmb_fail_fifo.sv
+rtl/gmb_compare.sv
+rtl/gmb_collar.sv
+rtl/gmb_lane.sv
+rtl/gmb_bira_encode.sv
+rtl/gmb_bira_queue.sv
+rtl/gmb_bira_loop.sv
+rtl/gmb_bira_search.sv
+rtl/gmb_bira.sv
+rtl/gmb_repair_seg.sv
+rtl/gmb_mem_wrap.sv
+rtl/gmb_core.sv
+rtl/gmb_top_safety.sv
 rtl/layout/gmb_repair_shell.sv
 rtl/layout/gmb_top_layout.sv
