@@ -1600,8 +1600,11 @@ Memories of the hub
 
 Synthesis of the layout build defines ``GMB_RAM_MACROS``. Every array behind the RAM
 wrapper ``gmb_ram_2p`` of over 4,096 bits is then built from the platform's
-``fakeregfile_64x64`` macros (in this table, the fail log), and smaller ones (the window
-buffer, 64 x 62 bits) from registers.
+``fakeregfile_64x64`` macros, and smaller ones from registers. In this table the fail
+log of each controller (64 entries of 231 bits) takes four such macros, and the window
+buffer of controller 0 (64 words of 62 bits) is built from registers. Every controller
+has its own log whether or not the table gives it a macro, so the build holds 32 of
+these macros.
 
 Targets
 -------
