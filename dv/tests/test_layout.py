@@ -82,6 +82,43 @@ async def march_cm_with_faults(dut):
     bench.finish()
 
 
+def short_fault_sets(rng, table, last_row):
+    """Stuck-at-0 cells in few words inside physical rows 0 to last_row, so that each fails
+    only the two r1 reads of its word on a solid background, and every spared macro needs
+    each of its spares."""
+    plain, columns, rows, both = (table[m] for m in (PLAIN, COLUMNS, ROWS_RL2, BOTH))
+    column_rows = rng.sample(range(last_row + 1), 2)
+    column_bits = rng.sample(range(columns.width), 2)
+    row_pair = rng.sample(range(last_row + 1), 2)
+    both_row, cell_row = rng.sample(range(last_row + 1), 2)
+    both_bits = rng.sample(range(both.width), 4)
+    return {
+        PLAIN: [stuck(plain, rng.randrange(last_row + 1), rng.randrange(plain.width), 0)],
+        COLUMNS: [stuck(columns, r, b, 0, rng.randrange(columns.col_mux)) for r, b in zip(column_rows, column_bits)],
+        ROWS_RL2: [stuck(rows, r, b, 0, rows.col_mux - 1) for r in row_pair for b in rng.sample(range(rows.width), 2)],
+        BOTH: [stuck(both, both_row, b, 0, 1) for b in both_bits[:3]] + [stuck(both, cell_row, both_bits[3], 0, 2)],
+    }
+
+
+@cocotb.test()
+async def march_cm_sub_range(dut):
+    """March C- through the TAP over physical rows 0 to 15 of the four macros, with stuck
+    cells in the macro models inside those rows: the log against the model entry by entry,
+    then the analyzer's verdict of every macro. The run and its log are short enough for a
+    gate-level simulation."""
+    bench, repair = await bring_up(dut)
+    rng = random.Random(bench.seed + 2)
+    last_row = 15
+    faults = short_fault_sets(rng, bench.mtable, last_row)
+    settings = RunSettings(algo=ALGO_MARCH_CM, bg=0, row_first=0, row_last=last_row, select=frozenset(faults))
+    result, verdicts, start, _ = await repair.run(settings, faults)
+    for macro in (COLUMNS, ROWS_RL2, BOTH):
+        bench.scoreboard.check_equal(f"model verdict of macro {macro}", verdicts[macro].repairable, True)
+    bench.scoreboard.check_equal("macro 0 fails", bool(result.fails[PLAIN]), True)
+    await repair.check_analyzer(result, verdicts, start)
+    bench.finish()
+
+
 @cocotb.test()
 async def soft_repair_through_the_shells(dut):
     """Stuck cells that need every spare row and column, soft repair from the analyzer's
