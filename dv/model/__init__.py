@@ -18,7 +18,15 @@ from .program import (
     program_for,
     walk_passes,
 )
-from .repair import RepairPlan, SpareState, analyze, failing_cells, find_repair, uncovered_cells
+from .repair import (
+    RepairPlan,
+    SpareState,
+    analyze,
+    failing_cells,
+    find_repair,
+    must_repair_steps,
+    uncovered_cells,
+)
 from .run import MacroSetup, RunResult, RunSettings, run
 from .schedule import LaneTiming, schedule
 from .table import MacroConfig, Scramble, Table
@@ -50,6 +58,7 @@ __all__ = [
     "MARCH_CM_WORDS",
     "MARCH_X",
     "MARCH_X_WORDS",
+    "must_repair_steps",
     "Operation",
     "parse_program",
     "program_for",

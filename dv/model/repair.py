@@ -231,3 +231,44 @@ def spare_memory(macro, state, faults=(), initial=None, spare_stuck=(), initial_
             return word, known
 
     return SpareMemory()
+
+
+def must_repair_steps(fails, spare_rows, spare_cols):
+    """Must-repair allocations in the order the fails arrive, with every spare free at START:
+    after each fail, a row with more failing data bits than free spare columns takes a spare
+    row and a data bit failing in more rows than free spare rows takes a spare column, rows
+    first, until neither rule applies. Returns (fail index, 'row' or 'col', address) for each
+    allocation, and None in place of the address when no spare of that kind is left."""
+    cells = set()
+    rows = set()
+    cols = set()
+    steps = []
+    for index, fail in enumerate(fails):
+        cells |= failing_cells([fail])
+        while True:
+            open_cells = [(r, b) for r, b in cells if r not in rows and b not in cols]
+            free_rows = spare_rows - len(rows)
+            free_cols = spare_cols - len(cols)
+            per_row = {}
+            per_col = {}
+            for row, bit in open_cells:
+                per_row.setdefault(row, set()).add(bit)
+                per_col.setdefault(bit, set()).add(row)
+            row = next((r for r in sorted(per_row) if len(per_row[r]) > free_cols), None)
+            if row is not None:
+                if not free_rows:
+                    steps.append((index, "row", None))
+                    return steps
+                rows.add(row)
+                steps.append((index, "row", row))
+                continue
+            bit = next((b for b in sorted(per_col) if len(per_col[b]) > free_rows), None)
+            if bit is not None:
+                if not free_cols:
+                    steps.append((index, "col", None))
+                    return steps
+                cols.add(bit)
+                steps.append((index, "col", bit))
+                continue
+            break
+    return steps

@@ -1,4 +1,4 @@
-from model import Fail, failing_cells, find_repair
+from model import Fail, failing_cells, find_repair, must_repair_steps
 
 
 def fail(row, bits, col=0):
@@ -75,3 +75,18 @@ def test_log_entries_accepted():
 
     entry = LogEntry(3, 100, 9, 2, 1, 0, 0, 0, 0, 1 << 70)
     assert find_repair([entry], 0, 1).cols == (70,)
+
+
+def test_must_repair_rows_then_columns():
+    fails = [fail(60, 0b111), fail(61, 0b111 << 3), fail(62, 1 << 9), fail(63, 1 << 10)]
+    assert must_repair_steps(fails, 2, 2) == [(0, "row", 60), (1, "row", 61), (2, "col", 9), (3, "col", 10)]
+
+
+def test_must_repair_cascade_from_one_fail():
+    fails = [fail(10, 0b11), fail(11, 0b11), fail(12, 1 << 5), fail(13, 0b11100)]
+    assert must_repair_steps(fails, 2, 2) == [(3, "row", 13), (3, "col", 0), (3, "col", 1), (3, "row", 12)]
+
+
+def test_must_repair_beyond_the_spares():
+    fails = [fail(1, 0b111), fail(2, 0b111), fail(3, 0b111)]
+    assert must_repair_steps(fails, 2, 2)[-1] == (2, "row", None)
