@@ -8,7 +8,7 @@ import cocotb  # noqa: E402
 from env import Bench  # noqa: E402
 from env.faults import Fault, FaultKind  # noqa: E402
 from env.repair import RepairBench  # noqa: E402
-from model import RunSettings, SpareState, analyze  # noqa: E402
+from model import RunSettings, SpareState, analyze, must_repair_steps  # noqa: E402
 
 TABLE = "cycle"
 
@@ -53,9 +53,18 @@ async def measure_with_fail(bench, repair, macro):
     """The cycle target on a macro with two spare rows and two spare columns whose last read
     fails, so that the analyzer's verdict is last to be ready."""
     config = bench.mtable[macro]
-    ctrl = config.ctrl
     address = config.order(0, 0x3FFF, False)[-1][2]
     faults = {macro: [Fault(FaultKind.STUCK, address, config.width - 1, value=1)]}
+    measured, _ = await measure_spares(bench, repair, macro, faults, "fail on the last read")
+    return measured
+
+
+async def measure_spares(bench, repair, macro, faults, what, last_reads=None):
+    """clk cycles from START to ctrl_done of one March C- run whose last read fails, against
+    10N + 32, with the analyzer's verdict checked against the model's exhaustive search. With
+    last_reads, no read before the last last_reads reads may fail."""
+    config = bench.mtable[macro]
+    ctrl = config.ctrl
     settings = RunSettings(algo=0, bg=0, select=frozenset({macro}))
 
     await bench.configure(RunSettings())
@@ -65,26 +74,31 @@ async def measure_with_fail(bench, repair, macro):
     marker = len(bench.done_events)
     result, seen = await bench.run_and_check(settings, faults=faults)
     start_cycle = result.lanes[macro].start
-    last_read = max(access.cycle for access in result.plans[macro].accesses(start_cycle) if not access.write)
+    reads = [access.cycle for access in result.plans[macro].accesses(start_cycle) if not access.write]
     bench.scoreboard.check_equal(
-        f"N={config.depth} last read fails", result.fails[macro][-1].stamp, last_read + config.read_latency + 5
+        f"N={config.depth} last read fails", result.fails[macro][-1].stamp, reads[-1] + config.read_latency + 5
     )
+    if last_reads is not None:
+        bench.scoreboard.check_equal(
+            f"N={config.depth} {what}: fails only on the last {last_reads} reads",
+            all(f.stamp - config.read_latency - 5 in reads[-last_reads:] for f in result.fails[macro]), True,
+        )
     events = bench.done_events[marker:]
     fall = next((c for c, v in events if v is not None and not (v >> ctrl) & 1), None)
     rise = next((c for c, v in events if fall is not None and c > fall and v is not None and (v >> ctrl) & 1), None)
     assert fall is not None and rise is not None, f"ctrl_done[{ctrl}] events: {events}"
     measured = rise - fall
     limit = 10 * config.depth + 32
-    message = (f"March C- N={config.depth} RL 2, 2 spare rows and 2 spare columns, fail on the last read: "
+    message = (f"March C- N={config.depth} RL 2, 2 spare rows and 2 spare columns, {what}: "
                f"START to ctrl_done {measured} clk cycles, target {limit}")
     bench.log.info(message)
     print(message)
-    bench.scoreboard.check_equal(f"N={config.depth} with spares within 10N + 32", measured <= limit, True)
+    bench.scoreboard.check_equal(f"N={config.depth} {what} within 10N + 32", measured <= limit, True)
 
     verdicts = {macro: analyze(result.fails[macro], config.spare_rows, config.spare_cols)}
     start = {macro: SpareState.blank(config.spare_rows, config.spare_cols)}
     await repair.check_analyzer(result, verdicts, start)
-    return measured
+    return measured, result
 
 
 @cocotb.test()
@@ -94,4 +108,59 @@ async def march_cm_cycle_target_with_spares(dut):
     repair = RepairBench(bench)
     for macro in (4, 5):
         await measure_with_fail(bench, repair, macro)
+    bench.finish()
+
+
+# failing data bits of the last reads of March C-, in read order
+MUST_REPAIR_PATTERNS = {
+    # two rows of three failing bits take both spare rows, then two single bits take both
+    # spare columns, one allocation per read
+    "rows then columns on the last four reads": ((0, 3, 7), (1, 4, 9), (11,), (13,)),
+    # the last read's row takes a spare row, which leaves two bits failing in two rows each
+    # for the one spare row left, so both take columns, and the single bit left takes the
+    # last row: four allocations from one fail
+    "a cascade of four from the last read": ((2, 6), (2, 6), (12,), (2, 5, 14)),
+}
+
+
+def last_read_faults(config, pattern):
+    """Idempotent coupling faults that make the last reads of March C- fail in the given bits
+    and no earlier read fail. Each aggressor lies before its victim in up order, so its fall in
+    the second down element sets the victim after the victim's own write, and only the final
+    read element sees it."""
+    order = config.order(0, 0x3FFF, False)
+    victims = order[-len(pattern):]
+    faults = []
+    for (_, _, address), bits in zip(victims, pattern):
+        for bit in bits:
+            index = len(faults)
+            aggressor = order[index % 4][2]
+            faults.append(Fault(FaultKind.CFID_FALL, aggressor, (5 * index) % config.width, address, bit, value=1))
+    return faults
+
+
+@cocotb.test()
+async def march_cm_cycle_target_must_repair_at_end(dut):
+    """The worst end of run for the analyzer: the last reads of March C- force must-repair
+    allocations of both spare rows and both spare columns, on the 64-word and the 1,024-word
+    macro at RL 2. ctrl_done must still rise within 10N + 32 clk cycles of START, and the
+    verdict must match the model's exhaustive search."""
+    bench = Bench(dut, TABLE, watchdog_cycles=600_000)
+    await bench.start()
+    repair = RepairBench(bench)
+    figures = []
+    for macro in (4, 5):
+        config = bench.mtable[macro]
+        for what, pattern in MUST_REPAIR_PATTERNS.items():
+            faults = {macro: last_read_faults(config, pattern)}
+            measured, result = await measure_spares(bench, repair, macro, faults, what, len(pattern))
+            steps = must_repair_steps(result.fails[macro], config.spare_rows, config.spare_cols)
+            kinds = sorted(kind for _, kind, address in steps if address is not None)
+            bench.scoreboard.check_equal(f"N={config.depth} {what}: must-repair allocations", kinds,
+                                         ["col", "col", "row", "row"])
+            bench.scoreboard.check_equal(f"N={config.depth} {what}: allocations past the spares",
+                                         [s for s in steps if s[2] is None], [])
+            figures.append((config.depth, what, measured, 10 * config.depth + 32, steps))
+    for depth, what, measured, limit, steps in figures:
+        bench.log.info("N=%d %s: %d of %d clk, must-repair %s", depth, what, measured, limit, steps)
     bench.finish()
