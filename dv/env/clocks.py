@@ -42,3 +42,25 @@ async def start_clocks(dut, tck_period_ps=TCK_PERIOD_PS, tck_phase_ps=1237):
     start_clk(dut)
     await Timer(tck_phase_ps, unit="ps")
     _start(dut, "tck", tck_period_ps)
+
+
+def stop_clock(dut, name):
+    """Stops clk or tck of the testbench at its present level."""
+    generator = getattr(dut, f"u_{name}_gen")
+    generator.run.set(Immediate(0))
+    generator.epoch.set(Immediate(int(generator.epoch.value) + 1))
+
+
+def restart_clock(dut, name):
+    """Restarts a stopped clock low, with the times it ran at before."""
+    generator = getattr(dut, f"u_{name}_gen")
+    generator.run.set(Immediate(1))
+    generator.epoch.set(Immediate(int(generator.epoch.value) + 1))
+
+
+def set_clock_period(dut, name, period_ps):
+    """Restarts a running clock low with a new period."""
+    generator = getattr(dut, f"u_{name}_gen")
+    generator.low_ps.set(Immediate(period_ps - period_ps // 2))
+    generator.high_ps.set(Immediate(period_ps // 2))
+    generator.epoch.set(Immediate(int(generator.epoch.value) + 1))

@@ -4,8 +4,10 @@ from pathlib import Path
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
 import cocotb  # noqa: E402
+from cocotb.triggers import ClockCycles, FallingEdge, Timer  # noqa: E402
 
 from env import Bench, Reg, RegStatus  # noqa: E402
+from env.clocks import CLK_PERIOD_PS, TCK_PERIOD_PS, restart_clock, set_clock_period, stop_clock  # noqa: E402
 from env.regs import IR_BYPASS, IR_IDCODE  # noqa: E402
 
 TABLE = "small"
@@ -74,6 +76,12 @@ async def bypass(dut):
 @cocotb.test()
 async def register_reset_values(dut):
     bench = await bring_up(dut)
+    await check_register_reset_values(bench)
+    bench.finish()
+
+
+async def check_register_reset_values(bench):
+    dut = bench.dut
     expected = {
         Reg.ID: REG_ID_VALUE,
         Reg.CONFIG: len(bench.table) | (8 << 8) | (bench.log_depth << 16) | (bench.link_stages << 24),
@@ -103,13 +111,17 @@ async def register_reset_values(dut):
     bench.scoreboard.check_equal("STATUS TDR after reset", snapshot.word, 1 << 31)
     bench.scoreboard.check_equal("ctrl_done after reset", int(dut.ctrl_done.value), 0)
     bench.scoreboard.check_equal("ctrl_pass after reset", int(dut.ctrl_pass.value), 0)
-    bench.finish()
 
 
 @cocotb.test()
 async def program_store_reset_contents(dut):
     """Every store holds March C- after reset and reads back through PROG_SEL and PROG_DATA."""
     bench = await bring_up(dut)
+    await check_program_store_reset_contents(bench)
+    bench.finish()
+
+
+async def check_program_store_reset_contents(bench):
     for ctrl in range(8):
         for index in range(9):
             await bench.reg.write(Reg.PROG_SEL, index | (ctrl << 4))
@@ -118,12 +130,16 @@ async def program_store_reset_contents(dut):
                 bench.scoreboard.check_equal(f"store {ctrl} element count", word & 0xF, len(MARCH_CM))
             elif index < len(MARCH_CM):
                 bench.scoreboard.check_equal(f"store {ctrl} element {index}", word, MARCH_CM[index])
-    bench.finish()
 
 
 @cocotb.test()
 async def read_write_registers(dut):
     bench = await bring_up(dut)
+    await check_read_write_registers(bench)
+    bench.finish()
+
+
+async def check_read_write_registers(bench):
     values = {
         Reg.RUN_RANGE: 0x12340567 & 0x3FFF3FFF,
         Reg.BUDGET: 0xA5C3,
@@ -151,12 +167,17 @@ async def read_write_registers(dut):
     bench.scoreboard.check_equal("LOG_SEL reserved bits", await bench.reg.read(Reg.LOG_SEL), 7)
     await bench.reg.write(Reg.PROG_SEL, 0x7F)
     bench.scoreboard.check_equal("PROG_SEL", await bench.reg.read(Reg.PROG_SEL), 0x78 | 0x7)
-    bench.finish()
 
 
 @cocotb.test()
 async def error_responses(dut):
     bench = await bring_up(dut)
+    await check_error_responses(bench)
+    bench.finish()
+
+
+async def check_error_responses(bench):
+    dut = bench.dut
 
     # unmapped addresses, read and write
     for address in (0x008, 0x00C, 0x03C, 0x068, 0x06C, 0x07C, 0x0EC, 0x0F0, 0x100, 0x14C, 0x800, 0xFFC):
@@ -216,13 +237,17 @@ async def error_responses(dut):
     bench.scoreboard.check_equal("ERR after one clear", await bench.reg.read(Reg.ERR), ERR_UNMAPPED)
     await bench.reg.write(Reg.ERR, 0xFFFFFFFF)
     bench.scoreboard.check_equal("ERR cleared", await bench.reg.read(Reg.ERR), 0)
-    bench.finish()
 
 
 @cocotb.test()
 async def empty_run(dut):
     """A run that selects no macro: every ctrl_done rises at once and RUN_CYCLES stays 0."""
     bench = await bring_up(dut)
+    await check_empty_run(bench)
+    bench.finish()
+
+
+async def check_empty_run(bench):
     from model import RunSettings
 
     settings = RunSettings()
@@ -235,4 +260,103 @@ async def empty_run(dut):
     bench.scoreboard.compare_result(result, seen)
     bench.check_status(seen, result)
     bench.log.info("empty run: ctrl_done seen %d clk after the START write returned", done - start)
+
+
+async def parked_write(bench, value):
+    """A BUDGET write whose request the tck side raises while clk is stopped, with tck then
+    parked low, so that the request stays high whatever the system side does."""
+    dut = bench.dut
+    await FallingEdge(dut.clk)
+    stop_clock(dut, "clk")
+    status, _ = await bench.reg.scan(Reg.BUDGET, True, value, go=True)
+    bench.scoreboard.check_equal(f"capture of the GO scan of {value:#x}", status, RegStatus.READY)
+    await bench.tap.idle(3)
+    await FallingEdge(dut.tck)
+    stop_clock(dut, "tck")
+
+
+async def after_parked_write(bench, what):
+    """Restarts tck and polls: the cut write ends ERROR or ABORTED, is not performed after the
+    reset, and the next access completes."""
+    await bench.clk_cycles(40)
+    restart_clock(bench.dut, "tck")
+    status, _ = await bench.reg.poll()
+    bench.log.info("%s: %s", what, status.name)
+    if status not in (RegStatus.ERROR, RegStatus.ABORTED):
+        bench.scoreboard.error(f"{what}: status {status.name}, expected ERROR or ABORTED")
+    bench.forget_settings()
+    bench.scoreboard.check_equal(f"{what}: BUDGET", await bench.reg.read(Reg.BUDGET), 0xFFFF)
+    bench.scoreboard.check_equal(f"{what}: status of the next access", bench.reg.last_status, RegStatus.READY)
+
+
+# tck rising edges from the start of a REG_ACCESS scan in Run-Test/Idle to the one that leaves
+# Update-DR
+GO_SCAN_UPDATE_EDGE = 51
+SLOW_CLK_RATIOS = (4, 8, 16)
+
+
+@cocotb.test()
+async def aborted_after_rst_n(dut):
+    """rst_n released at every tck edge over the end of a GO scan of a BUDGET write, with clk
+    4, 8 and 16 times slower than tck so that the tck side can see the reset end before the system
+    side has left it. The write either is dropped (BUSY at Update-DR), or completes READY and
+    is performed, or is answered ABORTED at the REG_ACCESS capture and is not performed; the
+    ABORTED answer must be seen at least once. A write whose request a parked tck leaves high
+    across a whole rst_n pulse, taken by the system side before the pulse or not, ends ERROR
+    or ABORTED and is not performed after the reset. The next access completes every time."""
+    bench = await bring_up(dut)
+    outcomes = {}
+
+    for ratio in SLOW_CLK_RATIOS:
+        set_clock_period(dut, "clk", ratio * TCK_PERIOD_PS)
+        for before in range(0, min(3 * ratio + 8, GO_SCAN_UPDATE_EDGE)):
+            value = (ratio << 8) + before
+            await bench.reg.poll()
+            await FallingEdge(dut.clk)
+            await Timer(700, unit="ps")
+            dut.rst_n.value = 0
+            await ClockCycles(dut.tck, 2)
+            scan = cocotb.start_soon(bench.reg.scan(Reg.BUDGET, True, value, go=True))
+            await ClockCycles(dut.tck, GO_SCAN_UPDATE_EDGE - before)
+            await Timer(3000, unit="ps")
+            dut.rst_n.value = 1
+            await scan
+            status, _ = await bench.reg.poll()
+            budget = await bench.reg.read(Reg.BUDGET)
+            outcomes[(ratio, before)] = (status.name, budget)
+            if status == RegStatus.READY:
+                performed = budget in (value, 0xFFFF)
+            else:
+                performed = budget == 0xFFFF
+            what = f"clk {ratio} times slower than tck, rst_n released {before} tck edges before Update-DR"
+            if status == RegStatus.BUSY or not performed:
+                bench.scoreboard.error(f"{what}: {status.name}, BUDGET {budget:#x} (written {value:#x})")
+            bench.scoreboard.check_equal(f"{what}: next access", bench.reg.last_status, RegStatus.READY)
+        kinds = [("performed" if budget != 0xFFFF else "dropped") if status == "READY" else status
+                 for (r, _), (status, budget) in sorted(outcomes.items()) if r == ratio]
+        bench.log.info("clk %d times slower than tck, rst_n released 0 to %d tck edges before Update-DR: %s",
+                       ratio, len(kinds) - 1, kinds)
+    set_clock_period(dut, "clk", CLK_PERIOD_PS)
+    bench.forget_settings()
+    if "ABORTED" not in {status for status, _ in outcomes.values()}:
+        bench.scoreboard.error("no request was answered ABORTED")
+    snapshot = await bench.reg.status_tdr()
+    bench.scoreboard.check_equal("STATUS snapshot valid after the sweep", snapshot.valid, 1)
+
+    # taken and acknowledged by the system side, then rst_n while tck is parked
+    await parked_write(bench, 0x2222)
+    restart_clock(dut, "clk")
+    await bench.clk_cycles(40)
+    await bench.resets.pulse_rst(cycles=6)
+    await after_parked_write(bench, "write acknowledged before rst_n, tck parked")
+
+    # still waiting for the system side when rst_n comes
+    await parked_write(bench, 0x3333)
+    dut.rst_n.value = 0
+    restart_clock(dut, "clk")
+    await bench.clk_cycles(6)
+    await FallingEdge(dut.clk)
+    await Timer(700, unit="ps")
+    dut.rst_n.value = 1
+    await after_parked_write(bench, "write not yet taken at rst_n, tck parked")
     bench.finish()
