@@ -75,8 +75,11 @@ class Bench:
         self.dut.tb_check_en.value = 1
         cocotb.start_soon(self._watch_done())
         await self.clear_all_faults()
-        await self.tap.reset()
+        await self.reset_tap()
         self.log.info("out of reset at clk cycle %d", self.cycle())
+
+    async def reset_tap(self):
+        await self.tap.reset()
 
     def cycle(self):
         return int(get_sim_time("ps")) // CLK_PERIOD_PS

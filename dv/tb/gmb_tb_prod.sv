@@ -88,10 +88,19 @@ module gmb_tb_prod
   // clk and tck, run from dv/env/clocks.py
   logic clk;
   logic tck;
+  logic tck_generated;
 
   gmb_tb_clock u_clk_gen (.clock(clk));
 
-  gmb_tb_clock u_tck_gen (.clock(tck));
+  gmb_tb_clock u_tck_gen (.clock(tck_generated));
+
+  // cocotbext-jtag drives a gated tck of its own on jtag_tck once jtag_mode is set
+  bit   jtag_mode  /* verilator public_flat_rw */;
+  logic jtag_tck  /* verilator public_flat_rw */;
+
+  initial jtag_mode = 1'b0;
+
+  assign tck = jtag_mode ? jtag_tck : tck_generated;
 
   // macro side
   logic [NUM_MACROS-1:0] mem_ce;
