@@ -183,3 +183,60 @@ class ResetAtGrant:
     def detach(self):
         if self.bench.granter.on_grant == self._granted:
             self.bench.granter.on_grant = None
+
+
+@dataclass
+class PinCycle:
+    cycle: int
+    req: int
+    gnt: int
+    stall: int
+    op: object
+
+
+class PinRecorder:
+    """Samples win_req, win_gnt, func_stall and the macro pins of a few macros at every
+    falling edge of clk while it runs; op is (write, addr, data) or None."""
+
+    def __init__(self, bench, macros):
+        self.bench = bench
+        self.macros = list(macros)
+        self.samples = {m: [] for m in self.macros}
+        self.task = cocotb.start_soon(self._run())
+
+    async def _run(self):
+        dut = self.bench.dut
+        while True:
+            await FallingEdge(dut.clk)
+            cycle = self.bench.cycle()
+            req = dut.win_req.value
+            gnt = dut.win_gnt.value
+            stall = dut.func_stall.value
+            ce = dut.mem_ce.value
+            we = dut.mem_we.value
+            for macro in self.macros:
+                op = None
+                if _bit(ce, macro) == 1:
+                    write = _bit(we, macro) == 1
+                    addr = _field(dut.mem_addr.value, macro, 14)
+                    data = _field(dut.mem_wdata.value, macro, DATA_W) if write else None
+                    op = (write, addr, data)
+                self.samples[macro].append(PinCycle(cycle, _bit(req, macro), _bit(gnt, macro), _bit(stall, macro), op))
+
+    def ops(self, macro, first=None, last=None):
+        return [(s.cycle, s.op) for s in self.samples[macro]
+                if s.op is not None and (first is None or s.cycle >= first) and (last is None or s.cycle <= last)]
+
+    def edges(self, macro, name):
+        """(cycle, value) of every change of req, gnt or stall."""
+        changes = []
+        last = None
+        for sample in self.samples[macro]:
+            value = getattr(sample, name)
+            if value != last:
+                changes.append((sample.cycle, value))
+                last = value
+        return changes
+
+    def stop(self):
+        self.task.cancel()

@@ -8,7 +8,8 @@ from cocotb.triggers import FallingEdge, Timer  # noqa: E402
 
 from env.faults import Fault, FaultKind  # noqa: E402
 from env.functional import DATA_W, _bit, _field  # noqa: E402
-from env.online import EdgeLog, ResetAtGrant, WindowTracker  # noqa: E402
+from env.apb import ApbPins  # noqa: E402
+from env.online import EdgeLog, PinRecorder, ResetAtGrant, WindowTracker  # noqa: E402
 from env.pkg import CONST  # noqa: E402
 from env.predict import model_faults  # noqa: E402
 from env.resets import ALL_CTRL  # noqa: E402
@@ -1136,5 +1137,275 @@ async def no_window_while_held_for_powerup(dut):
     count, timeouts = await bench.online_count(ctrl)
     bench.scoreboard.check_equal("ONLINE_COUNT", (count, timeouts), (online.windows[ctrl], 0))
     bench.scoreboard.check_equal("safety_error", int(dut.safety_error.value), 0)
+    online.tracker.stop()
+    bench.finish()
+
+
+START_MACRO = 3
+START_OTHER = 4
+START_WORDS = 16
+# grant offsets from the START's setup phase, in clk cycles
+START_GRANT_OFFSETS = range(-3, 9)
+
+
+def lane_ops(result, macro):
+    start = result.lanes[macro].start
+    return [(a.write, a.addr, a.data if a.write else None) for a in result.plans[macro].accesses(start)]
+
+
+def window_ops(outcome):
+    return [(a.write, a.addr, a.data if a.write else None) for a in outcome.accesses]
+
+
+def first_difference(seen, expected):
+    index = next((i for i, (s, e) in enumerate(zip(seen, expected)) if s != e), min(len(seen), len(expected)))
+    return (f"{len(seen)} operations, expected {len(expected)}, first difference at {index}: seen "
+            f"{seen[index] if index < len(seen) else None}, expected {expected[index] if index < len(expected) else None}")
+
+
+async def grant_when(bench, macro, cycle):
+    """Raises win_gnt[macro] so that the falling edge of clk cycle samples it high, and drops
+    it once win_req[macro] has fallen."""
+    dut = bench.dut
+    while bench.cycle() < cycle - 1:
+        await FallingEdge(dut.clk)
+    dut.win_gnt.value = int(dut.win_gnt.value) | (1 << macro)
+    while True:
+        await FallingEdge(dut.clk)
+        if not bench.win_req(macro):
+            break
+    dut.win_gnt.value = int(dut.win_gnt.value) & ~(1 << macro)
+
+
+async def apb_write_when(bench, cycle, address, data):
+    """One APB write whose setup phase the falling edge of clk cycle samples; returns the clk
+    cycle in which PREADY is sampled high."""
+    dut = bench.dut
+    pins = ApbPins(dut)
+    while bench.cycle() < cycle - 1:
+        await FallingEdge(dut.clk)
+    pins.setup(True, address, data)
+    await pins.complete()
+    ready = bench.cycle()
+    pins.idle()
+    return ready
+
+
+@cocotb.test()
+async def start_while_request_waits(dut):
+    """START written over APB while a window request waits for its grant, with the grant
+    raised from three cycles before the START's setup phase to eight after it, on a run that
+    tests the requested macro and one of another controller. The window opens exactly when the
+    grant is seen with the request up. The requested macro's pins carry the model's complete
+    window followed by the model's March C-, or the March C- alone when the request was
+    withdrawn, never the two interleaved, with func_stall high from the window into test mode.
+    The other macro enters test mode only after the request has fallen and takes no run
+    operation while the window is open. A withdrawn request is not counted, and the run's log
+    and RUN_CYCLES match the model."""
+    bench = await bring_up(dut, watchdog_cycles=1_500_000)
+    online = Online(bench, macros=(START_MACRO,))
+    macro, other = START_MACRO, START_OTHER
+    ctrl = ctrl_of(bench, macro)
+    engine = online.engines[ctrl]
+    settings = RunSettings(algo=0, bg=0, select=frozenset({macro, other}))
+    other_faults = {other: [Fault(FaultKind.STUCK, a, 1, value=1) for a in bench.addresses(other)[10:13]]}
+    bench.granter.set_delay(macro, None)
+    outcomes = {}
+    for offset in START_GRANT_OFFSETS:
+        what = f"grant {offset:+d} clk from the START's setup phase"
+        await bench.prepare_apb(settings, other_faults)
+        await online.load(macro)
+        words = list(online.memories[macro].words)
+        expected = engine.take({macro}, START_WORDS)
+        addresses = window_addresses(bench.mtable[macro], expected.start, expected.length)
+        outcome = transparent_window(MacroMemory(bench.mtable[macro], initial=list(words)), addresses)
+        result = bench.predict(settings, other_faults, initial={macro: words})
+        count, timeouts = await bench.online_count(ctrl)
+        requests = len([t for t in online.tracker.traces if t.macro == macro])
+
+        await bench.online_setup(enable=1 << ctrl, words=START_WORDS, interval=INTERVAL, timeout=4000,
+                                 macros=(macro,))
+        for _ in range(INTERVAL + 100):
+            if bench.win_req(macro):
+                break
+            await FallingEdge(dut.clk)
+        else:
+            bench.scoreboard.error(f"{what}: no request")
+            continue
+        recorder = PinRecorder(bench, (macro, other))
+        setup = bench.cycle() + 6
+        granter = cocotb.start_soon(grant_when(bench, macro, setup + offset))
+        ready = await apb_write_when(bench, setup, REG["RUN_CTRL"], 1)
+        # no new request once the run ends: ENABLE is cleared well after the grant, so that
+        # it withdraws nothing that the START left waiting
+        await bench.clk_cycles(setup + max(offset, 0) + 24 - bench.cycle())
+        await bench.write(REG["ONLINE_CTRL"], 0)
+        await bench.wait_done(max_cycles=100_000)
+        await bench.clk_cycles(8)
+        recorder.stop()
+        if not granter.done():
+            granter.cancel()
+            dut.win_gnt.value = 0
+        bench.scoreboard.check_equal(f"{what}: requests", len([t for t in online.tracker.traces
+                                                               if t.macro == macro]) - requests, 1)
+
+        seen = await bench.read_results([ctrl_of(bench, m) for m in sorted(settings.select)], method="apb")
+        bench.scoreboard.compare_result(result, seen)
+        after, timeouts_after = await bench.online_count(ctrl)
+        opened = after - count
+        bench.scoreboard.check_equal(f"{what}: timeouts", timeouts_after, timeouts)
+        if opened not in (0, 1):
+            bench.scoreboard.error(f"{what}: {opened} windows counted")
+        model_ops = (window_ops(outcome) if opened == 1 else []) + lane_ops(result, macro)
+        ops = recorder.ops(macro)
+        seen_ops = [op for _, op in ops]
+        if seen_ops != model_ops:
+            bench.scoreboard.error(f"{what}: macro {macro} pins: {first_difference(seen_ops, model_ops)}")
+        other_ops = recorder.ops(other)
+        if [op for _, op in other_ops] != lane_ops(result, other):
+            bench.scoreboard.error(f"{what}: macro {other} pins: "
+                                   f"{first_difference([op for _, op in other_ops], lane_ops(result, other))}")
+        req_fall = next((c for c, v in recorder.edges(macro, "req") if v == 0), None)
+        # win_gnt is read while the window is requested, so a grant seen with the request up opens it
+        met = any(s.req and s.gnt for s in recorder.samples[macro])
+        bench.scoreboard.check_equal(f"{what}: window opened exactly when the grant met the request", opened,
+                                     int(met))
+        other_rise = next((c for c, v in recorder.edges(other, "stall") if v == 1), None)
+        if req_fall is None or other_rise is None or other_rise <= req_fall:
+            bench.scoreboard.error(f"{what}: macro {other} entered test mode at {other_rise}, the request on "
+                                   f"macro {macro} fell at {req_fall}")
+        if opened == 1 and len(ops) > len(window_ops(outcome)) and req_fall is not None:
+            window_last = ops[len(window_ops(outcome)) - 1][0]
+            inside = [c for c, _ in other_ops if ops[0][0] <= c <= window_last]
+            bench.scoreboard.check_equal(f"{what}: run operations on macro {other} while the window was open",
+                                         inside[:4], [])
+            stall_low = [s.cycle for s in recorder.samples[macro] if ops[0][0] <= s.cycle <= ops[-1][0] and not s.stall]
+            if stall_low:
+                bench.scoreboard.error(
+                    f"{what}: func_stall low in {len(stall_low)} cycles between the window and the run, from "
+                    f"{stall_low[0] - req_fall} to {stall_low[-1] - req_fall} cycles after the request fell; "
+                    f"first run operation {ops[len(window_ops(outcome))][0] - req_fall} cycles after it")
+        bench.scoreboard.check_equal(f"{what}: safety_error", int(dut.safety_error.value), 0)
+        online.windows[ctrl] = after
+        outcomes[offset] = ("window" if opened else "withdrawn", None if req_fall is None else req_fall - setup,
+                            ready - setup)
+    bench.log.info("grant offset from the START setup phase: (outcome, request fall, PREADY) from the setup "
+                   "phase: %s", outcomes)
+    online.tracker.stop()
+    bench.finish()
+
+
+SETTINGS_MACRO = 5
+# rst_n asserted from two cycles before a settings write's setup phase to five after it, without
+# a grant and with a grant in each of the first three cycles of the reset
+RESET_OFFSETS = range(-2, 6)
+RESET_GRANTS = (None, 0, 1, 2)
+RESET_HOLD = 8
+NEW_WORDS = 8
+
+
+@cocotb.test()
+async def rst_n_during_settings_writes(dut):
+    """rst_n alone asserted around an APB write of ONLINE_WORDS while a window request waits for
+    its grant, with no grant or a grant in one of the first cycles of the reset. The request is
+    down before the reset ends; a window that the grant opened is restored and released with
+    every word unchanged and no fault; the reset clears the counts and ENABLE; the write is
+    performed once, before the reset or after it; and the next window follows the withdrawn one
+    with the settings written after the reset and passes."""
+    bench = await bring_up(dut, watchdog_cycles=1_500_000)
+    macro = SETTINGS_MACRO
+    online = Online(bench, macros=(macro,))
+    ctrl = ctrl_of(bench, macro)
+    engine = online.engines[ctrl]
+    await online.load(macro)
+    depth = bench.table[macro]["depth"]
+    outcomes = {}
+    for grant in RESET_GRANTS:
+        for offset in RESET_OFFSETS:
+            what = f"rst_n {offset:+d} clk from the write's setup phase, grant " + (
+                "none" if grant is None else f"{grant} clk into the reset")
+            bench.granter.set_delay(macro, None)
+            await bench.online_setup(enable=1 << ctrl, words=START_WORDS, interval=INTERVAL, timeout=4000,
+                                     macros=(macro,))
+            for _ in range(INTERVAL + 100):
+                if bench.win_req(macro):
+                    break
+                await FallingEdge(dut.clk)
+            else:
+                bench.scoreboard.error(f"{what}: no request")
+                continue
+            engine.take({macro}, START_WORDS)
+            recorder = PinRecorder(bench, (macro,))
+            setup = bench.cycle() + 4
+            strike = setup + offset
+
+            async def reset():
+                while bench.cycle() < strike:
+                    await FallingEdge(dut.clk)
+                await Timer(700, unit="ps")
+                dut.rst_n.value = 0
+                await bench.clk_cycles(RESET_HOLD)
+                dut.rst_n.value = 1
+                return bench.cycle()
+
+            resetter = cocotb.start_soon(reset())
+            granter = None
+            if grant is not None:
+                granter = cocotb.start_soon(grant_when(bench, macro, strike + 1 + grant))
+            ready = await apb_write_when(bench, setup, REG["ONLINE_WORDS"], NEW_WORDS)
+            released = await resetter
+            for _ in range(2000):
+                if not bench.win_req(macro) and not bench.stall(macro):
+                    break
+                await FallingEdge(dut.clk)
+            await bench.clk_cycles(20)
+            recorder.stop()
+            if granter is not None and not granter.done():
+                granter.cancel()
+                dut.win_gnt.value = 0
+            bench.forget_settings()
+
+            req_fall = next((c for c, v in recorder.edges(macro, "req") if v == 0), None)
+            stall_rise = next((c for c, v in recorder.edges(macro, "stall") if v == 1), None)
+            opened = stall_rise is not None
+            met = any(s.req and s.gnt for s in recorder.samples[macro])
+            bench.scoreboard.check_equal(f"{what}: window opened exactly when the grant met the request", opened,
+                                         met)
+            if req_fall is None:
+                bench.scoreboard.error(f"{what}: request never fell")
+            elif not opened and req_fall > released:
+                bench.scoreboard.error(f"{what}: request fell at {req_fall}, after the reset ended at {released}")
+            rises = [c for c, v in recorder.edges(macro, "req") if v == 1 and req_fall is not None and c > req_fall]
+            bench.scoreboard.check_equal(f"{what}: requests after the reset", rises, [])
+            await online.check_contents(macro, list(range(depth)), what)
+            bench.scoreboard.check_equal(f"{what}: safety_error", int(dut.safety_error.value), 0)
+            bench.scoreboard.check_equal(f"{what}: ONLINE_COUNT", await bench.online_count(ctrl), (0, 0))
+            bench.scoreboard.check_equal(f"{what}: ONLINE_CTRL", await bench.read(REG["ONLINE_CTRL"]), 0)
+            # performed once: before the reset, which then clears it, or after it. PREADY seen in
+            # the cycle of the reset leaves either, because the master takes PREADY at the
+            # falling edge and the reset may drop it before the rising edge
+            words = await bench.read(REG["ONLINE_WORDS"])
+            if ready == strike:
+                if words not in (START_WORDS, NEW_WORDS):
+                    bench.scoreboard.error(f"{what}: ONLINE_WORDS {words}")
+            else:
+                bench.scoreboard.check_equal(f"{what}: ONLINE_WORDS", words,
+                                             START_WORDS if ready < strike else NEW_WORDS)
+            online.windows[ctrl] = 0
+            outcomes[(grant, offset)] = ("restored" if opened else "withdrawn",
+                                         None if req_fall is None else req_fall - strike, ready - setup)
+
+    # the next window follows the withdrawn ones, with settings written after the reset
+    bench.granter.set_delay(macro, 2)
+    start = engine.positions.get(macro, 0)
+    addresses = window_addresses(bench.mtable[macro], start, min(NEW_WORDS, depth - start))
+    outcome = transparent_window(online.memories[macro], addresses)
+    trace, expected = await online.window(macro, NEW_WORDS)
+    if trace is not None:
+        online.check_ops(trace, macro, expected, outcome, "window after the resets")
+        online.check_offline(trace, macro, expected.length, "window after the resets")
+    await online.check_contents(macro, list(range(depth)), "after the window that followed the resets")
+    bench.log.info("rst_n against a settings write with a request waiting, (grant, offset): (outcome, request "
+                   "fall from the reset, PREADY from the setup phase): %s", outcomes)
     online.tracker.stop()
     bench.finish()
