@@ -1,0 +1,19 @@
+`ifdef GMB_COVER
+
+bind gmb_tb_prod gmb_tb_cover_fault #(
+    .NUM_MACROS(NUM_MACROS),
+    .MACRO_CFG (MACRO_CFG)
+) u_cover_fault (
+    .clk(clk),
+    .tb_fault_we(tb_fault_we),
+    .tb_fault_macro(tb_fault_macro),
+    .tb_fault_index(tb_fault_index),
+    .tb_fault_kind(tb_fault_kind),
+    .tb_fault_addr_a(tb_fault_addr_a),
+    .tb_fault_addr_v(tb_fault_addr_v),
+    .mem_ce(mem_ce),
+    .mem_we(mem_we),
+    .mem_addr(mem_addr)
+);
+
+`endif
