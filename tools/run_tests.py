@@ -3,6 +3,7 @@
 
 import argparse
 import functools
+import hashlib
 import json
 import os
 import re
@@ -11,6 +12,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 import xml.etree.ElementTree as ET
 from concurrent.futures import ThreadPoolExecutor
@@ -161,33 +163,55 @@ def cocotb_config(*args):
     return subprocess.run(command, capture_output=True, text=True, check=True).stdout.strip()
 
 
-def run_command(command, cwd, env, log_path, timeout, stop=None):
-    """Exit code, None when the wall-clock limit killed the process group, or what stop returned."""
+def run_command(command, cwd, env, log_path, timeout, stop=None, usage=None):
+    """Exit code, None when the wall-clock limit killed the process group, or what stop returned.
+    usage, a dict, receives the CPU seconds of the process and the children it waited for."""
     with open(log_path, "w") as log:
         log.write("$ " + shlex.join(command) + "\n")
         log.flush()
         process = subprocess.Popen(command, cwd=cwd, env=env, stdout=log, stderr=subprocess.STDOUT,
                                    stdin=subprocess.DEVNULL, start_new_session=True)
         deadline = time.monotonic() + timeout
+        next_check = time.monotonic() + 2
         reason = None
         while reason is None:
-            try:
-                return process.wait(timeout=min(2, max(0, deadline - time.monotonic())) if stop else timeout)
-            except subprocess.TimeoutExpired:
-                reason = stop() if stop else None
-                if reason is None and time.monotonic() >= deadline:
-                    break
+            code = reap(process, usage)
+            if code is not None:
+                return code
+            now = time.monotonic()
+            if stop and now >= next_check:
+                next_check = now + 2
+                reason = stop()
+            if reason is None and now >= deadline:
+                break
+            time.sleep(0.2)
         for sig in (signal.SIGTERM, signal.SIGKILL):
             try:
                 os.killpg(process.pid, sig)
-                process.wait(timeout=10)
-                break
             except ProcessLookupError:
                 break
-            except subprocess.TimeoutExpired:
-                continue
+            end = time.monotonic() + 10
+            while time.monotonic() < end and reap(process, usage) is None:
+                time.sleep(0.2)
+            if process.returncode is not None:
+                break
+        if process.returncode is None:
+            process.wait()
         log.write(f"\nrun_tests: {f'stopped at {reason}' if reason else f'killed after {timeout} s'}\n")
         return reason
+
+
+def reap(process, usage):
+    """Exit code of a finished process, else None; wait4 gives its CPU time, children included."""
+    if process.returncode is not None:
+        return process.returncode
+    pid, status, rusage = os.wait4(process.pid, os.WNOHANG)
+    if pid == 0:
+        return None
+    process.returncode = os.waitstatus_to_exitcode(status)
+    if usage is not None:
+        usage["cpu"] = usage.get("cpu", 0.0) + rusage.ru_utime + rusage.ru_stime
+    return process.returncode
 
 
 def parse_junit(path):
@@ -292,6 +316,16 @@ class Runner:
             command += ["-G", f"{name}={value}"]
         return [], command + suite.plusargs
 
+    def build_key(self, suite):
+        """What decides a Verilator model: suites that agree on all of it share one build."""
+        return json.dumps([suite.toplevel, suite.table, suite.filelist, suite.rtl_filelist,
+                           suite.chk_filelist, sorted((str(k), str(v)) for k, v in suite.defines.items()),
+                           sorted((str(k), str(v)) for k, v in suite.parameters.items())])
+
+    def build_dir(self, suite):
+        digest = hashlib.sha1(self.build_key(suite).encode()).hexdigest()[:8]
+        return self.suite_dir(suite).parent / "builds" / f"{suite.toplevel}_{suite.table}_{digest}"
+
     def verilator_commands(self, suite, folder):
         lib_dir = cocotb_config("--lib-dir")
         main = Path(cocotb_config("--share")) / "lib" / "verilator" / "verilator.cpp"
@@ -310,16 +344,57 @@ class Runner:
         build += ["-MAKEFLAGS", f"OPT_FAST={CXX_OPT}"]
         build += ["-LDFLAGS", f"-Wl,-rpath,{lib_dir} -L{lib_dir} -lcocotbvpi_verilator"]
         if self.args.coverage:
-            build += ["--coverage-line"]
+            # line and branch points, and the cover groups that dv/tb binds under GMB_COVER
+            build += ["--coverage-line", "--coverage-user", define("GMB_COVER", None)]
         # lint has its own target; here warnings must not stop the build
         build += ["-Wno-fatal", "-Wno-lint", "-Wno-style", "-f", str(folder / "files.f"), str(main)]
         build += [f"-G{name}={value}" for name, value in suite.parameters.items()]
+        return build
+
+    def verilator_run(self, suite, model):
         # every variable starts at ones: a derived active-low reset that started at 0 would never
         # fall, and the flops behind it would keep their start values
-        run = [str(objects / "Vtop"), f"+verilator+seed+{self.seed(suite)}", "+verilator+rand+reset+1"]
+        run = [str(model), f"+verilator+seed+{self.seed(suite)}", "+verilator+rand+reset+1"]
         # go on after a failed assertion, as the four-state simulator does, so that later tests run
         run += ["+verilator+error+limit+1000000"] + suite.plusargs
-        return build, run
+        if self.args.coverage:
+            run.append(f"+verilator+coverage+file+{self.suite_dir(suite) / 'coverage.dat'}")
+        return run
+
+    def shared_build(self, suite, env):
+        """Build the suite's model once per configuration: (model path, None) or (None, failure)."""
+        folder = self.build_dir(suite)
+        key = str(folder)
+        with self.build_lock:
+            entry = self.builds.setdefault(key, {"lock": threading.Lock(), "suites": []})
+            entry["suites"].append(suite.name)
+        with entry["lock"]:
+            if "result" not in entry:
+                entry["result"] = self.compile_model(suite, folder, env, entry)
+        return entry["result"]
+
+    def compile_model(self, suite, folder, env, entry):
+        log = folder / "compile.log"
+        try:
+            folder.mkdir(parents=True, exist_ok=True)
+            (folder / "Vtop").unlink(missing_ok=True)
+            (folder / "obj" / "Vtop").unlink(missing_ok=True)
+            (folder / "files.f").write_text("\n".join(self.compile_tokens(suite)) + "\n")
+            (folder / "key.json").write_text(self.build_key(suite) + "\n")
+            command = self.verilator_commands(suite, folder)
+        except (ConfigError, subprocess.CalledProcessError, OSError) as error:
+            return None, f"set-up of the build: {error}"
+        usage = {}
+        begin = time.monotonic()
+        code = run_command(command, folder, env, log, COMPILE_TIMEOUT, usage=usage)
+        entry["wall"] = time.monotonic() - begin
+        entry["cpu"] = usage.get("cpu", 0.0)
+        entry["name"] = folder.name
+        if code is None:
+            return None, f"compile timed out after {COMPILE_TIMEOUT} s, see {rel(log)}"
+        if code != 0:
+            return None, f"compile exit code {code}, see {rel(log)}"
+        return folder / "obj" / "Vtop", None
 
     def run_suite(self, suite):
         folder = self.suite_dir(suite)
@@ -331,29 +406,36 @@ class Runner:
 
         try:
             folder.mkdir(parents=True, exist_ok=True)
-            for stale in ("results.xml", "sim.log", "compile.log", "coverage.dat"):
+            for stale in ("results.xml", "sim.log", "compile.log", "coverage.dat", "obj"):
+                if (folder / stale).is_dir():
+                    shutil.rmtree(folder / stale)
+                    continue
                 (folder / stale).unlink(missing_ok=True)
             (folder / "files.f").write_text("\n".join(self.compile_tokens(suite)) + "\n")
             env = self.environment(suite, results)
-            commands = self.poppy_commands if self.simulator == "poppy" else self.verilator_commands
-            build, run = commands(suite, folder)
+            build = None
+            if self.simulator == "poppy":
+                run = self.poppy_commands(suite, folder)[1]
         except (ConfigError, subprocess.CalledProcessError, OSError) as error:
             return failed(f"set-up: {error}")
 
         begin = built = time.monotonic()
-        if build:
-            code = run_command(build, folder, env, folder / "compile.log", COMPILE_TIMEOUT)
-            if code is None:
-                return failed(f"compile timed out after {COMPILE_TIMEOUT} s")
-            if code != 0:
-                return failed(f"compile exit code {code}, see {rel(folder / 'compile.log')}")
+        if self.simulator == "verilator":
+            model, problem = self.shared_build(suite, env)
+            if problem:
+                return failed(problem)
+            build = self.build_dir(suite).name
+            run = self.verilator_run(suite, model)
             built = time.monotonic()
 
         log = folder / "sim.log"
         # the first simulator error and the test it fell in end the run
         stop = lambda: next(iter(scan_log(log, self.simulator)[0]), None)  # noqa: E731
-        code = run_command(run, folder, env, log, suite.timeout, stop if self.args.fail_fast else None)
-        self.times[suite.name] = (built - begin if build else None, time.monotonic() - built)
+        usage = {}
+        code = run_command(run, folder, env, log, suite.timeout, stop if self.args.fail_fast else None,
+                           usage=usage)
+        self.times[suite.name] = (build, built - begin, time.monotonic() - built)
+        self.run_cpu[suite.name] = (build, time.monotonic() - built, usage.get("cpu", 0.0))
         if code is None:
             return failed(f"timed out after {suite.timeout} s, see {rel(log)}")
         if isinstance(code, tuple):
@@ -388,19 +470,23 @@ class Runner:
         return list(outcomes.values()) + extra
 
     def merge_coverage(self, suites):
+        out = self.build / "coverage"
+        out.mkdir(parents=True, exist_ok=True)
+        for stale in ("coverage.dat", "coverage.info"):
+            (out / stale).unlink(missing_ok=True)
         data = [self.suite_dir(s) / "coverage.dat" for s in suites]
+        missing = [s.name for s in suites if not (self.suite_dir(s) / "coverage.dat").exists()]
         data = [str(path) for path in data if path.exists()]
         if not data:
             return [Outcome("coverage", "(merge)", "fail", "no suite wrote coverage.dat")]
-        out = self.build / "coverage"
-        out.mkdir(parents=True, exist_ok=True)
+        failures = [Outcome("coverage", name, "fail", "no coverage.dat") for name in missing]
         command = ["verilator_coverage", "--write", str(out / "coverage.dat")]
         command += ["--write-info", str(out / "coverage.info"), *data]
         code = run_command(command, REPO, None, out / "merge.log", MODEL_TIMEOUT)
         if code != 0:
             return [Outcome("coverage", "(merge)", "fail", f"exit code {code}, see {rel(out / 'merge.log')}")]
-        print(f"coverage of {len(data)} suites in {rel(out / 'coverage.info')}")
-        return []
+        print(f"coverage of {len(data)} suites in {rel(out / 'coverage.dat')}")
+        return failures
 
     # pytest of the reference model
 
@@ -489,6 +575,41 @@ class Runner:
 
         return sorted(tasks, key=weight, reverse=True)
 
+    def spread_builds(self, tasks):
+        """The first suite of each shared build first, then the second of each, and so on, so that
+        a suite rarely waits for a build that another job has just started."""
+        seen = {}
+
+        def rank(item):
+            kind, what = item
+            if kind != "suite":
+                return 0
+            key = self.build_key(what)
+            seen[key] = seen.get(key, -1) + 1
+            return seen[key]
+
+        ranks = [rank(item) for item in tasks]
+        return [item for _, _, item in sorted(zip(ranks, range(len(tasks)), tasks), key=lambda t: t[:2])]
+
+    def cpu_lines(self):
+        """Build and run times of each shared build and its suites, and the total CPU time."""
+        if not self.builds:
+            return []
+        lines = ["CPU time of each build and its runs (wall s, CPU s):"]
+        total = 0.0
+        for entry in sorted(self.builds.values(), key=lambda e: e.get("name", "")):
+            if "cpu" not in entry:
+                continue
+            total += entry["cpu"]
+            lines.append(f"  {entry['name']}: build {entry['wall']:.0f} s, {entry['cpu']:.0f} s CPU")
+            for name in entry["suites"]:
+                if name in self.run_cpu:
+                    _, wall, cpu = self.run_cpu[name]
+                    total += cpu
+                    lines.append(f"    {name}: run {wall:.0f} s, {cpu:.0f} s CPU")
+        lines.append(f"  total CPU {total:.0f} s")
+        return lines
+
     # all of it
 
     def run(self, suites, with_model, units=()):
@@ -496,10 +617,15 @@ class Runner:
         tasks += [("unit", unit) for unit in units]
         tasks += [("suite", suite) for suite in suites]
         tasks = self.order(tasks)
+        if self.simulator == "verilator":
+            tasks = self.spread_builds(tasks)
         workers = max(1, min(self.jobs, len(tasks)))
         self.threads = max(1, self.jobs // workers)
         self.times = {}
         self.walls = {}
+        self.run_cpu = {}
+        self.builds = {}
+        self.build_lock = threading.Lock()
         started = time.monotonic()
 
         def task(item):
@@ -544,8 +670,11 @@ def report(outcomes, seconds, suite, times):
         return
     head = f"{outcomes[0].group}: {len(outcomes)} results in {seconds:.0f} s"
     if suite is not None and suite.name in times:
-        build, run = times[suite.name]
-        head += f" (build {build:.0f} s, run {run:.0f} s)" if build is not None else f" (run {run:.0f} s)"
+        build, wait, run = times[suite.name]
+        if build is not None:
+            head += f" (model {build} ready after {wait:.0f} s, run {run:.0f} s)"
+        else:
+            head += f" (run {run:.0f} s)"
     if suite is not None and suite.known_issue:
         head += f" (known issue: {suite.known_issue})"
     lines = [head]
@@ -592,6 +721,7 @@ def finish(lines, summary):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--suite", action="append", help="run only this suite (repeatable)")
+    parser.add_argument("--exclude", action="append", default=[], help="leave out this suite (repeatable)")
     parser.add_argument("--testcase", help="run only these tests of the suite, separated by commas")
     parser.add_argument("--fail-fast", action="store_true",
                         help="end a suite at its first failed test or simulator error")
@@ -618,11 +748,12 @@ def main():
         return 1
     try:
         suites = load_suites()
-        unknown = sorted(set(args.suite or []) - {s.name for s in suites})
+        unknown = sorted((set(args.suite or []) | set(args.exclude)) - {s.name for s in suites})
         if unknown:
             raise ConfigError(f"no suite named {', '.join(unknown)} in {rel(SUITE_LIST)}")
         if args.suite:
             suites = [s for s in suites if s.name in args.suite]
+        suites = [s for s in suites if s.name not in args.exclude]
     except ConfigError as error:
         print(f"run_tests: {error}")
         finish(["known issues: 0 failed", "0 passed, 1 failed"], args.summary)
@@ -634,7 +765,7 @@ def main():
     runner = Runner(args)
     outcomes, seconds = runner.run(suites, args.model, units)
     lines, ran, failed = summarise(outcomes)
-    lines = wall_times(runner.walls) + lines
+    lines = wall_times(runner.walls) + runner.cpu_lines() + lines
     print(f"run time {seconds:.0f} s")
     if ran == 0:
         print("run_tests: no test ran, which fails the run")
