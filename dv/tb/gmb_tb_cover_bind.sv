@@ -6,17 +6,14 @@ bind gmb_mem_wrap gmb_tb_cover_wrap #(
     .clk(clk),
     .lane_run(u_lane.u_issue.u_sequencer.run_q),
     .lane_down(u_lane.u_issue.u_addr_gen.down_q),
+    .elem_pause(u_lane.u_issue.u_sequencer.elem_q.pause),
+    .elem_done(u_lane.u_issue.u_sequencer.elem_done),
+    .elem_end(u_lane.u_issue.u_sequencer.addr_seq_elem_end),
+    .test_mode(u_collar.test_mode_q),
+    .win_stall(u_collar.win_stall_q),
+    .hold(u_collar.wrap_collar_hold),
     .func_ce(func_ce),
     .func_stall(func_stall)
-);
-
-bind gmb_sequencer gmb_tb_cover_seq u_cover_seq (
-    .clk(clk),
-    .rst_n(rst_n),
-    .run_q(run_q),
-    .elem_pause(elem_q.pause),
-    .elem_done(elem_done),
-    .elem_end(addr_seq_elem_end)
 );
 
 bind gmb_scheduler gmb_tb_cover_sched #(
@@ -35,15 +32,9 @@ bind gmb_scheduler gmb_tb_cover_sched #(
     .budget(budget_q)
 );
 
-bind gmb_collar gmb_tb_cover_collar u_cover_collar (
-    .clk(clk),
-    .rst_n(rst_n),
-    .test_mode(test_mode_q),
-    .win_stall(win_stall_q),
-    .hold(wrap_collar_hold)
-);
-
-bind gmb_online gmb_tb_cover_online u_cover_online (
+bind gmb_online gmb_tb_cover_online #(
+    .CTRL_INDEX(CTRL_INDEX)
+) u_cover_online (
     .clk(clk),
     .rst_n(rst_n),
     .func_rst_n(func_rst_n),

@@ -1,9 +1,9 @@
 `ifdef GMB_COVER
 
-bind gmb_tb_safety gmb_tb_cover_fault #(
+bind gmb_tb_safety gmb_tb_cover_top #(
     .NUM_MACROS(NUM_MACROS),
     .MACRO_CFG (MACRO_CFG)
-) u_cover_fault (
+) u_cover_top (
     .clk(clk),
     .tb_fault_we(tb_fault_we),
     .tb_fault_macro(tb_fault_macro),

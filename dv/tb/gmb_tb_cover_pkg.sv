@@ -1,12 +1,6 @@
 package gmb_tb_cover_pkg;
   import gmb_pkg::*;
 
-  // written by the monitors bound into the design, read by the cover groups
-  logic [MACRO_MAX-1:0] lane_run;
-  logic [MACRO_MAX-1:0] lane_down;
-  logic [MACRO_MAX-1:0] func_held;
-  logic log_stop;
-
   typedef enum logic [2:0] {
     COLLAR_FUNC   = 3'd0,
     COLLAR_TEST   = 3'd1,
@@ -37,4 +31,20 @@ package gmb_tb_cover_pkg;
     WINDOW_RESTORE = 4'd7,
     WINDOW_NONE    = 4'd8
   } window_phase_e;
+
+  // Written by the monitors bound into the design, one entry per instance, and sampled by the
+  // cover groups of gmb_tb_cover_top. A cover group instantiated more than once records the
+  // counts of one instance only in Verilator 5.052, so every cover group has a single instance.
+  logic [MACRO_MAX-1:0] lane_run = '0;
+  logic [MACRO_MAX-1:0] lane_down = '0;
+  logic [MACRO_MAX-1:0] lane_boundary = '0;
+  logic [MACRO_MAX-1:0] lane_pause = '0;
+  logic [MACRO_MAX-1:0] lane_last = '0;
+  logic [MACRO_MAX-1:0] func_held = '0;
+  collar_mode_e collar_mode[MACRO_MAX] = '{default: COLLAR_FUNC};
+  logic log_stop = 1'b0;
+  window_phase_e window_phase[CTRL_NUM] = '{default: WINDOW_NONE};
+  logic [CTRL_NUM-1:0] window_rst_n = '1;
+  logic [CTRL_NUM-1:0] window_func_rst_n = '1;
+  logic [CTRL_NUM-1:0][MACRO_IDX_W-1:0] window_macro = '0;
 endpackage

@@ -1,6 +1,7 @@
-module gmb_tb_cover_fault
+module gmb_tb_cover_top
   import gmb_pkg::*;
   import gmb_tb_pkg::*;
+  import gmb_tb_cover_pkg::*;
 #(
     parameter int unsigned NUM_MACROS = 1,
     parameter gmb_macro_cfg_t [NUM_MACROS-1:0] MACRO_CFG = '0
@@ -68,16 +69,126 @@ module gmb_tb_cover_fault
 
   always @(posedge clk) begin
     for (int unsigned macro = 0; macro < NUM_MACROS; macro++) begin
-      if (mem_ce[macro] && !mem_we[macro] && gmb_tb_cover_pkg::lane_run[macro]) begin
+      if (mem_ce[macro] && !mem_we[macro] && lane_run[macro]) begin
         for (int unsigned slot = 0; slot < SLOTS; slot++) begin
           if (slots[macro][slot].kind != FAULT_NONE &&
               (slots[macro][slot].addr_a == mem_addr[macro] ||
                slots[macro][slot].addr_v == mem_addr[macro])) begin
             kind = slots[macro][slot].kind;
             latency = 2'(MACRO_CFG[macro].read_latency);
-            down = gmb_tb_cover_pkg::lane_down[macro];
+            down = lane_down[macro];
             fault_read.sample();
           end
+        end
+      end
+    end
+  end
+
+  // where the lanes stand when a full log or fail FIFO stops the run clock
+  logic log_stop_q = 1'b0;
+  logic boundary;
+  logic pause;
+  logic last_address;
+
+  covergroup log_stop_cg;
+    cp_boundary: coverpoint boundary {bins hit = {1};}
+    cp_pause: coverpoint pause {bins hit = {1};}
+    cp_last_address: coverpoint last_address {bins hit = {1};}
+  endgroup
+
+  log_stop_cg log_stop_position = new();
+
+  always @(posedge clk) begin
+    log_stop_q <= log_stop;
+    if (log_stop && !log_stop_q) begin
+      for (int unsigned macro = 0; macro < NUM_MACROS; macro++) begin
+        if (lane_run[macro]) begin
+          boundary = lane_boundary[macro];
+          pause = lane_pause[macro];
+          last_address = lane_last[macro];
+          log_stop_position.sample();
+        end
+      end
+    end
+  end
+
+  // collar mode changes, test mode over window over hold over functional
+  collar_mode_e mode_q[NUM_MACROS] = '{default: COLLAR_FUNC};
+  logic [5:0] change;
+
+  covergroup mode_change_cg;
+    cp_change: coverpoint change {
+      bins func_to_test = {{COLLAR_FUNC, COLLAR_TEST}};
+      bins test_to_func = {{COLLAR_TEST, COLLAR_FUNC}};
+      bins func_to_window = {{COLLAR_FUNC, COLLAR_WINDOW}};
+      bins window_to_func = {{COLLAR_WINDOW, COLLAR_FUNC}};
+      bins func_to_hold = {{COLLAR_FUNC, COLLAR_HOLD}};
+      bins hold_to_func = {{COLLAR_HOLD, COLLAR_FUNC}};
+      bins hold_to_test = {{COLLAR_HOLD, COLLAR_TEST}};
+      bins test_to_hold = {{COLLAR_TEST, COLLAR_HOLD}};
+      bins window_to_hold = {{COLLAR_WINDOW, COLLAR_HOLD}};
+      bins hold_to_window = {{COLLAR_HOLD, COLLAR_WINDOW}};
+    }
+  endgroup
+
+  mode_change_cg mode_change = new();
+
+  always @(posedge clk) begin
+    for (int unsigned macro = 0; macro < NUM_MACROS; macro++) begin
+      mode_q[macro] <= collar_mode[macro];
+      if (collar_mode[macro] != mode_q[macro]) begin
+        change = {mode_q[macro], collar_mode[macro]};
+        mode_change.sample();
+      end
+    end
+  end
+
+  // online window phase against the resets and a functional burst of the window's owner
+  logic [CTRL_NUM-1:0] rst_q = '1;
+  logic [CTRL_NUM-1:0] func_rst_q = '1;
+  logic [CTRL_NUM-1:0] held_q = '0;
+  logic held;
+  window_phase_e phase;
+  window_event_e window_event;
+
+  covergroup window_cg;
+    cp_phase: coverpoint phase {
+      bins req = {WINDOW_REQ};
+      bins predict = {WINDOW_PREDICT};
+      bins elem0 = {WINDOW_ELEM0};
+      bins elem1 = {WINDOW_ELEM1};
+      bins elem2 = {WINDOW_ELEM2};
+      bins elem3 = {WINDOW_ELEM3};
+      bins elem4 = {WINDOW_ELEM4};
+      bins restore = {WINDOW_RESTORE};
+    }
+    cp_event: coverpoint window_event {
+      bins rst = {WINDOW_RST}; bins func_rst = {WINDOW_FUNC_RST}; bins burst = {WINDOW_BURST};
+    }
+    x_phase_event: cross cp_phase, cp_event;
+  endgroup
+
+  window_cg window = new();
+
+  always @(posedge clk) begin
+    for (int unsigned ctrl = 0; ctrl < CTRL_NUM; ctrl++) begin
+      phase = window_phase[ctrl];
+      held  = func_held[window_macro[ctrl]];
+      rst_q[ctrl] <= window_rst_n[ctrl];
+      func_rst_q[ctrl] <= window_func_rst_n[ctrl];
+      held_q[ctrl] <= held;
+      if (phase != WINDOW_NONE) begin
+        if (rst_q[ctrl] && !window_rst_n[ctrl]) begin
+          window_event = WINDOW_RST;
+          window.sample();
+        end
+        if (func_rst_q[ctrl] && !window_func_rst_n[ctrl]) begin
+          window_event = WINDOW_FUNC_RST;
+          window.sample();
+        end
+        if (!held_q[ctrl] && held) begin
+          window_event = WINDOW_BURST;
+          window.sample();
         end
       end
     end

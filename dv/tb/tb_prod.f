@@ -6,10 +6,8 @@ dv/tb/gmb_tb_clock.sv
 dv/tb/gmb_sram_harness.sv
 dv/tb/gmb_tb_prod.sv
 dv/tb/gmb_tb_cover_wrap.sv
-dv/tb/gmb_tb_cover_fault.sv
-dv/tb/gmb_tb_cover_seq.sv
+dv/tb/gmb_tb_cover_top.sv
 dv/tb/gmb_tb_cover_sched.sv
-dv/tb/gmb_tb_cover_collar.sv
 dv/tb/gmb_tb_cover_online.sv
 dv/tb/gmb_tb_cover_bind.sv
 dv/tb/gmb_tb_cover_bind_prod.sv

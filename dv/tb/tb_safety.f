@@ -5,10 +5,8 @@ dv/tb/gmb_efuse_model.sv
 dv/tb/gmb_tb_clock.sv
 dv/tb/gmb_tb_safety.sv
 dv/tb/gmb_tb_cover_wrap.sv
-dv/tb/gmb_tb_cover_fault.sv
-dv/tb/gmb_tb_cover_seq.sv
+dv/tb/gmb_tb_cover_top.sv
 dv/tb/gmb_tb_cover_sched.sv
-dv/tb/gmb_tb_cover_collar.sv
 dv/tb/gmb_tb_cover_online.sv
 dv/tb/gmb_tb_cover_bind.sv
 dv/tb/gmb_tb_cover_bind_safety.sv
