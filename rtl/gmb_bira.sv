@@ -59,6 +59,8 @@ module gmb_bira
   logic [WIDTH-1:0] used_col_mask_q;
   logic [SPARE_MAX-1:0] row_free;
   logic [SPARE_MAX-1:0] col_free;
+  logic [SPARE_MAX-1:0] start_row_free;
+  logic [SPARE_MAX-1:0] start_col_free;
   logic [SPARE_MAX-1:0] start_row_en;
   logic [SPARE_MAX-1:0] start_col_en;
   logic [WIDTH-1:0] start_col_mask;
@@ -66,6 +68,7 @@ module gmb_bira
 
   fail_t push_fail;
   fail_t head;
+  fail_t head_next;
   logic head_valid;
   logic [QUEUE_COUNT_W-1:0] queue_count;
 
@@ -132,6 +135,10 @@ module gmb_bira
   assign row_free = ROW_SLOTS & ~used_row_en_q;
   assign col_free = COL_SLOTS & ~used_col_en_q;
 
+  // the free spares from the cycle after a clear on, which the loop loads at the clear
+  assign start_row_free = wrap_bira_run_clear ? (ROW_SLOTS & ~start_row_en) : row_free;
+  assign start_col_free = wrap_bira_run_clear ? (COL_SLOTS & ~start_col_en) : col_free;
+
   always_comb begin
     used = '0;
     used.row_en = used_row_en_q;
@@ -178,6 +185,7 @@ module gmb_bira
       .queue_pop(loop_pop),
       .queue_head_valid(head_valid),
       .queue_head(head),
+      .queue_head_next(head_next),
       .queue_count(queue_count)
   );
 
@@ -193,8 +201,8 @@ module gmb_bira
       .rst_n(rst_n),
       .bira_loop_clear(clear),
       .bira_loop_idle_en(!finish_any),
-      .bira_loop_row_free(row_free),
-      .bira_loop_col_free(col_free),
+      .bira_loop_start_row_free(start_row_free),
+      .bira_loop_start_col_free(start_col_free),
       .queue_loop_valid(head_valid),
       .queue_loop_row(head.row),
       .queue_loop_row_used(head.row_used),
@@ -202,6 +210,8 @@ module gmb_bira
       .queue_loop_more(head.more),
       .queue_loop_bit_valid(head.bit_valid),
       .queue_loop_bit_idx(head.bit_idx),
+      .queue_loop_next_row(head_next.row),
+      .queue_loop_next_bit_idx(head_next.bit_idx),
       .loop_queue_pop(loop_pop),
       .loop_bira_alloc(loop_alloc),
       .loop_bira_unrep(loop_unrep),
@@ -311,7 +321,8 @@ module gmb_bira
       lane_bira_fail.walk,
       lane_bira_fail.fail_bits,
       queue_count,
-      loop_alloc
+      loop_alloc,
+      head_next
   };
 
 endmodule

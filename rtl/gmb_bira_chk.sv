@@ -27,8 +27,20 @@ module gmb_bira_chk
 );
 
   gmb_bira_t result;
+  logic [7:0] held_q;
 
   assign result = bira_wrap_result;
+
+  // cycles of the run so far in which the loop kept its head
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q <= '0;
+    end else if (clear) begin
+      held_q <= '0;
+    end else if (head_valid && !pop && !unrep && (held_q != '1)) begin
+      held_q <= held_q + 1'b1;
+    end
+  end
 
   // the queue takes every fail the lane pushes
   assert property (@(posedge clk) disable iff (!rst_n) queue_count <= 8'(QUEUE_DEPTH))
@@ -42,6 +54,13 @@ module gmb_bira_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       head_valid && !pop && !unrep && !clear |-> alloc)
   else $error("analyzer keeps a fail without an allocation");
+
+  // the bound: one fail beyond the held cycles, and no more held cycles than spares
+  assert property (@(posedge clk) disable iff (!rst_n) queue_count <= held_q + 8'd1)
+  else $error("analyzer queue holds more than one fail beyond the held cycles");
+
+  assert property (@(posedge clk) disable iff (!rst_n) held_q <= 8'(QUEUE_DEPTH - 1))
+  else $error("analyzer keeps its head in more cycles than it has spares");
 
   assert property (@(posedge clk) disable iff (!rst_n) push |-> wrap_bira_run_en)
   else $error("analyzer takes a fail outside a run cycle");

@@ -12,8 +12,8 @@ module gmb_bira_loop
 
     input logic bira_loop_clear,
     input logic bira_loop_idle_en,
-    input logic [SPARE_MAX-1:0] bira_loop_row_free,
-    input logic [SPARE_MAX-1:0] bira_loop_col_free,
+    input logic [SPARE_MAX-1:0] bira_loop_start_row_free,
+    input logic [SPARE_MAX-1:0] bira_loop_start_col_free,
 
     input logic queue_loop_valid,
     input logic [ROW_BITS-1:0] queue_loop_row,
@@ -22,6 +22,8 @@ module gmb_bira_loop
     input logic queue_loop_more,
     input logic [1:0] queue_loop_bit_valid,
     input logic [1:0][BIT_IDX_W-1:0] queue_loop_bit_idx,
+    input logic [ROW_BITS-1:0] queue_loop_next_row,
+    input logic [1:0][BIT_IDX_W-1:0] queue_loop_next_bit_idx,
 
     output logic loop_queue_pop,
     output logic loop_bira_alloc,
@@ -38,6 +40,9 @@ module gmb_bira_loop
     output logic [ENTRY_N-1:0][COLUMN_N-1:0] loop_search_entry_cols,
     output logic [COLUMN_N-1:0][BIT_IDX_W-1:0] loop_search_column
 );
+
+  // column_fill_q[c][k] is set while more than k entries hold list position c
+  localparam int unsigned FILL_N = (ENTRY_N < 3) ? 3 : ENTRY_N;
 
   typedef logic [ENTRY_N-1:0] entry_vec_t;
   typedef logic [COLUMN_N-1:0] column_vec_t;
@@ -69,21 +74,19 @@ module gmb_bira_loop
   logic [SPARE_MAX-1:0][BIT_IDX_W-1:0] new_col_addr_q;
   logic unrep_q;
 
-  entry_vec_t entry_live;
-  entry_vec_t entry_two;
-  logic [COLUMN_N-1:0][1:0] column_count;
-  logic [3:0] live_count;
-  entry_vec_t entry_over_cols;
+  // summaries of the table and the spares, kept up to date with each write
+  entry_vec_t entry_live_q;
+  entry_vec_t entry_two_q;
+  logic [COLUMN_N-1:0][FILL_N-1:0] column_fill_q;
+  column_vec_t column_no_row_q;
+  slot_vec_t row_open_q;
+  slot_vec_t col_open_q;
+  entry_vec_t entry_over_cols_q;
+  column_vec_t column_over_rows_q;
+  column_vec_t column_at_rows_q;
+
   column_vec_t column_live;
-  column_vec_t column_two;
-  column_vec_t column_three;
-  column_vec_t column_no_row;
-  column_vec_t column_over_rows;
-  column_vec_t column_at_rows;
-  slot_vec_t row_open;
-  slot_vec_t col_open;
   logic rows_one;
-  logic rows_two;
   logic cols_one;
   logic cols_two;
   logic room;
@@ -92,6 +95,26 @@ module gmb_bira_loop
   column_vec_t column_pick_b;
   slot_vec_t row_slot_pick;
   slot_vec_t col_slot_pick;
+
+  // the head's addresses against the table and the new spares, whether live or not
+  entry_vec_t head_row_match_q;
+  logic [1:0][COLUMN_N-1:0] head_col_match_q;
+  slot_vec_t head_row_spare_q;
+  logic [1:0][SPARE_MAX-1:0] head_col_spare_q;
+  logic head_bits_same;
+  entry_vec_t next_row_match;
+  logic [1:0][COLUMN_N-1:0] next_col_match;
+  slot_vec_t next_row_spare;
+  logic [1:0][SPARE_MAX-1:0] next_col_spare;
+  logic next_row_same;
+  logic [1:0][1:0] next_bit_same;
+  logic head_load;
+  entry_vec_t entry_insert;
+  logic [1:0][COLUMN_N-1:0] column_insert;
+  entry_vec_t row_match_next;
+  logic [1:0][COLUMN_N-1:0] col_match_next;
+  slot_vec_t row_spare_next;
+  logic [1:0][SPARE_MAX-1:0] col_spare_next;
 
   logic row_covered;
   logic [1:0] bit_covered;
@@ -126,11 +149,40 @@ module gmb_bira_loop
   column_vec_t scan_col_pick;
 
   action_e action;
+  logic head_take;
+  logic head_hold;
+  logic insert_any;
+  logic insert_cols;
+  logic insert_clear;
+  logic merged_two;
+  column_vec_t hit_cols;
+  column_vec_t scan_row_cols;
+  column_vec_t column_up;
+  column_vec_t column_down;
+  entry_vec_t [1:0] entry_has_bit;
+  entry_vec_t entry_has_scan;
+  entry_vec_t entry_has_clear;
   column_vec_t clear_cols;
   logic row_write;
   logic [ROW_BITS-1:0] row_write_addr;
   logic col_write;
   logic [BIT_IDX_W-1:0] col_write_addr;
+
+  entry_vec_t entry_must_next;
+  logic [ENTRY_N-1:0][COLUMN_N-1:0] entry_cols_next;
+  entry_vec_t entry_live_next;
+  entry_vec_t entry_two_next;
+  logic [COLUMN_N-1:0][FILL_N-1:0] column_fill_next;
+  column_vec_t column_no_row_next;
+  slot_vec_t row_open_next;
+  slot_vec_t col_open_next;
+  logic rows_one_next;
+  logic rows_two_next;
+  logic cols_one_next;
+  logic cols_two_next;
+  entry_vec_t entry_over_cols_next;
+  column_vec_t column_over_rows_next;
+  column_vec_t column_at_rows_next;
 
   function automatic entry_vec_t entry_first(entry_vec_t request);
     logic [ENTRY_N:0] below = {request, 1'b0};
@@ -148,129 +200,63 @@ module gmb_bira_loop
     return request & ~below[COLUMN_N-1:0];
   endfunction
 
-  function automatic logic column_two_set(column_vec_t request);
-    logic [COLUMN_N:0] below = {request, 1'b0};
-    for (int unsigned shift = 1; shift < COLUMN_N; shift = shift * 2) begin
-      below = below | (below << shift);
-    end
-    return |(request & below[COLUMN_N-1:0]);
-  endfunction
-
   function automatic slot_vec_t slot_first(slot_vec_t request);
     return request & ~(request << 1);
   endfunction
 
   // state summaries
   always_comb begin
-    for (int unsigned entry = 0; entry < ENTRY_N; entry++) begin
-      entry_live[entry] = entry_must_q[entry] || (entry_cols_q[entry] != '0);
-      entry_two[entry]  = column_two_set(entry_cols_q[entry]);
-    end
     for (int unsigned column = 0; column < COLUMN_N; column++) begin
-      column_count[column]  = '0;
-      column_three[column]  = 1'b0;
-      column_no_row[column] = 1'b0;
-      for (int unsigned entry = 0; entry < ENTRY_N; entry++) begin
-        if (entry_cols_q[entry][column]) begin
-          column_three[column] = column_three[column] || (column_count[column] == 2'd2);
-          column_count[column] = (column_count[column] == 2'd2) ? 2'd2 : column_count[column] + 1'b1;
-          column_no_row[column] = column_no_row[column] || entry_no_row_q[entry];
-        end
-      end
-      column_live[column] = column_count[column] != '0;
-      column_two[column]  = column_count[column] == 2'd2;
+      column_live[column] = column_fill_q[column][0];
     end
   end
 
-  assign row_open = bira_loop_row_free & ~new_row_en_q;
-  assign col_open = bira_loop_col_free & ~new_col_en_q;
-  assign rows_one = |row_open;
-  assign rows_two = &row_open;
-  assign cols_one = |col_open;
-  assign cols_two = &col_open;
+  assign rows_one = |row_open_q;
+  assign cols_one = |col_open_q;
+  assign cols_two = &col_open_q;
 
-  // more failing bits than free columns, and more failing rows than free rows
-  always_comb begin
-    for (int unsigned entry = 0; entry < ENTRY_N; entry++) begin
-      entry_over_cols[entry] = cols_two ? 1'b0 :
-          cols_one ? entry_two[entry] : (entry_cols_q[entry] != '0);
-    end
-    for (int unsigned column = 0; column < COLUMN_N; column++) begin
-      column_over_rows[column] = rows_two ? column_three[column] :
-          rows_one ? column_two[column] : column_live[column];
-      column_at_rows[column] = rows_two ? column_two[column] :
-          rows_one ? column_live[column] : 1'b1;
-    end
-  end
+  assign room = (ENTRIES != 0) && !(&entry_live_q);
 
-  always_comb begin
-    live_count = '0;
-    for (int unsigned entry = 0; entry < ENTRY_N; entry++) begin
-      live_count = live_count + 4'(entry_live[entry]);
-    end
-    room = live_count < 4'(ENTRIES);
-  end
-
-  assign entry_pick = entry_first(~entry_live);
+  assign entry_pick = entry_first(~entry_live_q);
   assign column_pick_a = column_first(~column_live);
   assign column_pick_b = column_first(~column_live & ~column_pick_a);
-  assign row_slot_pick = slot_first(row_open);
-  assign col_slot_pick = slot_first(col_open);
+  assign row_slot_pick = slot_first(row_open_q);
+  assign col_slot_pick = slot_first(col_open_q);
 
   // head against the state
   always_comb begin
-    row_covered = 1'b0;
-    for (int unsigned slot = 0; slot < SPARE_MAX; slot++) begin
-      if (new_row_en_q[slot] && (new_row_addr_q[slot] == queue_loop_row)) begin
-        row_covered = 1'b1;
-      end
-    end
+    row_covered = |(new_row_en_q & head_row_spare_q);
     for (int unsigned index = 0; index < 2; index++) begin
-      bit_covered[index] = 1'b0;
-      for (int unsigned slot = 0; slot < SPARE_MAX; slot++) begin
-        if (new_col_en_q[slot] && (new_col_addr_q[slot] == queue_loop_bit_idx[index])) begin
-          bit_covered[index] = 1'b1;
-        end
-      end
+      bit_covered[index] = |(new_col_en_q & head_col_spare_q[index]);
     end
     bit_new = queue_loop_bit_valid & ~bit_covered;
   end
 
   always_comb begin
-    for (int unsigned entry = 0; entry < ENTRY_N; entry++) begin
-      hit[entry] = entry_live[entry] && (entry_row_q[entry] == queue_loop_row);
-    end
+    hit = entry_live_q & head_row_match_q;
     for (int unsigned index = 0; index < 2; index++) begin
-      for (int unsigned column = 0; column < COLUMN_N; column++) begin
-        column_hit[index][column] = column_live[column] &&
-            (column_q[column] == queue_loop_bit_idx[index]);
-      end
+      column_hit[index] = column_live & head_col_match_q[index];
       column_hit_any[index] = |column_hit[index];
-    end
-    hit_any  = |hit;
-    hit_must = |(hit & entry_must_q);
-    hit_bits = '0;
-    for (int unsigned index = 0; index < 2; index++) begin
-      bit_in_hit[index] = 1'b0;
-    end
-    for (int unsigned entry = 0; entry < ENTRY_N; entry++) begin
-      if (hit[entry]) begin
-        hit_bits = entry_two[entry] ? 2'd2 : 2'((entry_cols_q[entry] != '0));
-        for (int unsigned index = 0; index < 2; index++) begin
-          bit_in_hit[index] = |(column_hit[index] & entry_cols_q[entry]);
-        end
+      // a list position that an entry holds is live
+      for (int unsigned entry = 0; entry < ENTRY_N; entry++) begin
+        entry_has_bit[index][entry] = |(entry_cols_q[entry] & head_col_match_q[index]);
       end
+      bit_in_hit[index] = |(hit & entry_has_bit[index]);
     end
+    hit_any = |hit;
+    hit_must = |(hit & entry_must_q);
+    hit_bits = (|(hit & entry_two_q)) ? 2'd2 : 2'(|(hit & ~entry_must_q));
     bit_add = bit_new & ~bit_in_hit;
     new_bits = 2'(bit_new[0]) + 2'(bit_new[1]);
     merged_bits = hit_any ? 3'(hit_bits) + 3'(bit_add[0]) + 3'(bit_add[1]) : 3'(new_bits);
     overflow = merged_bits > 3'(SPARE_COLS);
   end
 
-  // columns a new bit takes: its list position, or a free one
+  // columns a new bit takes: its list position, or a free one; a bit without a list position
+  // is in no entry
   always_comb begin
-    column_write[0] = bit_add[0] && !column_hit_any[0];
-    column_write[1] = bit_add[1] && !column_hit_any[1];
+    column_write[0] = bit_new[0] && !column_hit_any[0];
+    column_write[1] = bit_new[1] && !column_hit_any[1];
     column_write_pick[0] = column_pick_a;
     column_write_pick[1] = column_write[0] ? column_pick_b : column_pick_a;
     add_cols = '0;
@@ -294,15 +280,15 @@ module gmb_bira_loop
   always_comb begin
     for (int unsigned index = 0; index < 2; index++) begin
       head_must_col[index] = bit_new[index] && (queue_loop_row_used || !rows_one ||
-          ((column_hit[index] & column_at_rows) != '0));
+          ((column_hit[index] & column_at_rows_q) != '0));
     end
   end
 
   // must-repair found in the state
   always_comb begin
-    scan_fatal = |(entry_live & entry_no_row_q & entry_over_cols);
-    scan_row   = entry_live & ~entry_no_row_q & (entry_must_q | entry_over_cols);
-    scan_col   = column_live & (column_over_rows | column_no_row);
+    scan_fatal = |(entry_live_q & entry_no_row_q & entry_over_cols_q);
+    scan_row   = entry_live_q & ~entry_no_row_q & (entry_must_q | entry_over_cols_q);
+    scan_col   = column_live & (column_over_rows_q | column_no_row_q);
   end
 
   assign scan_row_pick = entry_first(scan_row);
@@ -347,9 +333,12 @@ module gmb_bira_loop
     end
   end
 
-  assign loop_queue_pop = (action == ACT_DROP) || (action == ACT_INSERT) ||
-      (action == ACT_HEAD_ROW) || (action == ACT_UNREPAIRABLE) ||
-      ((action == ACT_HEAD_COL0) && !bit_new[1]) || ((action == ACT_HEAD_COL1) && !bit_new[0]);
+  // The head stays only for an allocation that leaves it a fail to place. This is the
+  // action chain above reduced to its hold cases, so that the pop needs no overflow count.
+  assign head_hold = !head_drop && !head_fatal && !head_fit && !head_must_row &&
+      (head_must_col[0] ? (cols_one && bit_new[1]) : head_must_col[1] ? (cols_one && bit_new[0]) :
+      (!scan_fatal && ((scan_row != '0) ? rows_one : ((scan_col != '0) && cols_one))));
+  assign loop_queue_pop = queue_loop_valid && !unrep_q && !head_hold;
 
   // allocation
   always_comb begin
@@ -430,47 +419,265 @@ module gmb_bira_loop
     end
   end
 
-  // entries
+  // table and summary updates, selected by the action from terms formed beside the decision
+  assign insert_any = (action == ACT_INSERT) && !hit_must;
+
+  // The head's row and new list positions are written whenever the head reaches the
+  // insert, even when it turns out unrepairable or must-repair, so that these writes do
+  // not wait for the overflow count. A row or position that no entry holds is never read.
+  assign head_take = queue_loop_valid && !unrep_q && !head_drop && !head_fatal && head_fit;
+  assign insert_cols = insert_any && !insert_must;
+  assign insert_clear = insert_any && insert_must && hit_any;
+  assign merged_two = merged_bits >= 3'd2;
+
+  always_comb begin
+    hit_cols = '0;
+    scan_row_cols = '0;
+    for (int unsigned entry = 0; entry < ENTRY_N; entry++) begin
+      if (hit[entry]) begin
+        hit_cols = hit_cols | entry_cols_q[entry];
+      end
+      if (scan_row_pick[entry]) begin
+        scan_row_cols = scan_row_cols | entry_cols_q[entry];
+      end
+      entry_has_scan[entry] = |(entry_cols_q[entry] & scan_col_pick);
+    end
+  end
+
+  always_comb begin
+    column_up = insert_cols ? add_cols : '0;
+    column_down = '0;
+    entry_has_clear = '0;
+    case (action)
+      ACT_INSERT: begin
+        column_down = insert_clear ? hit_cols : '0;
+      end
+      ACT_SCAN_ROW: begin
+        column_down = scan_row_cols;
+      end
+      ACT_HEAD_COL0: begin
+        entry_has_clear = entry_has_bit[0];
+      end
+      ACT_HEAD_COL1: begin
+        entry_has_clear = entry_has_bit[1];
+      end
+      ACT_SCAN_COL: begin
+        entry_has_clear = entry_has_scan;
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  // An entry holds at most two list positions and a cleared position is one-hot, so an
+  // entry that held it keeps a position exactly when it held two.
+  always_comb begin
+    for (int unsigned entry = 0; entry < ENTRY_N; entry++) begin
+      entry_must_next[entry] = entry_must_q[entry];
+      entry_cols_next[entry] = entry_cols_q[entry] & ~clear_cols;
+      entry_live_next[entry] = entry_has_clear[entry] ? entry_two_q[entry] : entry_live_q[entry];
+      entry_two_next[entry]  = entry_two_q[entry] && !entry_has_clear[entry];
+      if (insert_any && hit[entry]) begin
+        entry_must_next[entry] = insert_must;
+        entry_cols_next[entry] = insert_must ? '0 : (entry_cols_q[entry] | add_cols);
+        entry_two_next[entry]  = !insert_must && merged_two;
+      end else if (insert_any && !hit_any && entry_pick[entry]) begin
+        entry_must_next[entry] = insert_must;
+        entry_cols_next[entry] = insert_must ? '0 : add_cols;
+        entry_live_next[entry] = 1'b1;
+        entry_two_next[entry]  = !insert_must && merged_two;
+      end else if ((action == ACT_SCAN_ROW) && scan_row_pick[entry]) begin
+        entry_must_next[entry] = 1'b0;
+        entry_cols_next[entry] = '0;
+        entry_live_next[entry] = 1'b0;
+        entry_two_next[entry]  = 1'b0;
+      end
+    end
+    for (int unsigned column = 0; column < COLUMN_N; column++) begin
+      column_fill_next[column]   = column_fill_q[column];
+      column_no_row_next[column] = column_no_row_q[column];
+      if (clear_cols[column]) begin
+        column_fill_next[column]   = '0;
+        column_no_row_next[column] = 1'b0;
+      end else if (column_up[column]) begin
+        column_fill_next[column]   = {column_fill_q[column][FILL_N-2:0], 1'b1};
+        column_no_row_next[column] = column_no_row_q[column] || queue_loop_row_used;
+      end else if (column_down[column]) begin
+        column_fill_next[column] = {1'b0, column_fill_q[column][FILL_N-1:1]};
+      end
+    end
+  end
+
+  // must-repair in the next state: more failing bits than free columns, more failing rows
+  // than free rows, and the list positions that have as many rows as there are free rows
+  assign row_open_next = row_write ? (row_open_q & ~row_slot_pick) : row_open_q;
+  assign col_open_next = col_write ? (col_open_q & ~col_slot_pick) : col_open_q;
+  assign rows_one_next = |row_open_next;
+  assign rows_two_next = &row_open_next;
+  assign cols_one_next = |col_open_next;
+  assign cols_two_next = &col_open_next;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < ENTRY_N; entry++) begin
+      entry_over_cols_next[entry] = cols_two_next ? 1'b0 : cols_one_next ? entry_two_next[entry] :
+          (entry_live_next[entry] && !entry_must_next[entry]);
+    end
+    for (int unsigned column = 0; column < COLUMN_N; column++) begin
+      column_over_rows_next[column] = rows_two_next ? column_fill_next[column][2] :
+          rows_one_next ? column_fill_next[column][1] : column_fill_next[column][0];
+      column_at_rows_next[column] = rows_two_next ? column_fill_next[column][1] :
+          column_fill_next[column][0];
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       entry_must_q <= '0;
       entry_cols_q <= '0;
+      entry_live_q <= '0;
+      entry_two_q <= '0;
+      column_fill_q <= '0;
+      column_no_row_q <= '0;
+      row_open_q <= '0;
+      col_open_q <= '0;
+      entry_over_cols_q <= '0;
+      column_over_rows_q <= '0;
+      column_at_rows_q <= '0;
     end else if (bira_loop_clear) begin
       entry_must_q <= '0;
       entry_cols_q <= '0;
+      entry_live_q <= '0;
+      entry_two_q <= '0;
+      column_fill_q <= '0;
+      column_no_row_q <= '0;
+      row_open_q <= bira_loop_start_row_free;
+      col_open_q <= bira_loop_start_col_free;
+      entry_over_cols_q <= '0;
+      column_over_rows_q <= '0;
+      column_at_rows_q <= '0;
     end else begin
-      for (int unsigned entry = 0; entry < ENTRY_N; entry++) begin
-        if ((action == ACT_INSERT) && hit[entry] && !entry_must_q[entry]) begin
-          entry_must_q[entry] <= insert_must;
-          entry_cols_q[entry] <= insert_must ? '0 : (entry_cols_q[entry] | add_cols);
-        end else if ((action == ACT_INSERT) && !hit_any && entry_pick[entry]) begin
-          entry_must_q[entry] <= insert_must;
-          entry_cols_q[entry] <= insert_must ? '0 : add_cols;
-        end else if ((action == ACT_SCAN_ROW) && scan_row_pick[entry]) begin
-          entry_must_q[entry] <= 1'b0;
-          entry_cols_q[entry] <= '0;
-        end else if (clear_cols != '0) begin
-          entry_cols_q[entry] <= entry_cols_q[entry] & ~clear_cols;
-        end
-      end
+      entry_must_q <= entry_must_next;
+      entry_cols_q <= entry_cols_next;
+      entry_live_q <= entry_live_next;
+      entry_two_q <= entry_two_next;
+      column_fill_q <= column_fill_next;
+      column_no_row_q <= column_no_row_next;
+      row_open_q <= row_open_next;
+      col_open_q <= col_open_next;
+      entry_over_cols_q <= entry_over_cols_next;
+      column_over_rows_q <= column_over_rows_next;
+      column_at_rows_q <= column_at_rows_next;
     end
   end
 
   always_ff @(posedge clk) begin
     for (int unsigned entry = 0; entry < ENTRY_N; entry++) begin
-      if ((action == ACT_INSERT) && !hit_any && entry_pick[entry]) begin
+      if (entry_insert[entry]) begin
         entry_row_q[entry] <= queue_loop_row;
         entry_no_row_q[entry] <= queue_loop_row_used;
       end
     end
     for (int unsigned column = 0; column < COLUMN_N; column++) begin
       for (int unsigned index = 0; index < 2; index++) begin
-        if ((action == ACT_INSERT) && !insert_must && !hit_must && column_write[index] &&
-            column_write_pick[index][column]) begin
+        if (column_insert[index][column]) begin
           column_q[column] <= queue_loop_bit_idx[index];
         end
       end
     end
+  end
+
+  // Match vectors of the entry that heads the queue in the next cycle: the head itself, or
+  // the entry behind it after a pop. This cycle's writes of entry rows, list positions and
+  // spare addresses are applied to them, so they equal a compare of the next head with the
+  // next state.
+  assign head_load = loop_queue_pop || !queue_loop_valid;
+  assign head_bits_same = queue_loop_bit_idx[0] == queue_loop_bit_idx[1];
+  assign next_row_same = queue_loop_next_row == queue_loop_row;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < ENTRY_N; entry++) begin
+      next_row_match[entry] = entry_row_q[entry] == queue_loop_next_row;
+      entry_insert[entry]   = head_take && !hit_any && entry_pick[entry];
+    end
+    for (int unsigned slot = 0; slot < SPARE_MAX; slot++) begin
+      next_row_spare[slot] = new_row_addr_q[slot] == queue_loop_next_row;
+    end
+    for (int unsigned index = 0; index < 2; index++) begin
+      for (int unsigned column = 0; column < COLUMN_N; column++) begin
+        next_col_match[index][column] = column_q[column] == queue_loop_next_bit_idx[index];
+        column_insert[index][column] = head_take && !hit_must && column_write[index] &&
+            column_write_pick[index][column];
+      end
+      for (int unsigned slot = 0; slot < SPARE_MAX; slot++) begin
+        next_col_spare[index][slot] = new_col_addr_q[slot] == queue_loop_next_bit_idx[index];
+      end
+      for (int unsigned other = 0; other < 2; other++) begin
+        next_bit_same[index][other] = queue_loop_next_bit_idx[index] == queue_loop_bit_idx[other];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < ENTRY_N; entry++) begin
+      if (head_load) begin
+        row_match_next[entry] = entry_insert[entry] ? next_row_same : next_row_match[entry];
+      end else begin
+        row_match_next[entry] = entry_insert[entry] || head_row_match_q[entry];
+      end
+    end
+    for (int unsigned index = 0; index < 2; index++) begin
+      for (int unsigned column = 0; column < COLUMN_N; column++) begin
+        if (head_load) begin
+          col_match_next[index][column] = column_insert[0][column] ? next_bit_same[index][0] :
+              column_insert[1][column] ? next_bit_same[index][1] : next_col_match[index][column];
+        end else begin
+          col_match_next[index][column] = (column_insert[index][column]) ||
+              (column_insert[1-index][column] && head_bits_same) ||
+              (!(column_insert[0][column] || column_insert[1][column]) &&
+               head_col_match_q[index][column]);
+        end
+      end
+    end
+    for (int unsigned slot = 0; slot < SPARE_MAX; slot++) begin
+      if (head_load) begin
+        row_spare_next[slot] = next_row_spare[slot];
+        if (row_write && row_slot_pick[slot]) begin
+          row_spare_next[slot] = (action == ACT_HEAD_ROW) ? next_row_same :
+              |(scan_row_pick & next_row_match);
+        end
+      end else begin
+        row_spare_next[slot] = head_row_spare_q[slot];
+        if (row_write && row_slot_pick[slot]) begin
+          row_spare_next[slot] = (action == ACT_HEAD_ROW) || |(scan_row_pick & head_row_match_q);
+        end
+      end
+    end
+    for (int unsigned index = 0; index < 2; index++) begin
+      for (int unsigned slot = 0; slot < SPARE_MAX; slot++) begin
+        if (head_load) begin
+          col_spare_next[index][slot] = next_col_spare[index][slot];
+          if (col_write && col_slot_pick[slot]) begin
+            col_spare_next[index][slot] = (action == ACT_HEAD_COL0) ? next_bit_same[index][0] :
+                (action == ACT_HEAD_COL1) ? next_bit_same[index][1] :
+                |(scan_col_pick & next_col_match[index]);
+          end
+        end else begin
+          col_spare_next[index][slot] = head_col_spare_q[index][slot];
+          if (col_write && col_slot_pick[slot]) begin
+            col_spare_next[index][slot] = (action == ACT_HEAD_COL0) ?
+                ((index == 0) || head_bits_same) : (action == ACT_HEAD_COL1) ?
+                ((index == 1) || head_bits_same) : |(scan_col_pick & head_col_match_q[index]);
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    head_row_match_q <= row_match_next;
+    head_col_match_q <= col_match_next;
+    head_row_spare_q <= row_spare_next;
+    head_col_spare_q <= col_spare_next;
   end
 
   assign loop_bira_unrep = unrep_q;
@@ -478,7 +685,7 @@ module gmb_bira_loop
   assign loop_search_row_addr = new_row_addr_q;
   assign loop_search_col_en = new_col_en_q;
   assign loop_search_col_addr = new_col_addr_q;
-  assign loop_search_entry_live = entry_live;
+  assign loop_search_entry_live = entry_live_q;
   assign loop_search_entry_must = entry_must_q;
   assign loop_search_entry_no_row = entry_no_row_q;
   assign loop_search_entry_row = entry_row_q;
