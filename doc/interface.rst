@@ -1132,10 +1132,29 @@ Accepted fails wait in a queue of 1 + ``spare_rows`` + ``spare_cols`` entries. T
 analysis takes one fail from it in every ``clk`` cycle except a cycle in which it
 allocates a must-repair spare and keeps the fail for the next cycle. A run has at most
 ``spare_rows`` + ``spare_cols`` such cycles, and one fail at most arrives per cycle, so
-the queue never holds more than one fail beyond them, even when every read fails. The
-verdict is ready 3 ``clk`` cycles after the lane's finish, plus one cycle for each
-such allocation that still holds fails back at the finish, so 3 + ``spare_rows`` +
-``spare_cols`` cycles at most.
+the queue never holds more than one fail beyond them, even when every read fails.
+
+The queue is a ring of slots written under a write pointer, with its head held in a
+register of its own. A pop moves the read pointer and loads the head register from the
+slot behind the head, so the loop's decision reaches that register and a few pointer and
+count bits, and no slot. A head read through the read pointer was not chosen, because the
+pointer would then drive every bit of the head ahead of the loop's compares, which costs
+more than the head register's one select after the decision. The loop keeps the
+summaries of its table in registers updated with each table write: which entries are
+live, which hold two data bits, how many entries hold each data bit, which rows and data
+bits are over the free spares, and the free spares themselves. It also keeps the head's
+row and data bits matched against the table and the new spares. These matches are
+formed for the next head in the cycle before and corrected for that cycle's writes. The
+decision for a head therefore starts from registers, and the loop still takes one head
+per ``clk`` cycle.
+
+Once the lane has finished, the search starts in the ``clk`` cycle after the queue has
+emptied and takes two cycles. When the last fail of a run leaves the lane's compare in
+``clk`` cycle t, the verdict is ready in cycle t + 4 + Q. Q counts the cycles in which
+the loop keeps its head for an allocation, from the last cycle in which the queue was
+empty before t until it is empty again, so Q is at most ``spare_rows`` + ``spare_cols``.
+The verdict reaches the scheduler over the link, so a ``ctrl_done`` that waits for this
+verdict last rises in cycle t + 5 + Q + L.
 
 The result of a macro is cleared by a START that selects it, by ABORT (for every macro)
 and by ``rst_n``, and stays until then. ``ROW_EN``, ``COL_EN``, ``REPAIR_ROWS`` and
