@@ -99,6 +99,101 @@ module tb_bira
   assign alloc_col_en = result.alloc.col_en;
   assign alloc_col_addr = result.alloc.col_addr;
 
+  // The loop keeps summaries of its table and the head's matches against it in registers.
+  // Each cycle they are compared here with the same values worked out from the table.
+  localparam int unsigned ENTRIES = (SPARE_ROWS == 0) ? SPARE_COLS : SPARE_ROWS * (1 + SPARE_COLS);
+  localparam int unsigned ENTRY_N = (ENTRIES == 0) ? 1 : ENTRIES;
+  localparam int unsigned COLUMN_N = (ENTRIES * SPARE_COLS == 0) ? 1 : ENTRIES * SPARE_COLS;
+  localparam int unsigned FILL_N = (ENTRY_N < 3) ? 3 : ENTRY_N;
+
+  logic cleared;
+
+  // the free spares are known from the first START on
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      cleared <= 1'b0;
+    end else if (cleared) begin
+      check_summaries();
+    end else if (run_clear) begin
+      cleared <= 1'b1;
+    end
+  end
+
+  task automatic check_summaries();
+    int unsigned rows_left;
+    int unsigned cols_left;
+    rows_left = $countones(u_bira.u_loop.row_open_q);
+    cols_left = $countones(u_bira.u_loop.col_open_q);
+    if (u_bira.u_loop.row_open_q != (u_bira.row_free & ~u_bira.u_loop.new_row_en_q)) begin
+      $error("analyzer summary: free rows %b, expected %b", u_bira.u_loop.row_open_q,
+             u_bira.row_free & ~u_bira.u_loop.new_row_en_q);
+    end
+    if (u_bira.u_loop.col_open_q != (u_bira.col_free & ~u_bira.u_loop.new_col_en_q)) begin
+      $error("analyzer summary: free columns %b, expected %b", u_bira.u_loop.col_open_q,
+             u_bira.col_free & ~u_bira.u_loop.new_col_en_q);
+    end
+    for (int unsigned entry = 0; entry < ENTRY_N; entry++) begin
+      logic [COLUMN_N-1:0] cols;
+      logic live;
+      logic two;
+      logic over;
+      cols = u_bira.u_loop.entry_cols_q[entry];
+      live = u_bira.u_loop.entry_must_q[entry] || (cols != '0);
+      two  = $countones(cols) >= 2;
+      over = live && !u_bira.u_loop.entry_must_q[entry] && ($countones(cols) > cols_left);
+      if ({u_bira.u_loop.entry_live_q[entry], u_bira.u_loop.entry_two_q[entry],
+           u_bira.u_loop.entry_over_cols_q[entry]} != {live, two, over}) begin
+        $error("analyzer summary: entry %0d live, two, over %b%b%b, expected %b%b%b", entry,
+               u_bira.u_loop.entry_live_q[entry], u_bira.u_loop.entry_two_q[entry],
+               u_bira.u_loop.entry_over_cols_q[entry], live, two, over);
+      end
+      if (u_bira.u_loop.head_row_match_q[entry] !=
+          (u_bira.u_loop.entry_row_q[entry] == u_bira.head.row)) begin
+        $error("analyzer head match: entry %0d row", entry);
+      end
+    end
+    for (int unsigned column = 0; column < COLUMN_N; column++) begin
+      int unsigned count;
+      logic no_row;
+      logic [FILL_N-1:0] fill;
+      count  = 0;
+      no_row = 1'b0;
+      for (int unsigned entry = 0; entry < ENTRY_N; entry++) begin
+        if (u_bira.u_loop.entry_cols_q[entry][column]) begin
+          count++;
+          no_row = no_row || u_bira.u_loop.entry_no_row_q[entry];
+        end
+      end
+      for (int unsigned index = 0; index < FILL_N; index++) begin
+        fill[index] = count > index;
+      end
+      if (u_bira.u_loop.column_fill_q[column] != fill ||
+          u_bira.u_loop.column_no_row_q[column] != no_row ||
+          u_bira.u_loop.column_over_rows_q[column] != (count > rows_left) ||
+          u_bira.u_loop.column_at_rows_q[column] != ((count != 0) && (count >= rows_left))) begin
+        $error("analyzer summary: list position %0d of %0d entries", column, count);
+      end
+      for (int unsigned index = 0; index < 2; index++) begin
+        if (u_bira.u_loop.head_col_match_q[index][column] !=
+            (u_bira.u_loop.column_q[column] == u_bira.head.bit_idx[index])) begin
+          $error("analyzer head match: bit %0d against list position %0d", index, column);
+        end
+      end
+    end
+    for (int unsigned slot = 0; slot < SPARE_MAX; slot++) begin
+      if (u_bira.u_loop.head_row_spare_q[slot] !=
+          (u_bira.u_loop.new_row_addr_q[slot] == u_bira.head.row)) begin
+        $error("analyzer head match: spare row %0d", slot);
+      end
+      for (int unsigned index = 0; index < 2; index++) begin
+        if (u_bira.u_loop.head_col_spare_q[index][slot] !=
+            (u_bira.u_loop.new_col_addr_q[slot] == u_bira.head.bit_idx[index])) begin
+          $error("analyzer head match: bit %0d against spare column %0d", index, slot);
+        end
+      end
+    end
+  endtask
+
   assign cfg_spare_rows = 2'(SPARE_ROWS);
   assign cfg_spare_cols = 2'(SPARE_COLS);
   assign cfg_width = 8'(WIDTH);

@@ -519,3 +519,94 @@ async def fail_on_last_read(dut):
         bench.check(f"fail on the last read {case}", bench.fails_of(spaced), in_use, result, latency,
                     latency_limit=DONE_LATENCY)
     report(bench, "fail_on_last_read")
+
+
+@cocotb.test()
+async def covered_line_every_cycle(dut):
+    """A stuck bit line that a new spare column already covers fails on every cycle of a
+    row-fast element, and a stuck row that a new spare row covers on every cycle of a
+    column-fast one. Each fail must leave the queue in the cycle after it arrives."""
+    bench = await bring_up(dut)
+    rng = bench.rng
+    kinds = (["column"] if bench.spare_cols else []) + (["row"] if bench.spare_rows else [])
+    for case in range(cases(4)):
+        for kind in kinds:
+            in_use = InUse()
+            reads = min(2048, 4 * bench.rows)
+            if kind == "column":
+                bit = rng.randrange(bench.width)
+                # more failing rows than spare rows makes the bit line a must-repair column
+                first = [Fail(row, 1 << bit) for row in rng.sample(range(bench.rows),
+                                                                   min(bench.rows, bench.spare_rows + 1))]
+                rows = list(range(bench.rows))
+                element = [Fail(rows[index % len(rows)], 1 << bit) for index in range(reads)]
+            else:
+                row = rng.randrange(bench.rows)
+                width = min(bench.width, bench.spare_cols + 1)
+                first = [Fail(row, sum(1 << bit for bit in rng.sample(range(bench.width), width)))]
+                element = [Fail(row, 1 << rng.randrange(bench.width)) for _ in range(reads)]
+            stream = first + [None] * 4 + element
+            result, latency = await bench.run(stream, in_use)
+            bench.check(f"covered {kind} every cycle {case}", bench.fails_of(stream), in_use, result,
+                        latency, latency_limit=DONE_LATENCY)
+    report(bench, "covered_line_every_cycle")
+
+
+def worst_end_burst(bench):
+    """Fails read back to back at the end of a run that make the loop allocate its spares as
+    must-repair, with the allocations that keep their head (a row taken to make room, a head
+    with two new must-repair columns) among the last reads."""
+    rng = bench.rng
+    rows = rng.sample(range(bench.rows), min(bench.rows, 12))
+    bits = rng.sample(range(bench.width), min(bench.width, 5))
+    if bench.spare_rows == 2 and bench.spare_cols == 2 and len(rows) == 12 and len(bits) == 5:
+        wide = (1 << bits[2]) | (1 << bits[3]) | (1 << bits[4])
+        x, y = 1 << bits[0], 1 << bits[1]
+        return [Fail(rows[0], wide), Fail(rows[1], wide), Fail(rows[2], x), Fail(rows[3], x),
+                Fail(rows[4], x), Fail(rows[5], y),
+                # the table is full and the head is no must-repair: a must row is taken first
+                Fail(rows[6], y),
+                # both bits are must-repair columns: one is taken, and the head waits for the other
+                Fail(rows[7], x | y),
+                Fail(rows[8], y), Fail(rows[9], y), Fail(rows[10], y), Fail(rows[11], y)]
+    # the same kinds of fails with the spares at hand
+    burst = []
+    for index in range(bench.spare_rows):
+        width = min(bench.width, bench.spare_cols + 1)
+        burst.append(Fail(rows[index], sum(1 << bit for bit in rng.sample(range(bench.width), width))))
+    for index in range(bench.spare_cols):
+        bit = bits[index % len(bits)]
+        for row in rows[bench.spare_rows:2 * bench.spare_rows + 1]:
+            burst.append(Fail(row, 1 << bit))
+    return burst
+
+
+@cocotb.test()
+async def worst_end_of_run(dut):
+    """The last reads force must-repair allocations of the spares back to back, so that each
+    allocation that keeps its head delays the verdict by a cycle, and random bursts of the
+    same kind. The verdict stays within DONE_LATENCY plus one cycle per spare."""
+    bench = await bring_up(dut)
+    rng = bench.rng
+    limit = DONE_LATENCY + bench.spare_rows + bench.spare_cols
+    worst = 0
+    for case in range(cases(40)):
+        if case == 0:
+            burst = worst_end_burst(bench)
+        else:
+            rows = rng.sample(range(bench.rows), min(bench.rows, rng.randrange(3, 9)))
+            bits = rng.sample(range(bench.width), min(bench.width, rng.randrange(2, 6)))
+            burst = []
+            for _ in range(rng.randrange(6, 16)):
+                word = 0
+                for bit in rng.sample(bits, rng.randrange(1, min(len(bits), 3) + 1)):
+                    word |= 1 << bit
+                burst.append(Fail(rng.choice(rows), word))
+        in_use = InUse()
+        stream = [None] * 4 + burst
+        result, latency = await bench.run(stream, in_use)
+        bench.check(f"worst end of run {case}", bench.fails_of(stream), in_use, result, latency,
+                    latency_limit=limit)
+        worst = max(worst, latency)
+    dut._log.info("worst end of run: done %d clk cycles after the finish, limit %d", worst, limit)
+    report(bench, "worst_end_of_run")
