@@ -38,6 +38,7 @@ UNITS = {
     "apb": (("gmb_apb",), "suite:apb"),
     "powerup": (("gmb_powerup", "gmb_fault_report"), "suite:powerup"),
     "core": (("gmb_core",), "suite:repair"),
+    "shell": (("layout/gmb_repair_shell",), "unit:shell"),
 }
 
 
