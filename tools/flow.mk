@@ -72,3 +72,72 @@ $(SYNTH_TOPS:%=synth-%): synth-%: rtl/%.f syn/constraints.sdc syn/groups.tcl too
 	  $(SYNTH_DIR)/$*$(SYNTH_SUFFIX)/files.f syn/constraints.sdc syn/groups.tcl \
 	  $(SYNTH_DIR)/$*$(SYNTH_SUFFIX) 2>&1 | tee $(SYNTH_DIR)/$*$(SYNTH_SUFFIX)/synth.log
 	@cat $(SYNTH_DIR)/$*$(SYNTH_SUFFIX)/area.txt $(SYNTH_DIR)/$*$(SYNTH_SUFFIX)/timing.txt
+
+# layout of the reduced build under the OpenROAD flow scripts, outside CI:
+# make pnr, make equivalence, make gatesim
+
+PNR_TOP ?= gmb_top_layout
+PNR_FILES ?= rtl/layout/gmb_top_layout.f
+PNR_DIR ?= $(abspath $(BUILD_DIR))/pnr
+PNR_CORES ?= 4
+PNR_EFFORT ?= medium
+PNR_SDC ?= syn/constraints.sdc
+PNR_CONFIG ?= syn/layout/config.mk
+PNR_FLOW_HOME ?= /opt/orfs/flow
+PNR_PLATFORM := $(PNR_FLOW_HOME)/platforms/asap7
+
+include syn/layout/macros.mk
+
+# synthesis at the slow corner with the macros' Liberty last, as for make synth
+PNR_LIBS := $(addprefix $(PNR_PLATFORM)/lib/NLDM/, \
+  asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+  asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+  asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+  asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
+  $(LAYOUT_MACROS:%=%.lib))
+PNR_LEFS := $(addprefix $(PNR_PLATFORM)/lef/, \
+  asap7_tech_1x_201209.lef \
+  asap7sc7p5t_28_R_1x_220121a.lef \
+  $(LAYOUT_MACROS:%=%.lef))
+PNR_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+PNR_DEFINES := GMB_RAM_MACROS
+
+PNR_SYNTH_DIR := $(PNR_DIR)/synth
+PNR_NETLIST := $(PNR_SYNTH_DIR)/$(PNR_TOP).v
+PNR_RESULTS := $(PNR_DIR)/results/asap7/$(PNR_TOP)/base
+
+PNR_FLOW := $(MAKE) --no-print-directory -C $(PNR_DIR) -f $(PNR_FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) DESIGN_NAME=$(PNR_TOP) WORK_HOME=$(PNR_DIR) \
+  FLOW_HOME=$(PNR_FLOW_HOME) OPENROAD_EXE=$(shell command -v laypnr) \
+  LAYOUT_NETLIST=$(PNR_NETLIST) NUM_CORES=$(PNR_CORES)
+
+.PHONY: pnr pnr-synth pnr-flow pnr-report
+
+pnr: pnr-synth
+	$(MAKE) --no-print-directory pnr-flow
+	$(MAKE) --no-print-directory pnr-report
+
+# --same-polarity keeps every register as written, and --stages guides the equivalence check
+pnr-synth: $(PNR_FILES) $(PNR_SDC)
+	@mkdir -p $(PNR_SYNTH_DIR)
+	@rm -rf $(PNR_SYNTH_DIR)/stages
+	gatesyn --run-record $(PNR_SYNTH_DIR)/run.json --top $(PNR_TOP) \
+	  $(foreach lib,$(PNR_LIBS),--lib $(lib)) $(foreach lef,$(PNR_LEFS),--lef $(lef)) \
+	  $(foreach cell,$(PNR_DONT_USE),--dont-use '$(cell)') $(foreach define,$(PNR_DEFINES),-D $(define)) \
+	  --sdc $(PNR_SDC) --same-polarity --effort $(PNR_EFFORT) --threads $(PNR_CORES) \
+	  --stages $(PNR_SYNTH_DIR)/stages -o $(PNR_NETLIST) -f $(PNR_FILES) 2>&1 \
+	  | tee $(PNR_SYNTH_DIR)/synth.log
+
+# The netlist stands in for the flow's own synthesis. -o keeps make from rebuilding it.
+pnr-flow:
+	@test -s $(PNR_NETLIST) || { echo "pnr: no netlist $(PNR_NETLIST), run make pnr-synth"; exit 1; }
+	@mkdir -p $(PNR_RESULTS)
+	cp $(PNR_NETLIST) $(PNR_RESULTS)/1_2_yosys.v
+	cp syn/layout/constraints.sdc $(PNR_RESULTS)/1_2_yosys.sdc
+	$(PNR_FLOW) -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc finish 2>&1 \
+	  | tee $(PNR_DIR)/flow.log
+
+pnr-report:
+	$(PYTHON) scripts/layout_report.py $(PNR_DIR)/reports/asap7/$(PNR_TOP)/base \
+	  $(PNR_DIR)/logs/asap7/$(PNR_TOP)/base | tee $(PNR_DIR)/figures.txt
