@@ -141,3 +141,44 @@ pnr-flow:
 pnr-report:
 	$(PYTHON) scripts/layout_report.py $(PNR_DIR)/reports/asap7/$(PNR_TOP)/base \
 	  $(PNR_DIR)/logs/asap7/$(PNR_TOP)/base | tee $(PNR_DIR)/figures.txt
+
+# Equivalence of the routed netlist with the RTL: gatesyn writes the reference and eqcheck
+# proves it, with the macros compared at their pins. eqcheck refuses inputs in its working
+# folder, so they sit in in/ below it.
+
+EQ_DIR ?= $(abspath $(BUILD_DIR))/eq
+EQ_NETLIST ?= $(PNR_RESULTS)/6_final.v
+EQ_BUDGET ?= 3600
+PNR_SPACE := $(subst ,, )
+PNR_COMMA := ,
+
+.PHONY: equivalence
+
+equivalence:
+	@test -s $(EQ_NETLIST) || { echo "equivalence: no netlist $(EQ_NETLIST), run make pnr"; exit 1; }
+	@test -d $(PNR_SYNTH_DIR)/stages || { echo "equivalence: no stages in $(PNR_SYNTH_DIR)"; exit 1; }
+	rm -rf $(EQ_DIR)
+	mkdir -p $(EQ_DIR)/in
+	cp $(EQ_NETLIST) $(EQ_DIR)/in/net.v
+	cp -r $(PNR_SYNTH_DIR)/stages $(EQ_DIR)/in/stages
+	gatesyn --run-record $(EQ_DIR)/ref.run.json ref --top $(PNR_TOP) \
+	  $(foreach lib,$(PNR_LIBS),--lib $(lib)) $(foreach define,$(PNR_DEFINES),-D $(define)) \
+	  --findings $(EQ_DIR)/in/ref.findings -o $(EQ_DIR)/in/ref.v -f $(PNR_FILES) 2>&1 \
+	  | tee $(EQ_DIR)/ref.log
+	@{ echo "input_paths:"; \
+	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+	  echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
+	  echo "verilog_design1_top: '$(PNR_TOP)'"; \
+	  echo "verilog_design2_top: '$(PNR_TOP)'"; \
+	  echo "liberty_files: [$(subst $(PNR_SPACE),$(PNR_COMMA) ,$(PNR_LIBS:%='%'))]"; \
+	  echo "mode: replace"; \
+	  echo "golden_x: free"; \
+	  echo "coarse_cells: true"; \
+	  echo "clock: ['clk', 'tck']"; \
+	  echo "control_rule: off"; \
+	  echo "hints: ['in/stages']"; \
+	  echo "budget_wall_s: $(EQ_BUDGET)"; \
+	  echo "threads: $(PNR_CORES)"; \
+	  echo "report_json: 'report.json'"; \
+	  echo "log_file: 'eq.log'"; } > $(EQ_DIR)/job.yaml
+	cd $(EQ_DIR) && eqcheck --config job.yaml 2>&1 | tee eq.out
