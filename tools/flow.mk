@@ -141,9 +141,11 @@ pnr-synth: $(PNR_FILES) $(PNR_SDC)
 	  --stages $(PNR_SYNTH_DIR)/stages -o $(PNR_NETLIST) -f $(PNR_FILES) 2>&1 \
 	  | tee $(PNR_SYNTH_DIR)/synth.log
 
-# The netlist stands in for the flow's own synthesis. -o keeps make from rebuilding it.
+# The netlist stands in for the flow's own synthesis. -o keeps make from rebuilding it,
+# and also from redoing any later stage, so every run starts from empty folders.
 pnr-flow:
 	@test -s $(PNR_NETLIST) || { echo "pnr: no netlist $(PNR_NETLIST), run make pnr-synth"; exit 1; }
+	rm -rf $(addprefix $(PNR_DIR)/,results logs reports objects)
 	@mkdir -p $(PNR_RESULTS)
 	cp $(PNR_NETLIST) $(PNR_RESULTS)/1_2_yosys.v
 	cp syn/layout/constraints.sdc $(PNR_RESULTS)/1_2_yosys.sdc
