@@ -206,7 +206,9 @@ GATESIM_NETLIST ?= $(PNR_NETLIST)
 GATESIM_CYCLES ?= 5000
 GATESIM_CELLS := $(wildcard $(PNR_PLATFORM)/verilog/stdcell/asap7sc7p5t_*_RVT_*.v) \
   $(PNR_PLATFORM)/verilog/stdcell/empty.v
-GATESIM_MODELS := $(sort $(wildcard dv/tb/fakeram/fakeram7_*.sv)) dv/gate/fakeregfile_64x64.sv
+GATESIM_MODELS := dv/tb/gmb_tb_pkg.sv dv/tb/gmb_sram_model.sv dv/tb/gmb_efuse_model.sv \
+  dv/tb/fakeram/gmb_fakeram.sv $(sort $(wildcard dv/tb/fakeram/fakeram7_*.sv)) \
+  dv/gate/fakeregfile_64x64.sv
 
 .PHONY: gatesim gatesim-reset
 
@@ -214,10 +216,10 @@ gatesim: gatesim-reset
 
 gatesim-reset:
 	@test -s $(GATESIM_NETLIST) || { echo "gatesim: no netlist $(GATESIM_NETLIST), run make pnr-synth"; exit 1; }
-	@test -n "$(filter dv/tb/fakeram/%,$(GATESIM_MODELS))" || { echo "gatesim: no macro models in dv/tb/fakeram"; exit 1; }
+	@test -n "$(filter dv/tb/fakeram/fakeram7_%,$(GATESIM_MODELS))" || { echo "gatesim: no macro models in dv/tb/fakeram"; exit 1; }
 	@mkdir -p $(GATESIM_DIR)/reset
-	poppy sim rtl/gmb_pkg.sv dv/tb/gmb_efuse_model.sv dv/gate/gmb_tb_gate_reset.sv \
-	  $(GATESIM_MODELS) $(GATESIM_NETLIST) $(GATESIM_CELLS) --top gmb_tb_gate_reset \
+	poppy sim rtl/gmb_pkg.sv $(GATESIM_MODELS) dv/gate/gmb_tb_gate_reset.sv \
+	  $(GATESIM_NETLIST) $(GATESIM_CELLS) --top gmb_tb_gate_reset \
 	  -nospecify --timescale 1ns/1ps --seed 1 +cycles=$(GATESIM_CYCLES) 2>&1 \
 	  | tee $(GATESIM_DIR)/reset/sim.log
 	@grep -q '^gate reset: PASS' $(GATESIM_DIR)/reset/sim.log || { echo "gatesim-reset: no pass line"; exit 1; }
