@@ -207,12 +207,15 @@ GATESIM_CYCLES ?= 5000
 GATESIM_CELLS := $(wildcard $(PNR_PLATFORM)/verilog/stdcell/asap7sc7p5t_*_RVT_*.v) \
   $(PNR_PLATFORM)/verilog/stdcell/empty.v
 GATESIM_MODELS := dv/tb/gmb_tb_pkg.sv dv/tb/gmb_sram_model.sv dv/tb/gmb_efuse_model.sv \
-  dv/tb/fakeram/gmb_fakeram.sv $(sort $(wildcard dv/tb/fakeram/fakeram7_*.sv)) \
-  dv/gate/fakeregfile_64x64.sv
+  $(sort $(wildcard dv/tb/fakeram/*.sv))
+GATESIM_SUITE_MODULE ?= test_layout
+GATESIM_TEST ?= march_cm_with_faults
+GATESIM_SEED ?= 26
+GATESIM_TIMEOUT ?= 7200
 
-.PHONY: gatesim gatesim-reset
+.PHONY: gatesim gatesim-reset gatesim-test
 
-gatesim: gatesim-reset
+gatesim: gatesim-reset gatesim-test
 
 gatesim-reset:
 	@test -s $(GATESIM_NETLIST) || { echo "gatesim: no netlist $(GATESIM_NETLIST), run make pnr-synth"; exit 1; }
@@ -223,3 +226,27 @@ gatesim-reset:
 	  -nospecify --timescale 1ns/1ps --seed 1 +cycles=$(GATESIM_CYCLES) 2>&1 \
 	  | tee $(GATESIM_DIR)/reset/sim.log
 	@grep -q '^gate reset: PASS' $(GATESIM_DIR)/reset/sim.log || { echo "gatesim-reset: no pass line"; exit 1; }
+
+# One test of the layout suite on the netlist, with cocotb attached through the icarus VPI
+# library. The simulator exits 0 after a failed test, so the results file decides, and an
+# ERROR or FATAL line of the simulator fails the run too.
+gatesim-test:
+	@test -s $(GATESIM_NETLIST) || { echo "gatesim: no netlist $(GATESIM_NETLIST), run make pnr-synth"; exit 1; }
+	@rm -rf $(GATESIM_DIR)/test
+	@mkdir -p $(GATESIM_DIR)/test
+	COCOTB_TEST_MODULES=$(GATESIM_SUITE_MODULE) COCOTB_TOPLEVEL=gmb_tb_layout \
+	  COCOTB_TEST_FILTER='^$(GATESIM_SUITE_MODULE)\.$(GATESIM_TEST)$$' \
+	  COCOTB_RANDOM_SEED=$(GATESIM_SEED) COCOTB_RESULTS_FILE=$(GATESIM_DIR)/test/results.xml \
+	  COCOTB_ANSI_OUTPUT=0 PYGPI_PYTHON_BIN=$$(cocotb-config --python-bin) \
+	  GPI_USERS="$$(cocotb-config --libpython);$$(cocotb-config --pygpi-entry-point)" \
+	  PYTHONPATH=$(CURDIR):$(CURDIR)/dv/tests PYTHONDONTWRITEBYTECODE=1 GMB_TABLE=layout \
+	  timeout $(GATESIM_TIMEOUT) poppy sim rtl/gmb_pkg.sv rtl/cfg/gmb_table_layout_pkg.sv \
+	  -f dv/tb/tb_layout.f $(GATESIM_NETLIST) $(GATESIM_CELLS) --top gmb_tb_layout \
+	  -nospecify --timescale 1ns/1ps --seed $(GATESIM_SEED) \
+	  -vpi $$(cocotb-config --lib-name-path vpi icarus) 2>&1 | tee $(GATESIM_DIR)/test/sim.log
+	@! grep -E '^(ERROR|FATAL)' $(GATESIM_DIR)/test/sim.log || { echo "gatesim-test: simulator errors"; exit 1; }
+	@$(PYTHON) -c 'import sys, xml.etree.ElementTree as et; \
+	  cases = et.parse(sys.argv[1]).getroot().iter("testcase"); \
+	  results = [(case.get("name"), case.find("failure") is None and case.find("error") is None) for case in cases]; \
+	  [print(("PASS " if ok else "FAIL ") + name) for name, ok in results]; \
+	  sys.exit(0 if results and all(ok for _, ok in results) else 1)' $(GATESIM_DIR)/test/results.xml
