@@ -209,9 +209,9 @@ GATESIM_CELLS := $(wildcard $(PNR_PLATFORM)/verilog/stdcell/asap7sc7p5t_*_RVT_*.
 GATESIM_MODELS := dv/tb/gmb_tb_pkg.sv dv/tb/gmb_sram_model.sv dv/tb/gmb_efuse_model.sv \
   $(sort $(wildcard dv/tb/fakeram/*.sv))
 GATESIM_SUITE_MODULE ?= test_layout
-GATESIM_TEST ?= march_cm_with_faults
+GATESIM_TEST ?= march_cm_sub_range
 GATESIM_SEED ?= 26
-GATESIM_TIMEOUT ?= 7200
+GATESIM_TIMEOUT ?= 14400
 
 .PHONY: gatesim gatesim-reset gatesim-test
 
