@@ -84,3 +84,169 @@ $(SYNTH_TOPS:%=synth-%): synth-%: rtl/%.f syn/constraints.sdc syn/groups.tcl too
 	  $(SYNTH_DIR)/$*$(SYNTH_SUFFIX)/files.f syn/constraints.sdc syn/groups.tcl \
 	  $(SYNTH_DIR)/$*$(SYNTH_SUFFIX) 2>&1 | tee $(SYNTH_DIR)/$*$(SYNTH_SUFFIX)/synth.log
 	@cat $(SYNTH_DIR)/$*$(SYNTH_SUFFIX)/area.txt $(SYNTH_DIR)/$*$(SYNTH_SUFFIX)/timing.txt
+
+# layout of the reduced build under the OpenROAD flow scripts, outside CI:
+# make pnr, make equivalence, make gatesim
+
+PNR_TOP ?= gmb_top_layout
+PNR_FILES ?= rtl/layout/gmb_top_layout.f
+PNR_DIR ?= $(abspath $(BUILD_DIR))/pnr
+PNR_CORES ?= 4
+PNR_EFFORT ?= medium
+PNR_SDC ?= syn/constraints.sdc
+PNR_CONFIG ?= syn/layout/config.mk
+PNR_FLOW_HOME ?= /opt/orfs/flow
+PNR_PLATFORM := $(PNR_FLOW_HOME)/platforms/asap7
+
+include syn/layout/macros.mk
+
+# synthesis at the slow corner with the macros' Liberty last, as for make synth
+PNR_LIBS := $(addprefix $(PNR_PLATFORM)/lib/NLDM/, \
+  asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+  asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+  asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+  asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
+  $(LAYOUT_MACROS:%=%.lib))
+PNR_LEFS := $(addprefix $(PNR_PLATFORM)/lef/, \
+  asap7_tech_1x_201209.lef \
+  asap7sc7p5t_28_R_1x_220121a.lef \
+  $(LAYOUT_MACROS:%=%.lef))
+PNR_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+PNR_DEFINES := GMB_RAM_MACROS
+
+PNR_SYNTH_DIR := $(PNR_DIR)/synth
+PNR_NETLIST := $(PNR_SYNTH_DIR)/$(PNR_TOP).v
+PNR_RESULTS := $(PNR_DIR)/results/asap7/$(PNR_TOP)/base
+
+PNR_FLOW := $(MAKE) --no-print-directory -C $(PNR_DIR) -f $(PNR_FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) DESIGN_NAME=$(PNR_TOP) WORK_HOME=$(PNR_DIR) \
+  FLOW_HOME=$(PNR_FLOW_HOME) OPENROAD_EXE=$(shell command -v laypnr) \
+  LAYOUT_NETLIST=$(PNR_NETLIST) NUM_CORES=$(PNR_CORES)
+
+.PHONY: pnr pnr-synth pnr-flow pnr-report
+
+pnr: pnr-synth
+	$(MAKE) --no-print-directory pnr-flow
+	$(MAKE) --no-print-directory pnr-report
+
+# --same-polarity keeps every register as written, and --stages guides the equivalence check
+pnr-synth: $(PNR_FILES) $(PNR_SDC)
+	@mkdir -p $(PNR_SYNTH_DIR)
+	@rm -rf $(PNR_SYNTH_DIR)/stages
+	gatesyn --run-record $(PNR_SYNTH_DIR)/run.json --top $(PNR_TOP) \
+	  $(foreach lib,$(PNR_LIBS),--lib $(lib)) $(foreach lef,$(PNR_LEFS),--lef $(lef)) \
+	  $(foreach cell,$(PNR_DONT_USE),--dont-use '$(cell)') $(foreach define,$(PNR_DEFINES),-D $(define)) \
+	  --sdc $(PNR_SDC) --same-polarity --effort $(PNR_EFFORT) --threads $(PNR_CORES) \
+	  --stages $(PNR_SYNTH_DIR)/stages -o $(PNR_NETLIST) -f $(PNR_FILES) 2>&1 \
+	  | tee $(PNR_SYNTH_DIR)/synth.log
+
+# The netlist stands in for the flow's own synthesis. -o keeps make from rebuilding it,
+# and also from redoing any later stage, so every run starts from empty folders.
+pnr-flow:
+	@test -s $(PNR_NETLIST) || { echo "pnr: no netlist $(PNR_NETLIST), run make pnr-synth"; exit 1; }
+	rm -rf $(addprefix $(PNR_DIR)/,results logs reports objects)
+	@mkdir -p $(PNR_RESULTS)
+	cp $(PNR_NETLIST) $(PNR_RESULTS)/1_2_yosys.v
+	cp syn/layout/constraints.sdc $(PNR_RESULTS)/1_2_yosys.sdc
+	$(PNR_FLOW) -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc finish 2>&1 \
+	  | tee $(PNR_DIR)/flow.log
+
+pnr-report:
+	$(PYTHON) scripts/layout_report.py $(PNR_DIR)/reports/asap7/$(PNR_TOP)/base \
+	  $(PNR_DIR)/logs/asap7/$(PNR_TOP)/base | tee $(PNR_DIR)/figures.txt
+
+# Equivalence of the routed netlist with the RTL: gatesyn writes the reference and eqcheck
+# proves it, with the macros compared at their pins. eqcheck refuses inputs in its working
+# folder, so they sit in in/ below it.
+
+EQ_DIR ?= $(abspath $(BUILD_DIR))/eq
+EQ_NETLIST ?= $(PNR_RESULTS)/6_final.v
+EQ_BUDGET ?= 3600
+PNR_SPACE := $(subst ,, )
+PNR_COMMA := ,
+
+.PHONY: equivalence
+
+equivalence:
+	@test -s $(EQ_NETLIST) || { echo "equivalence: no netlist $(EQ_NETLIST), run make pnr"; exit 1; }
+	@test -d $(PNR_SYNTH_DIR)/stages || { echo "equivalence: no stages in $(PNR_SYNTH_DIR)"; exit 1; }
+	rm -rf $(EQ_DIR)
+	mkdir -p $(EQ_DIR)/in
+	cp $(EQ_NETLIST) $(EQ_DIR)/in/net.v
+	cp -r $(PNR_SYNTH_DIR)/stages $(EQ_DIR)/in/stages
+	gatesyn --run-record $(EQ_DIR)/ref.run.json ref --top $(PNR_TOP) \
+	  $(foreach lib,$(PNR_LIBS),--lib $(lib)) $(foreach define,$(PNR_DEFINES),-D $(define)) \
+	  --findings $(EQ_DIR)/in/ref.findings -o $(EQ_DIR)/in/ref.v -f $(PNR_FILES) 2>&1 \
+	  | tee $(EQ_DIR)/ref.log
+	@{ echo "input_paths:"; \
+	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+	  echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
+	  echo "verilog_design1_top: '$(PNR_TOP)'"; \
+	  echo "verilog_design2_top: '$(PNR_TOP)'"; \
+	  echo "liberty_files: [$(subst $(PNR_SPACE),$(PNR_COMMA) ,$(PNR_LIBS:%='%'))]"; \
+	  echo "mode: replace"; \
+	  echo "golden_x: free"; \
+	  echo "coarse_cells: true"; \
+	  echo "clock: ['clk', 'tck']"; \
+	  echo "control_rule: off"; \
+	  echo "hints: ['in/stages']"; \
+	  echo "budget_wall_s: $(EQ_BUDGET)"; \
+	  echo "threads: $(PNR_CORES)"; \
+	  echo "report_json: 'report.json'"; \
+	  echo "log_file: 'eq.log'"; } > $(EQ_DIR)/job.yaml
+	cd $(EQ_DIR) && eqcheck --config job.yaml 2>&1 | tee eq.out
+
+# Gate-level runs of the synthesized netlist in Poppy, with the platform's cell models,
+# the testbench's macro models and no timing: the netlist starts from X and every control
+# output must be known from the release of reset on.
+
+GATESIM_DIR ?= $(abspath $(BUILD_DIR))/gatesim
+GATESIM_NETLIST ?= $(PNR_NETLIST)
+GATESIM_CYCLES ?= 5000
+GATESIM_CELLS := $(wildcard $(PNR_PLATFORM)/verilog/stdcell/asap7sc7p5t_*_RVT_*.v) \
+  $(PNR_PLATFORM)/verilog/stdcell/empty.v
+GATESIM_MODELS := dv/tb/gmb_tb_pkg.sv dv/tb/gmb_sram_model.sv dv/tb/gmb_efuse_model.sv \
+  $(sort $(wildcard dv/tb/fakeram/*.sv))
+GATESIM_SUITE_MODULE ?= test_layout
+GATESIM_TEST ?= march_cm_sub_range
+GATESIM_SEED ?= 26
+GATESIM_TIMEOUT ?= 14400
+
+.PHONY: gatesim gatesim-reset gatesim-test
+
+gatesim: gatesim-reset gatesim-test
+
+gatesim-reset:
+	@test -s $(GATESIM_NETLIST) || { echo "gatesim: no netlist $(GATESIM_NETLIST), run make pnr-synth"; exit 1; }
+	@test -n "$(filter dv/tb/fakeram/fakeram7_%,$(GATESIM_MODELS))" || { echo "gatesim: no macro models in dv/tb/fakeram"; exit 1; }
+	@mkdir -p $(GATESIM_DIR)/reset
+	poppy sim rtl/gmb_pkg.sv $(GATESIM_MODELS) dv/gate/gmb_tb_gate_reset.sv \
+	  $(GATESIM_NETLIST) $(GATESIM_CELLS) --top gmb_tb_gate_reset \
+	  -nospecify --timescale 1ns/1ps --seed 1 +cycles=$(GATESIM_CYCLES) 2>&1 \
+	  | tee $(GATESIM_DIR)/reset/sim.log
+	@grep -q '^gate reset: PASS' $(GATESIM_DIR)/reset/sim.log || { echo "gatesim-reset: no pass line"; exit 1; }
+
+# One test of the layout suite on the netlist, with cocotb attached through the icarus VPI
+# library. The simulator exits 0 after a failed test, so the results file decides, and an
+# ERROR or FATAL line of the simulator fails the run too.
+gatesim-test:
+	@test -s $(GATESIM_NETLIST) || { echo "gatesim: no netlist $(GATESIM_NETLIST), run make pnr-synth"; exit 1; }
+	@rm -rf $(GATESIM_DIR)/test
+	@mkdir -p $(GATESIM_DIR)/test
+	COCOTB_TEST_MODULES=$(GATESIM_SUITE_MODULE) COCOTB_TOPLEVEL=gmb_tb_layout \
+	  COCOTB_TEST_FILTER='^$(GATESIM_SUITE_MODULE)\.$(GATESIM_TEST)$$' \
+	  COCOTB_RANDOM_SEED=$(GATESIM_SEED) COCOTB_RESULTS_FILE=$(GATESIM_DIR)/test/results.xml \
+	  COCOTB_ANSI_OUTPUT=0 PYGPI_PYTHON_BIN=$$(cocotb-config --python-bin) \
+	  GPI_USERS="$$(cocotb-config --libpython);$$(cocotb-config --pygpi-entry-point)" \
+	  PYTHONPATH=$(CURDIR):$(CURDIR)/dv/tests PYTHONDONTWRITEBYTECODE=1 GMB_TABLE=layout \
+	  timeout $(GATESIM_TIMEOUT) poppy sim rtl/gmb_pkg.sv rtl/cfg/gmb_table_layout_pkg.sv \
+	  -f dv/tb/tb_layout.f $(GATESIM_NETLIST) $(GATESIM_CELLS) --top gmb_tb_layout \
+	  -nospecify --timescale 1ns/1ps --seed $(GATESIM_SEED) \
+	  -vpi $$(cocotb-config --lib-name-path vpi icarus) 2>&1 | tee $(GATESIM_DIR)/test/sim.log
+	@! grep -E '^(ERROR|FATAL)' $(GATESIM_DIR)/test/sim.log || { echo "gatesim-test: simulator errors"; exit 1; }
+	@$(PYTHON) -c 'import sys, xml.etree.ElementTree as et; \
+	  cases = et.parse(sys.argv[1]).getroot().iter("testcase"); \
+	  results = [(case.get("name"), case.find("failure") is None and case.find("error") is None) for case in cases]; \
+	  [print(("PASS " if ok else "FAIL ") + name) for name, ok in results]; \
+	  sys.exit(0 if results and all(ok for _, ok in results) else 1)' $(GATESIM_DIR)/test/results.xml
