@@ -7,6 +7,7 @@ rtl/gmb_log_fifo_chk.sv
 rtl/gmb_diag_log_chk.sv
 rtl/gmb_scheduler_chk.sv
 rtl/gmb_issue_chk.sv
+rtl/gmb_addr_gen_chk.sv
 rtl/gmb_fail_fifo_chk.sv
 rtl/gmb_lane_chk.sv
 rtl/gmb_collar_chk.sv

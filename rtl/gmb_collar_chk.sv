@@ -22,12 +22,19 @@ module gmb_collar_chk
     input logic [ADDR_W-1:0] test_addr_q,
     input logic [DATA_W-1:0] test_wdata_q,
     input logic lane_collar_ce,
+    input logic func_ce,
+    input logic func_we,
+    input logic [ADDR_W-1:0] func_addr,
+    input logic [DATA_W-1:0] func_wdata,
+    input logic [DATA_W-1:0] func_mask,
+    input logic [DATA_W-1:0] func_rdata,
     input logic func_stall,
     input logic mem_ce,
     input logic mem_we,
     input logic [ADDR_W-1:0] mem_addr,
     input logic [DATA_W-1:0] mem_wdata,
     input logic [DATA_W-1:0] mem_mask,
+    input logic [DATA_W-1:0] mem_rdata,
     input logic return_valid,
     input logic return_push,
     input logic return_pop,
@@ -53,6 +60,32 @@ module gmb_collar_chk
       mem_we == test_we_q && mem_addr == test_addr_q &&
       mem_wdata == test_wdata_q && mem_mask == WIDTH_MASK)
   else $error("functional input reaches the macro pins in test mode");
+
+  // the owner waits in test mode and in a granted window, and passes otherwise
+  logic win_held_q;
+
+  always_ff @(posedge clk or negedge win_rst_n) begin
+    if (!win_rst_n) begin
+      win_held_q <= 1'b0;
+    end else begin
+      win_held_q <= win_req && (win_gnt || win_held_q);
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) test_mode_q |-> func_stall)
+  else $error("owner not stalled in test mode");
+
+  assert property (@(posedge clk) disable iff (!win_rst_n) win_held_q && win_req |-> func_stall)
+  else $error("owner not stalled while a window holds the macro");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !func_stall |-> mem_ce === func_ce && mem_we === func_we &&
+      mem_addr === (func_addr & ADDR_MASK) && mem_wdata === (func_wdata & WIDTH_MASK) &&
+      mem_mask === (func_mask & WIDTH_MASK))
+  else $error("functional pins do not pass to the macro");
+
+  assert property (@(posedge clk) func_rdata === (mem_rdata & WIDTH_MASK))
+  else $error("functional read data does not follow the macro");
 
   assert property (@(posedge clk) disable iff (!rst_n) lane_collar_ce |-> test_mode_q)
   else $error("test operation outside test mode");

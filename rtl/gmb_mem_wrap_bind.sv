@@ -7,7 +7,8 @@ bind gmb_mem_wrap gmb_mem_wrap_chk u_mem_wrap_chk (
 );
 
 bind gmb_lane gmb_lane_chk #(
-    .CFG(CFG)
+    .CFG(CFG),
+    .LINK_STAGES(LINK_STAGES)
 ) u_lane_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -18,19 +19,25 @@ bind gmb_lane gmb_lane_chk #(
     .issue_lane_busy(issue_lane_busy),
     .lane_collar_ce(lane_collar_ce),
     .compare_fifo_push(lane_wrap_push),
-    .compare_fifo_entry(compare_fifo_entry)
+    .compare_fifo_entry(compare_fifo_entry),
+    .lane_wrap_fifo_low(lane_wrap_fifo_low)
 );
 
 bind gmb_fail_fifo gmb_fail_fifo_chk #(
-    .CFG  (CFG),
-    .DEPTH(DEPTH)
+    .CFG(CFG),
+    .DEPTH(DEPTH),
+    .LOW_MARGIN(LOW_MARGIN)
 ) u_fail_fifo_chk (
     .clk(clk),
     .rst_n(rst_n),
+    .lane_fifo_flush(lane_fifo_flush),
     .lane_fifo_run_en(lane_fifo_run_en),
     .compare_fifo_push(compare_fifo_push),
     .compare_fifo_entry(compare_fifo_entry),
     .wrap_fifo_pop(wrap_fifo_pop),
+    .fifo_wrap_head(fifo_wrap_head),
+    .fifo_wrap_empty(fifo_wrap_empty),
+    .fifo_wrap_low(fifo_wrap_low),
     .push(push),
     .count(8'(count_q))
 );
@@ -55,12 +62,19 @@ bind gmb_collar gmb_collar_chk #(
     .test_addr_q(test_addr_q),
     .test_wdata_q(test_wdata_q),
     .lane_collar_ce(lane_collar_ce),
+    .func_ce(func_ce),
+    .func_we(func_we),
+    .func_addr(func_addr),
+    .func_wdata(func_wdata),
+    .func_mask(func_mask),
+    .func_rdata(func_rdata),
     .func_stall(func_stall),
     .mem_ce(mem_ce),
     .mem_we(mem_we),
     .mem_addr(mem_addr),
     .mem_wdata(mem_wdata),
     .mem_mask(mem_mask),
+    .mem_rdata(mem_rdata),
     .return_valid(return_valid),
     .return_push(return_push),
     .return_pop(return_pop),
