@@ -1,0 +1,24 @@
+[tasks]
+prove_safety prove safety
+prove_prod prove prod
+cover_safety cover safety
+cover_prod cover prod
+
+[options]
+prove: mode prove
+cover: mode cover
+cover: depth 12
+
+[engines]
+prove: abc pdr
+cover: smtbmc yices
+
+[script]
+safety: read_slang -G SAFETY=1 --top gmb_collar_fv gmb_pkg.sv gmb_collar.sv gmb_collar_fv.sv
+prod: read_slang -G SAFETY=0 --top gmb_collar_fv gmb_pkg.sv gmb_collar.sv gmb_collar_fv.sv
+prep -top gmb_collar_fv
+
+[files]
+../../rtl/gmb_pkg.sv
+../../rtl/gmb_collar.sv
+gmb_collar_fv.sv

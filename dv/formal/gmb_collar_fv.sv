@@ -1,0 +1,185 @@
+module gmb_collar_fv
+  import gmb_pkg::*;
+#(
+    parameter bit SAFETY = 1'b1
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic win_rst_n,
+    input logic hold,
+    input logic win_req,
+    input logic win_gnt,
+    input gmb_win_down_t win_collar,
+    input logic run_en,
+    input logic run_clear,
+    input logic abort,
+    input logic finish,
+    input logic lane_ce,
+    input logic lane_we,
+    input logic [ADDR_W-1:0] lane_addr,
+    input logic [DATA_W-1:0] lane_wdata,
+    input logic lane_pop,
+    input logic [DATA_W-1:0] mem_rdata,
+    // two owners that differ in everything they drive
+    input gmb_mem_req_t func_a,
+    input gmb_mem_req_t func_b
+);
+
+  // 12 words x 8 bits, mux 2, read latency 2
+  function automatic gmb_macro_cfg_t make_cfg();
+    gmb_macro_cfg_t cfg;
+    cfg = '0;
+    cfg.depth = DEPTH_W'(12);
+    cfg.width = WIDTH_W'(8);
+    cfg.col_mux_log2 = COL_MUX_LOG2_W'(1);
+    cfg.read_latency = RL_W'(2);
+    return cfg;
+  endfunction
+
+  localparam gmb_macro_cfg_t CFG = make_cfg();
+  localparam logic [DATA_W-1:0] WIDTH_MASK = DATA_W'(8'hFF);
+  localparam logic [ADDR_W-1:0] ADDR_MASK = ADDR_W'(4'hF);
+
+  gmb_mem_req_t mem_a;
+  gmb_mem_req_t mem_b;
+  logic [DATA_W-1:0] func_rdata_a;
+  logic [DATA_W-1:0] func_rdata_b;
+  logic stall_a;
+  logic stall_b;
+  logic test_mode_a;
+  logic test_mode_b;
+
+  for (genvar copy = 0; copy < 2; copy++) begin : g_copy
+    gmb_mem_req_t func;
+    gmb_mem_req_t mem;
+    gmb_win_up_t collar_win;
+    logic [DATA_W-1:0] lane_rdata;
+    logic [DATA_W-1:0] func_rdata;
+    logic stall;
+    logic test_mode;
+
+    assign func = copy == 0 ? func_a : func_b;
+
+    gmb_collar #(
+        .CFG(CFG),
+        .SAFETY(SAFETY)
+    ) u_collar (
+        .clk(clk),
+        .rst_n(rst_n),
+        .win_rst_n(win_rst_n),
+        .wrap_collar_hold(hold),
+        .win_req(win_req),
+        .win_gnt(win_gnt),
+        .win_collar(win_collar),
+        .collar_win(collar_win),
+        .wrap_collar_run_en(run_en),
+        .wrap_collar_run_clear(run_clear),
+        .wrap_collar_abort(abort),
+        .wrap_collar_finish(finish),
+        .collar_wrap_test_mode(test_mode),
+        .lane_collar_ce(lane_ce),
+        .lane_collar_we(lane_we),
+        .lane_collar_addr(lane_addr),
+        .lane_collar_wdata(lane_wdata),
+        .lane_collar_pop(lane_pop),
+        .collar_lane_rdata(lane_rdata),
+        .func_ce(func.ce),
+        .func_we(func.we),
+        .func_addr(func.addr),
+        .func_wdata(func.wdata),
+        .func_mask(func.mask),
+        .func_rdata(func_rdata),
+        .func_stall(stall),
+        .mem_ce(mem.ce),
+        .mem_we(mem.we),
+        .mem_addr(mem.addr),
+        .mem_wdata(mem.wdata),
+        .mem_mask(mem.mask),
+        .mem_rdata(mem_rdata)
+    );
+  end
+
+  assign mem_a = g_copy[0].mem;
+  assign mem_b = g_copy[1].mem;
+  assign func_rdata_a = g_copy[0].func_rdata;
+  assign func_rdata_b = g_copy[1].func_rdata;
+  assign stall_a = g_copy[0].stall;
+  assign stall_b = g_copy[1].stall;
+  assign test_mode_a = g_copy[0].test_mode;
+  assign test_mode_b = g_copy[1].test_mode;
+
+  // both copies start alike; the test port's data flops have no reset
+  logic init_q = 1'b1;
+
+  always_ff @(posedge clk) begin
+    init_q <= 1'b0;
+  end
+
+  always_comb begin
+    if (init_q) begin
+      assume (!rst_n && !win_rst_n);
+      assume (g_copy[0].u_collar.test_we_q == g_copy[1].u_collar.test_we_q);
+      assume (g_copy[0].u_collar.test_addr_q == g_copy[1].u_collar.test_addr_q);
+      assume (g_copy[0].u_collar.test_wdata_q == g_copy[1].u_collar.test_wdata_q);
+    end
+  end
+
+  // the window holds the macro from the cycle after the grant until the request falls
+  logic win_held_q;
+
+  always_ff @(posedge clk or negedge win_rst_n) begin
+    if (!win_rst_n) begin
+      win_held_q <= 1'b0;
+    end else begin
+      win_held_q <= win_req && (win_gnt || win_held_q);
+    end
+  end
+
+  // the engine opens the window bus only inside the window's stall
+  always_comb begin
+    if (win_collar.open) assume (SAFETY && win_held_q && win_req);
+  end
+
+  // properties
+  always_comb begin
+    if (!init_q) begin
+      // the stall and test mode do not depend on the owner
+      assert (stall_a == stall_b && test_mode_a == test_mode_b);
+      // the owner is stalled in test mode and while a window holds the macro
+      if (test_mode_a) assert (stall_a);
+      if (SAFETY && win_held_q && win_req) assert (stall_a);
+      // while stalled, no functional input reaches the macro pins
+      if (stall_a) assert (mem_a == mem_b);
+      // otherwise the functional pins pass, on the macro's own bits
+      if (!stall_a) begin
+        assert (mem_a.ce == func_a.ce && mem_a.we == func_a.we);
+        assert (mem_a.addr == (func_a.addr & ADDR_MASK));
+        assert (mem_a.wdata == (func_a.wdata & WIDTH_MASK));
+        assert (mem_a.mask == (func_a.mask & WIDTH_MASK));
+      end
+      // read data always follows the macro
+      assert (func_rdata_a == (mem_rdata & WIDTH_MASK) && func_rdata_b == func_rdata_a);
+    end
+  end
+
+  // reachable states
+  always_comb begin
+    if (!init_q) begin
+      cover (test_mode_a && mem_a.ce && func_a.ce && func_a.addr != func_b.addr);
+      cover (test_mode_a && !mem_a.ce && func_a.ce && func_a.we && !hold);
+      cover (!stall_a && func_a.ce && func_a.we && rst_n);
+      cover (stall_a && !test_mode_a && hold && func_a.ce);
+    end
+  end
+
+  if (SAFETY) begin : g_window_cover
+    always_comb begin
+      if (!init_q) begin
+        cover (win_held_q && win_req && win_collar.open && mem_a.ce && func_a.ce);
+        cover (win_held_q && win_req && !win_collar.open && func_a.ce && !test_mode_a);
+        cover (win_held_q && win_req && !rst_n && func_a.ce);
+      end
+    end
+  end
+
+endmodule

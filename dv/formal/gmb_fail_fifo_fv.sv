@@ -1,0 +1,210 @@
+module gmb_fail_fifo_fv
+  import gmb_pkg::*;
+#(
+    parameter int unsigned LINK_STAGES = 1,
+    // the lane's sizes for this link depth
+    parameter int unsigned DEPTH = 2 * LINK_STAGES + 3,
+    parameter int unsigned LOW_MARGIN = 2 * LINK_STAGES + 1,
+    // clk cycles from fifo_low to the lane's run clock enable: the link up and the link down
+    parameter int unsigned STOP_LATENCY = 2 * LINK_STAGES
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic flush,
+    input logic run_en,
+    input logic compare_push,
+    input gmb_fail_t compare_entry,
+    input logic pop,
+    input logic watch_pick
+);
+
+  // 6 rows x mux 2, 8 bits wide
+  function automatic gmb_macro_cfg_t make_cfg();
+    gmb_macro_cfg_t cfg;
+    cfg = '0;
+    cfg.depth = DEPTH_W'(12);
+    cfg.width = WIDTH_W'(8);
+    cfg.col_mux_log2 = COL_MUX_LOG2_W'(1);
+    cfg.read_latency = RL_W'(1);
+    return cfg;
+  endfunction
+
+  localparam gmb_macro_cfg_t CFG = make_cfg();
+  localparam int unsigned COUNT_W = $clog2(DEPTH + 2);
+
+  gmb_fail_t head;
+  logic empty;
+  logic low;
+
+  gmb_fail_fifo #(
+      .CFG(CFG),
+      .DEPTH(DEPTH),
+      .LOW_MARGIN(LOW_MARGIN)
+  ) u_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .lane_fifo_flush(flush),
+      .lane_fifo_run_en(run_en),
+      .compare_fifo_push(compare_push),
+      .compare_fifo_entry(compare_entry),
+      .wrap_fifo_pop(pop),
+      .fifo_wrap_head(head),
+      .fifo_wrap_empty(empty),
+      .fifo_wrap_low(low)
+  );
+
+  // stop path: fifo_low seen by the scheduler stops the run clock of the lane
+  logic init_q = 1'b1;
+  logic stop;
+
+  always_ff @(posedge clk) begin
+    init_q <= 1'b0;
+  end
+
+  if (STOP_LATENCY == 0) begin : g_stop_now
+    assign stop = low;
+  end else begin : g_stop_delay
+    logic [STOP_LATENCY-1:0] low_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        low_q <= '0;
+      end else begin
+        low_q <= {low_q[STOP_LATENCY-2:0], low};
+      end
+    end
+
+    assign stop = low_q[STOP_LATENCY-1];
+  end
+
+  // environment: the compare pushes in-range entries in run cycles, the wrapper pops a
+  // non-empty FIFO
+  logic [COUNT_W-1:0] count_q;
+
+  always_comb begin
+    assume (rst_n == !init_q);
+    if (stop) assume (!run_en);
+    if (compare_push) begin
+      assume (run_en);
+      assume (compare_entry.fail_bits[DATA_W-1:8] == '0);
+      assume (compare_entry.addr < ADDR_W'(12) && compare_entry.row < ROW_W'(6));
+      assume (compare_entry.col < COL_W'(2) && compare_entry.walk < WALK_W'(8));
+    end
+    if (pop) assume (count_q != '0);
+  end
+
+  // entries held, from the ports alone
+  logic push;
+  logic take;
+
+  assign push = compare_push && run_en && !flush;
+  assign take = pop && !flush;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_q <= '0;
+    end else if (flush) begin
+      count_q <= '0;
+    end else begin
+      count_q <= count_q + COUNT_W'(push) - COUNT_W'(take);
+    end
+  end
+
+  // one entry, chosen by the solver at its push, followed to its pop
+  logic watching_q;
+  logic watch_done_q;
+  logic [COUNT_W-1:0] ahead_q;
+  gmb_fail_t watch_entry_q;
+  logic watch_start;
+  logic watch_out;
+
+  assign watch_start = push && watch_pick && !watching_q && !watch_done_q;
+  assign watch_out   = watching_q && take && ahead_q == '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      watching_q <= 1'b0;
+      watch_done_q <= 1'b0;
+      ahead_q <= '0;
+      watch_entry_q <= '0;
+    end else if (flush) begin
+      watching_q <= 1'b0;
+    end else if (watch_start) begin
+      watching_q <= 1'b1;
+      ahead_q <= count_q - COUNT_W'(take);
+      watch_entry_q <= compare_entry;
+    end else if (watch_out) begin
+      watching_q   <= 1'b0;
+      watch_done_q <= 1'b1;
+    end else if (watching_q && take) begin
+      ahead_q <= ahead_q - 1'b1;
+    end
+  end
+
+  // properties
+  always_comb begin
+    if (rst_n) begin
+      // the run clock stops before the FIFO fills, so no push is dropped
+      if (push) assert (count_q < COUNT_W'(DEPTH));
+      assert (count_q <= COUNT_W'(DEPTH));
+      assert (empty == (count_q == '0));
+      // the watched entry leaves in its turn, unchanged
+      if (watching_q) assert (ahead_q < count_q);
+      if (watch_out) assert (head == watch_entry_q);
+    end
+  end
+
+  // Induction helpers. They read the FIFO's own registers, so that k-induction closes
+  // without a proof engine having to find the same invariants.
+  localparam int unsigned LOW_LEVEL = DEPTH - LOW_MARGIN;
+  localparam int unsigned PTR_W = clog2_min1(DEPTH);
+
+  logic [  PTR_W:0] watch_slot_sum;
+  logic [PTR_W-1:0] watch_slot;
+
+  assign watch_slot_sum = (PTR_W + 1)'(u_fifo.rd_ptr_q) + (PTR_W + 1)'(ahead_q);
+  assign watch_slot = watch_slot_sum >= (PTR_W + 1)'(DEPTH) ?
+      PTR_W'(watch_slot_sum - (PTR_W + 1)'(DEPTH)) : PTR_W'(watch_slot_sum);
+
+  always_comb begin
+    if (rst_n) begin
+      assert (COUNT_W'(u_fifo.count_q) == count_q);
+      assert (u_fifo.low_q == (count_q >= COUNT_W'(LOW_LEVEL)));
+      assert (int'(u_fifo.rd_ptr_q) < DEPTH && int'(u_fifo.wr_ptr_q) < DEPTH);
+      assert ((int'(u_fifo.rd_ptr_q) + int'(count_q)) % DEPTH == int'(u_fifo.wr_ptr_q));
+      assert (count_q <= COUNT_W'(LOW_LEVEL + STOP_LATENCY));
+      if (watching_q) begin
+        assert (u_fifo.entry_q[watch_slot].stamp == watch_entry_q.stamp);
+        assert (ADDR_W'(u_fifo.entry_q[watch_slot].addr) == watch_entry_q.addr);
+        assert (ROW_W'(u_fifo.entry_q[watch_slot].row) == watch_entry_q.row);
+        assert (COL_W'(u_fifo.entry_q[watch_slot].col) == watch_entry_q.col);
+        assert (u_fifo.entry_q[watch_slot].elem == watch_entry_q.elem);
+        assert (u_fifo.entry_q[watch_slot].op == watch_entry_q.op);
+        assert (u_fifo.entry_q[watch_slot].bg == watch_entry_q.bg);
+        assert (WALK_W'(u_fifo.entry_q[watch_slot].walk) == watch_entry_q.walk);
+        assert (DATA_W'(u_fifo.entry_q[watch_slot].fail_bits) == watch_entry_q.fail_bits);
+      end
+    end
+  end
+
+  if (STOP_LATENCY > 0) begin : g_stop_helper
+    always_comb begin
+      for (int unsigned stage = 0; stage < STOP_LATENCY; stage++) begin
+        if (rst_n && !g_stop_delay.low_q[stage]) begin
+          assert (count_q <= COUNT_W'(LOW_LEVEL + stage));
+        end
+      end
+    end
+  end
+
+  // reachable states
+  always_comb begin
+    cover (rst_n && stop && count_q == COUNT_W'(DEPTH - 1) && compare_push == 1'b0);
+    cover (rst_n && watch_out && watch_entry_q.fail_bits != '0 && ahead_q == '0 &&
+           count_q == COUNT_W'(DEPTH - 1));
+    cover (rst_n && push && count_q == COUNT_W'(DEPTH - 2));
+    cover (rst_n && watching_q && ahead_q == COUNT_W'(DEPTH - 2));
+    cover (rst_n && low && !stop && push);
+  end
+
+endmodule
