@@ -74,7 +74,9 @@ def run_task(sby_path, task, workdir, rtl_dir, timeout):
     if process.returncode != 0 and status == "PASS":
         status = "ERROR"
     detail = ""
-    if "successful proof by k-induction" in text:
+    if status != "PASS":
+        pass
+    elif "successful proof by k-induction" in text:
         detail = "k-induction"
     elif re.search(r"engine_0 \(abc pdr\) returned PASS", text):
         detail = "pdr"
