@@ -1,9 +1,7 @@
 module gmb_addr_order_fv
   import gmb_pkg::*;
 #(
-    parameter int unsigned GEOMETRY = 0,
-    // the tracked address, which abc pdr does not close at 12 x 4 in minutes
-    parameter bit WATCH = 1'b1
+    parameter int unsigned GEOMETRY = 0
 ) (
     input logic clk,
     input logic rst_n,
@@ -78,6 +76,16 @@ module gmb_addr_order_fv
       row[CFG.scramble.row_sel[j]] = row_in[j] ^ CFG.scramble.row_inv[j];
     end
     return row;
+  endfunction
+
+  // physical column select of a logical address
+  function automatic logic [COL_W-1:0] physical_col(logic [ADDR_W-1:0] addr);
+    logic [COL_W-1:0] col;
+    col = '0;
+    for (int unsigned j = 0; j < COL_BITS; j++) begin
+      col[CFG.scramble.col_sel[j]] = addr[j] ^ CFG.scramble.col_inv[j];
+    end
+    return col;
   endfunction
 
   logic load_step;
@@ -251,10 +259,48 @@ module gmb_addr_order_fv
       assert (row >= first_q && row <= last_q && col <= COL_MAX);
       // the element ends exactly on its last address, having visited every address once
       assert (elem_end == (row == end_row && col == end_col));
-      if (WATCH) begin
-        assert (watch_count <= 2'(watch_in_range));
-        if (elem_end) assert (watch_count == 2'(watch_in_range));
-      end
+      assert (watch_count <= 2'(watch_in_range));
+      if (elem_end) assert (watch_count == 2'(watch_in_range));
+    end
+  end
+
+  // Induction helpers. They read the address generator's own registers and place the
+  // tracked address before or after the current one in the order of the element.
+  logic [COL_W-1:0] watch_col;
+  logic watch_passed;
+
+  assign watch_col = physical_col(watch_addr);
+
+  always_comb begin
+    if (col_fast_q) begin
+      watch_passed = watch_row < row || (watch_row == row && watch_col <= col);
+      if (down_q) watch_passed = watch_row > row || (watch_row == row && watch_col >= col);
+    end else begin
+      watch_passed = watch_col < col || (watch_col == col && watch_row <= row);
+      if (down_q) watch_passed = watch_col > col || (watch_col == col && watch_row >= row);
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      assert (empty_q == (!ready_q || first_q > last_q) && last_q <= ROW_MAX);
+    end
+    if (rst_n && ready_q) begin
+      assert (u_addr_gen.range_first_q == first_q && u_addr_gen.range_last_q == last_q);
+      assert (u_addr_gen.range_first_inc_q == first_q + 1'b1);
+      assert (u_addr_gen.range_last_dec_q == last_q - 1'b1);
+      assert (u_addr_gen.range_single_q == (first_q == last_q));
+      assert (u_addr_gen.col_fast_q == col_fast_q);
+    end
+    if (rst_n && in_elem_q) begin
+      assert (!empty_q && ready_q);
+      assert (u_addr_gen.down_q == down_q);
+      assert (u_addr_gen.row_before_stop_q == (down_q ? first_q + 1'b1 : last_q - 1'b1));
+      assert (u_addr_gen.row_at_stop_q == (row == (down_q ? first_q : last_q)));
+      assert (u_addr_gen.col_at_stop_q == (col == (down_q ? '0 : COL_MAX)));
+      assert (fresh_q || !loaded_q);
+      if (!fresh_q) assert (prev_row_q == row && prev_col_q == col);
+      assert (watch_count == 2'(watch_in_range && watch_passed));
     end
   end
 

@@ -6,20 +6,17 @@ prove_r1c0 prove r1c0
 prove_r1c1 prove r1c1
 prove_r1c2 prove r1c2
 prove_r2c0 prove r2c0
-bmc_r2c1 bmc r2c1
-bmc_r2c2 bmc r2c2
+prove_r2c1 prove r2c1
+prove_r2c2 prove r2c2
 cover_r2c2 cover r2c2
 
 [options]
 prove: mode prove
-bmc: mode bmc
-bmc: depth 20
 cover: mode cover
 cover: depth 16
 
 [engines]
 prove: abc pdr
-bmc: smtbmc yices
 cover: smtbmc yices
 
 [script]
