@@ -58,9 +58,13 @@ def run_task(sby_path, task, workdir, rtl_dir, timeout):
     job = write_job(sby_path, workdir, rtl_dir)
     log_path = workdir / "sby.log"
     start = time.monotonic()
+    # abc has been seen to hang with TERM unset or dumb and a long TMPDIR, so both are set here
+    env = dict(os.environ, TMPDIR="/tmp", TERM=os.environ.get("TERM") or "xterm")
+    if env["TERM"] == "dumb":
+        env["TERM"] = "xterm"
     with open(log_path, "w") as log:
         process = subprocess.Popen(["sby", "-f", job.name, task], cwd=workdir, stdout=log,
-                                   stderr=subprocess.STDOUT, start_new_session=True)
+                                   stderr=subprocess.STDOUT, start_new_session=True, env=env)
         try:
             process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
