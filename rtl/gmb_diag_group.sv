@@ -1,8 +1,7 @@
 module gmb_diag_group
   import gmb_pkg::*;
 #(
-    parameter  int unsigned GROUP_LANES = 4,
-    localparam int unsigned GROUP_IDX_W = clog2_min1(GROUP_LANES)
+    parameter int unsigned GROUP_LANES = 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -17,7 +16,7 @@ module gmb_diag_group
     output logic group_merge_entry_q,
     output logic group_merge_inf_q,
     output logic [STAMP_W-1:0] group_merge_stamp_q,
-    output logic [GROUP_IDX_W-1:0] group_merge_lane_q
+    output logic [GROUP_LANES-1:0] group_merge_lane_q
 );
 
   // One result is formed for the keys as they stand and one for each lane with its head
@@ -39,11 +38,14 @@ module gmb_diag_group
   logic [GROUP_LANES-1:0][GROUP_LANES-1:0] popped_lower_wins;
   logic [GROUP_LANES-1:0][GROUP_LANES-1:0] popped_higher_wins;
   logic [CHOICES-1:0][GROUP_LANES-1:0] choice_win;
+  logic [CHOICES-1:0] choice_entry;
+  logic [CHOICES-1:0] choice_inf;
+  logic [CHOICES-1:0][STAMP_W-1:0] choice_stamp;
   logic [CHOICES-1:0] choice_select;
   logic result_entry;
   logic result_inf;
   logic [STAMP_W-1:0] result_stamp;
-  logic [GROUP_IDX_W-1:0] result_lane;
+  logic [GROUP_LANES-1:0] result_lane;
 
   // pairwise compares, lower lane index wins ties
   always_comb begin
@@ -108,6 +110,26 @@ module gmb_diag_group
     end
   end
 
+  // key of every choice's winner, formed before the pop is known
+  always_comb begin
+    choice_entry = '0;
+    choice_inf   = '0;
+    choice_stamp = '0;
+    for (int choice = 0; choice < CHOICES; choice++) begin
+      for (int lane = 0; lane < GROUP_LANES; lane++) begin
+        if (choice == lane) begin
+          choice_entry[choice] |= choice_win[choice][lane] && slot_group_next_entry[lane];
+          choice_inf[choice] |= choice_win[choice][lane] && slot_group_next_inf[lane];
+          choice_stamp[choice] |= {STAMP_W{choice_win[choice][lane]}} & slot_group_next_stamp[lane];
+        end else begin
+          choice_entry[choice] |= choice_win[choice][lane] && slot_group_entry[lane];
+          choice_inf[choice] |= choice_win[choice][lane] && slot_group_inf[lane];
+          choice_stamp[choice] |= {STAMP_W{choice_win[choice][lane]}} & slot_group_stamp[lane];
+        end
+      end
+    end
+  end
+
   // choice taken by this cycle's pop
   always_comb begin
     choice_select = '0;
@@ -117,27 +139,17 @@ module gmb_diag_group
     end
   end
 
-  // one-hot result mux
+  // one-hot result mux, the lane kept one-hot for the payload select
   always_comb begin
-    logic pick;
     result_entry = 1'b0;
     result_inf   = 1'b0;
     result_stamp = '0;
     result_lane  = '0;
     for (int choice = 0; choice < CHOICES; choice++) begin
-      for (int lane = 0; lane < GROUP_LANES; lane++) begin
-        pick = choice_select[choice] && choice_win[choice][lane];
-        if (choice == lane) begin
-          result_entry |= pick && slot_group_next_entry[lane];
-          result_inf |= pick && slot_group_next_inf[lane];
-          result_stamp |= {STAMP_W{pick}} & slot_group_next_stamp[lane];
-        end else begin
-          result_entry |= pick && slot_group_entry[lane];
-          result_inf |= pick && slot_group_inf[lane];
-          result_stamp |= {STAMP_W{pick}} & slot_group_stamp[lane];
-        end
-        result_lane |= {GROUP_IDX_W{pick}} & GROUP_IDX_W'(lane);
-      end
+      result_entry |= choice_select[choice] && choice_entry[choice];
+      result_inf |= choice_select[choice] && choice_inf[choice];
+      result_stamp |= {STAMP_W{choice_select[choice]}} & choice_stamp[choice];
+      result_lane |= {GROUP_LANES{choice_select[choice]}} & choice_win[choice];
     end
   end
 

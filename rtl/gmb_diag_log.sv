@@ -24,7 +24,6 @@ module gmb_diag_log
 );
 
   localparam int unsigned GROUP_LANES = 4;
-  localparam int unsigned GROUP_IDX_W = 2;
   localparam int unsigned GROUPS = LANES_PER_CTRL / GROUP_LANES;
 
   function automatic logic lower_wins(input logic lower_inf, input logic [STAMP_W-1:0] lower_stamp,
@@ -52,12 +51,13 @@ module gmb_diag_log
   logic [GROUPS-1:0] group_merge_entry_q;
   logic [GROUPS-1:0] group_merge_inf_q;
   logic [GROUPS-1:0][STAMP_W-1:0] group_merge_stamp_q;
-  logic [GROUPS-1:0][GROUP_IDX_W-1:0] group_merge_lane_q;
+  logic [GROUPS-1:0][GROUP_LANES-1:0] group_merge_lane_q;
   gmb_fail_t [GROUPS-1:0] group_merge_fail;
   logic [GROUPS-1:0][MACRO_IDX_W-1:0] group_merge_macro;
   logic [GROUPS-1:0][GROUPS-1:0] group_lower_wins;
   logic [GROUPS-1:0] merge_group_win;
-  logic merge_win_entry;
+  logic [GROUPS-1:0] merge_group_pop;
+  logic merge_room;
   logic fifo_merge_full;
   logic merge_write;
   gmb_log_t merge_entry;
@@ -125,9 +125,9 @@ module gmb_diag_log
       group_merge_fail[group]  = '0;
       group_merge_macro[group] = '0;
       for (int lane = 0; lane < GROUP_LANES; lane++) begin
-        if (group_merge_lane_q[group] == GROUP_IDX_W'(lane)) begin
-          group_merge_fail[group]  = slot_head[FIRST+lane];
-          group_merge_macro[group] = LANE_MACRO[FIRST+lane];
+        if (group_merge_lane_q[group][lane]) begin
+          group_merge_fail[group] |= slot_head[FIRST+lane];
+          group_merge_macro[group] |= LANE_MACRO[FIRST+lane];
         end
       end
     end
@@ -162,25 +162,31 @@ module gmb_diag_log
   end
 
   always_comb begin
-    merge_win_entry = 1'b0;
     merge_entry = '0;
-    merge_slot_pop = '0;
     for (int group = 0; group < GROUPS; group++) begin
-      merge_win_entry |= merge_group_win[group] && group_merge_entry_q[group];
       if (merge_group_win[group]) begin
         merge_entry.fail |= group_merge_fail[group];
         merge_entry.macro |= group_merge_macro[group];
       end
     end
+  end
 
-    merge_write = merge_win_entry && !fifo_merge_full && !sched_log_clear;
+  // Each group forms its own pop from its win and the registered one-hot lane, so the
+  // slots are not steered by one write signal of the whole controller.
+  assign merge_room = !fifo_merge_full && !sched_log_clear;
+
+  always_comb begin
+    merge_slot_pop = '0;
     for (int group = 0; group < GROUPS; group++) begin
+      merge_group_pop[group] = merge_group_win[group] && group_merge_entry_q[group] && merge_room;
       for (int lane = 0; lane < GROUP_LANES; lane++) begin
-        merge_slot_pop[group*GROUP_LANES+lane] = merge_write && merge_group_win[group] &&
-            (group_merge_lane_q[group] == GROUP_IDX_W'(lane));
+        merge_slot_pop[group*GROUP_LANES+lane] = merge_group_pop[group] &&
+            group_merge_lane_q[group][lane];
       end
     end
   end
+
+  assign merge_write = |merge_group_pop;
 
   // write stage ahead of the ram
   always_ff @(posedge clk or negedge rst_n) begin

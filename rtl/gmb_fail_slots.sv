@@ -21,24 +21,33 @@ module gmb_fail_slots
 
   localparam int unsigned COUNT_W = $clog2(FAIL_CREDITS + 1);
   localparam logic [COUNT_W-1:0] COUNT_FULL = COUNT_W'(FAIL_CREDITS);
+  localparam int unsigned SLOTS = 2;
 
   logic push;
   logic [COUNT_W-1:0] count_q;
-  logic [COUNT_W-1:0] count_after_pop;
-  logic [COUNT_W-1:0] count_next;
+  logic [COUNT_W-1:0] kept_count;
+  logic [COUNT_W-1:0] popped_count;
   logic filled_q;
   logic full_q;
-  gmb_fail_t head_q;
-  gmb_fail_t second_q;
-  gmb_fail_t head_next;
-  gmb_fail_t second_next;
+  logic read_slot_q;
+  logic write_slot_q;
+  gmb_fail_t [SLOTS-1:0] slot_q;
+  logic [STAMP_W-1:0] read_stamp;
+  logic [STAMP_W-1:0] other_stamp;
+  logic [STAMP_W-1:0] kept_key_stamp;
+  logic [STAMP_W-1:0] kept_next_stamp;
+  logic [STAMP_W-1:0] popped_key_stamp;
+  logic [STAMP_W-1:0] popped_next_stamp;
   logic [STAMP_W-1:0] key_stamp_q;
   logic [STAMP_W-1:0] next_stamp_q;
   logic mark_inf_q;
 
   assign push = wrap_slots_push && !sched_slots_clear;
-  assign count_after_pop = count_q - COUNT_W'(merge_slots_pop);
-  assign count_next = sched_slots_clear ? '0 : count_after_pop + COUNT_W'(push);
+
+  // Every state is formed once for a pop of the head and once without, and the pop only
+  // picks one of the two at the flops, because it arrives late from the merge.
+  assign kept_count = sched_slots_clear ? '0 : count_q + COUNT_W'(push);
+  assign popped_count = sched_slots_clear ? '0 : count_q - COUNT_W'(1) + COUNT_W'(push);
 
   // count with its empty and full flags
   always_ff @(posedge clk or negedge rst_n) begin
@@ -46,28 +55,66 @@ module gmb_fail_slots
       count_q  <= '0;
       filled_q <= 1'b0;
       full_q   <= 1'b0;
-    end else begin
-      count_q  <= count_next;
-      filled_q <= count_next != '0;
-      full_q   <= count_next == COUNT_FULL;
-    end
-  end
-
-  // the head always sits in the first slot, a pop moves the second one up
-  always_comb begin
-    head_next = head_q;
-    if (push && (count_after_pop == '0)) begin
-      head_next = wrap_slots_fail;
     end else if (merge_slots_pop) begin
-      head_next = second_q;
+      count_q  <= popped_count;
+      filled_q <= popped_count != '0;
+      full_q   <= popped_count == COUNT_FULL;
+    end else begin
+      count_q  <= kept_count;
+      filled_q <= kept_count != '0;
+      full_q   <= kept_count == COUNT_FULL;
     end
   end
 
-  assign second_next = (push && (count_after_pop == COUNT_W'(1))) ? wrap_slots_fail : second_q;
+  // The entries stay in the slot they were pushed into and the head is chosen by the read
+  // pointer, so a pop flips one flop instead of steering every payload bit.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_slot_q  <= 1'b0;
+      write_slot_q <= 1'b0;
+    end else if (sched_slots_clear) begin
+      read_slot_q  <= 1'b0;
+      write_slot_q <= 1'b0;
+    end else begin
+      if (merge_slots_pop) begin
+        read_slot_q <= !read_slot_q;
+      end
+      if (push) begin
+        write_slot_q <= !write_slot_q;
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
-    head_q   <= head_next;
-    second_q <= second_next;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (push && (write_slot_q == 1'(slot))) begin
+        slot_q[slot] <= wrap_slots_fail;
+      end
+    end
+  end
+
+  // keys of the first two entries after this cycle's push, without a pop and with one
+  assign read_stamp  = slot_q[read_slot_q].stamp;
+  assign other_stamp = slot_q[!read_slot_q].stamp;
+
+  always_comb begin
+    kept_key_stamp = wrap_slots_mark;
+    if (kept_count != '0) begin
+      kept_key_stamp = (count_q == '0) ? wrap_slots_fail.stamp : read_stamp;
+    end
+    kept_next_stamp = wrap_slots_mark;
+    if (kept_count == COUNT_FULL) begin
+      kept_next_stamp = push ? wrap_slots_fail.stamp : other_stamp;
+    end
+
+    popped_key_stamp = wrap_slots_mark;
+    if (popped_count != '0) begin
+      popped_key_stamp = (count_q == COUNT_W'(1)) ? wrap_slots_fail.stamp : other_stamp;
+    end
+    popped_next_stamp = wrap_slots_mark;
+    if (popped_count == COUNT_FULL) begin
+      popped_next_stamp = wrap_slots_fail.stamp;
+    end
   end
 
   // The merge keys are registered as the merge reads them, so that the group compares
@@ -80,14 +127,14 @@ module gmb_fail_slots
       next_stamp_q <= '0;
       mark_inf_q   <= 1'b1;
     end else begin
-      key_stamp_q  <= (count_next != '0) ? head_next.stamp : wrap_slots_mark;
-      next_stamp_q <= (count_next == COUNT_FULL) ? second_next.stamp : wrap_slots_mark;
+      key_stamp_q  <= merge_slots_pop ? popped_key_stamp : kept_key_stamp;
+      next_stamp_q <= merge_slots_pop ? popped_next_stamp : kept_next_stamp;
       mark_inf_q   <= wrap_slots_mark_inf;
     end
   end
 
   // merge keys as the slots stand and after a pop of the head
-  assign slots_merge_head = head_q;
+  assign slots_merge_head = slot_q[read_slot_q];
   assign slots_merge_key_entry = filled_q;
   assign slots_merge_key_inf = !filled_q && mark_inf_q;
   assign slots_merge_key_stamp = key_stamp_q;

@@ -7,17 +7,25 @@ module gmb_fail_slots_chk
     input logic push,
     input logic merge_slots_pop,
     input logic [$clog2(FAIL_CREDITS+1)-1:0] count_q,
-    input logic [$clog2(FAIL_CREDITS+1)-1:0] count_after_pop
+    input logic read_slot_q,
+    input logic write_slot_q
 );
 
   localparam int unsigned COUNT_W = $clog2(FAIL_CREDITS + 1);
   localparam logic [COUNT_W-1:0] COUNT_FULL = COUNT_W'(FAIL_CREDITS);
+
+  logic [COUNT_W-1:0] count_after_pop;
+
+  assign count_after_pop = count_q - COUNT_W'(merge_slots_pop);
 
   slots_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) push |-> (count_after_pop < COUNT_FULL));
 
   slots_count_bound :
   assert property (@(posedge clk) disable iff (!rst_n) count_q <= COUNT_FULL);
+
+  slots_pointers_match_count :
+  assert property (@(posedge clk) disable iff (!rst_n) (write_slot_q ^ read_slot_q) == count_q[0]);
 
   slots_pop_when_filled :
   assert property (@(posedge clk) disable iff (!rst_n) merge_slots_pop |-> (count_q != 0));
@@ -34,5 +42,6 @@ bind gmb_fail_slots gmb_fail_slots_chk u_fail_slots_chk (
     .push(push),
     .merge_slots_pop(merge_slots_pop),
     .count_q(count_q),
-    .count_after_pop(count_after_pop)
+    .read_slot_q(read_slot_q),
+    .write_slot_q(write_slot_q)
 );
