@@ -5,7 +5,7 @@ module gmb_diag_group
 ) (
     input logic clk,
     input logic rst_n,
-    input logic sched_group_clear,
+    input logic sched_group_clear_next,
     input logic [GROUP_LANES-1:0] slot_group_entry,
     input logic [GROUP_LANES-1:0] slot_group_inf,
     input logic [GROUP_LANES-1:0][STAMP_W-1:0] slot_group_stamp,
@@ -46,6 +46,7 @@ module gmb_diag_group
   logic result_inf;
   logic [STAMP_W-1:0] result_stamp;
   logic [GROUP_LANES-1:0] result_lane;
+  logic clear_q;
 
   // pairwise compares, lower lane index wins ties
   always_comb begin
@@ -153,13 +154,22 @@ module gmb_diag_group
     end
   end
 
+  // own copy of the log clear
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_q <= 1'b0;
+    end else begin
+      clear_q <= sched_group_clear_next;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       group_merge_entry_q <= 1'b0;
       group_merge_inf_q   <= 1'b1;
       group_merge_stamp_q <= '0;
       group_merge_lane_q  <= '0;
-    end else if (sched_group_clear) begin
+    end else if (clear_q) begin
       group_merge_entry_q <= 1'b0;
       group_merge_inf_q   <= 1'b1;
       group_merge_stamp_q <= '0;

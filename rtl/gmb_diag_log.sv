@@ -8,6 +8,7 @@ module gmb_diag_log
     input logic clk,
     input logic rst_n,
     input logic sched_log_clear,
+    input logic sched_log_clear_next,
     // lanes past the controller's own macros are tied off and leave these unread
     /* verilator lint_off UNUSEDSIGNAL */
     input logic [LANES_PER_CTRL-1:0] wrap_log_fail_valid,
@@ -57,6 +58,7 @@ module gmb_diag_log
   logic [GROUPS-1:0][GROUPS-1:0] group_lower_wins;
   logic [GROUPS-1:0] merge_group_win;
   logic [GROUPS-1:0] merge_group_pop;
+  logic merge_clear_q;
   logic merge_room;
   logic fifo_merge_full;
   logic merge_write;
@@ -70,7 +72,7 @@ module gmb_diag_log
       gmb_fail_slots u_slots (
           .clk(clk),
           .rst_n(rst_n),
-          .sched_slots_clear(sched_log_clear),
+          .sched_slots_clear_next(sched_log_clear_next),
           .wrap_slots_push(wrap_log_fail_valid[lane]),
           .wrap_slots_fail(wrap_log_fail[lane]),
           .wrap_slots_mark(wrap_log_mark[lane]),
@@ -106,7 +108,7 @@ module gmb_diag_log
     ) u_group (
         .clk(clk),
         .rst_n(rst_n),
-        .sched_group_clear(sched_log_clear),
+        .sched_group_clear_next(sched_log_clear_next),
         .slot_group_entry(slot_key_entry[FIRST+:GROUP_LANES]),
         .slot_group_inf(slot_key_inf[FIRST+:GROUP_LANES]),
         .slot_group_stamp(slot_key_stamp[FIRST+:GROUP_LANES]),
@@ -173,7 +175,15 @@ module gmb_diag_log
 
   // Each group forms its own pop from its win and the registered one-hot lane, so the
   // slots are not steered by one write signal of the whole controller.
-  assign merge_room = !fifo_merge_full && !sched_log_clear;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      merge_clear_q <= 1'b0;
+    end else begin
+      merge_clear_q <= sched_log_clear_next;
+    end
+  end
+
+  assign merge_room = !fifo_merge_full && !merge_clear_q;
 
   always_comb begin
     merge_slot_pop = '0;

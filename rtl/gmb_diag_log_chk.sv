@@ -7,6 +7,7 @@ module gmb_diag_log_chk
     input logic clk,
     input logic rst_n,
     input logic sched_log_clear,
+    input logic merge_clear_q,
     input logic [LANES_PER_CTRL-1:0][STAMP_W-1:0] wrap_log_mark,
     input logic [LANES_PER_CTRL-1:0] wrap_log_mark_inf,
     input logic [LANES_PER_CTRL-1:0] slot_key_entry,
@@ -124,6 +125,9 @@ module gmb_diag_log_chk
     end
   end
 
+  clear_copy_matches :
+  assert property (@(posedge clk) disable iff (!rst_n) merge_clear_q == sched_log_clear);
+
   merge_one_write :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(merge_slot_pop));
 
@@ -170,6 +174,7 @@ bind gmb_diag_log gmb_diag_log_chk #(
     .clk(clk),
     .rst_n(rst_n),
     .sched_log_clear(sched_log_clear),
+    .merge_clear_q(merge_clear_q),
     .wrap_log_mark(wrap_log_mark),
     .wrap_log_mark_inf(wrap_log_mark_inf),
     .slot_key_entry(slot_key_entry),

@@ -3,7 +3,7 @@ module gmb_fail_slots
 (
     input logic clk,
     input logic rst_n,
-    input logic sched_slots_clear,
+    input logic sched_slots_clear_next,
     input logic wrap_slots_push,
     input gmb_fail_t wrap_slots_fail,
     input logic [STAMP_W-1:0] wrap_slots_mark,
@@ -23,6 +23,7 @@ module gmb_fail_slots
   localparam logic [COUNT_W-1:0] COUNT_FULL = COUNT_W'(FAIL_CREDITS);
   localparam int unsigned SLOTS = 2;
 
+  logic clear_q;
   logic push;
   logic [COUNT_W-1:0] count_q;
   logic [COUNT_W-1:0] kept_count;
@@ -42,12 +43,21 @@ module gmb_fail_slots
   logic [STAMP_W-1:0] next_stamp_q;
   logic mark_inf_q;
 
-  assign push = wrap_slots_push && !sched_slots_clear;
+  // own copy of the log clear
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_q <= 1'b0;
+    end else begin
+      clear_q <= sched_slots_clear_next;
+    end
+  end
+
+  assign push = wrap_slots_push && !clear_q;
 
   // Every state is formed once for a pop of the head and once without, and the pop only
   // picks one of the two at the flops, because it arrives late from the merge.
-  assign kept_count = sched_slots_clear ? '0 : count_q + COUNT_W'(push);
-  assign popped_count = sched_slots_clear ? '0 : count_q - COUNT_W'(1) + COUNT_W'(push);
+  assign kept_count = clear_q ? '0 : count_q + COUNT_W'(push);
+  assign popped_count = clear_q ? '0 : count_q - COUNT_W'(1) + COUNT_W'(push);
 
   // count with its empty and full flags
   always_ff @(posedge clk or negedge rst_n) begin
@@ -72,7 +82,7 @@ module gmb_fail_slots
     if (!rst_n) begin
       read_slot_q  <= 1'b0;
       write_slot_q <= 1'b0;
-    end else if (sched_slots_clear) begin
+    end else if (clear_q) begin
       read_slot_q  <= 1'b0;
       write_slot_q <= 1'b0;
     end else begin

@@ -3,7 +3,7 @@ module gmb_fail_slots_chk
 (
     input logic clk,
     input logic rst_n,
-    input logic sched_slots_clear,
+    input logic clear_q,
     input logic push,
     input logic merge_slots_pop,
     input logic [$clog2(FAIL_CREDITS+1)-1:0] count_q,
@@ -31,14 +31,14 @@ module gmb_fail_slots_chk
   assert property (@(posedge clk) disable iff (!rst_n) merge_slots_pop |-> (count_q != 0));
 
   slots_no_pop_on_clear :
-  assert property (@(posedge clk) disable iff (!rst_n) sched_slots_clear |-> !merge_slots_pop);
+  assert property (@(posedge clk) disable iff (!rst_n) clear_q |-> !merge_slots_pop);
 
 endmodule
 
 bind gmb_fail_slots gmb_fail_slots_chk u_fail_slots_chk (
     .clk(clk),
     .rst_n(rst_n),
-    .sched_slots_clear(sched_slots_clear),
+    .clear_q(clear_q),
     .push(push),
     .merge_slots_pop(merge_slots_pop),
     .count_q(count_q),

@@ -182,6 +182,7 @@ module gmb_hub
   gmb_algo_e sched_ctrl_algo;
   gmb_settings_t sched_ctrl_settings;
   logic sched_ctrl_abort;
+  logic sched_ctrl_log_clear_next;
   logic [CTRL_NUM-1:0] ctrl_sched_load_done;
   logic [CTRL_NUM-1:0] ctrl_sched_drained;
   gmb_run_cmd_t powerup_sched_cmd;
@@ -209,6 +210,7 @@ module gmb_hub
       .sched_ctrl_algo(sched_ctrl_algo),
       .sched_ctrl_settings(sched_ctrl_settings),
       .sched_ctrl_abort(sched_ctrl_abort),
+      .sched_ctrl_log_clear_next(sched_ctrl_log_clear_next),
       .ctrl_sched_load_done(ctrl_sched_load_done),
       .ctrl_sched_drained(ctrl_sched_drained),
       .sched_hub_ctrl_done(ctrl_done),
@@ -236,6 +238,7 @@ module gmb_hub
         .sched_ctrl_algo(sched_ctrl_algo),
         .sched_ctrl_settings(sched_ctrl_settings),
         .sched_ctrl_abort(sched_ctrl_abort),
+        .sched_ctrl_log_clear_next(sched_ctrl_log_clear_next),
         .ctrl_sched_load_done(ctrl_sched_load_done[ctrl]),
         .ctrl_wrap_load_valid(ctrl_wrap_load_valid[ctrl]),
         .ctrl_wrap_load_index(ctrl_wrap_load_index[ctrl]),

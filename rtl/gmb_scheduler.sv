@@ -27,6 +27,7 @@ module gmb_scheduler
     output gmb_algo_e sched_ctrl_algo,
     output gmb_settings_t sched_ctrl_settings,
     output logic sched_ctrl_abort,
+    output logic sched_ctrl_log_clear_next,
     input logic [CTRL_NUM-1:0] ctrl_sched_load_done,
     input logic [CTRL_NUM-1:0] ctrl_sched_drained,
 
@@ -486,6 +487,11 @@ module gmb_scheduler
   assign sched_ctrl_algo = algo_q;
   assign sched_ctrl_settings = settings_q;
   assign sched_ctrl_abort = abort_q || (abort_wait_q != '0);
+
+  // The log clear (run clear or abort) one cycle ahead. Each fail slot and merge group
+  // registers its own copy of it, because the clear reaches every key flop of a controller.
+  assign sched_ctrl_log_clear_next = (state_d == RUN_CLEAR) || abort_take ||
+      (abort_wait_q > ABORT_WAIT_W'(1));
 
   assign sched_powerup_run = powerup_q && (state_q != RUN_IDLE);
   assign sched_hub_ctrl_done = ctrl_done_q;

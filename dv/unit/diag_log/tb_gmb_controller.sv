@@ -31,10 +31,11 @@ module tb_gmb_controller;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
-  logic sched_ctrl_run_clear = 1'b0;
+  logic sched_ctrl_run_clear;
   gmb_algo_e sched_ctrl_algo = ALGO_MARCH_CM;
   gmb_settings_t sched_ctrl_settings = '0;
-  logic sched_ctrl_abort = 1'b0;
+  logic sched_ctrl_abort;
+  logic sched_ctrl_log_clear_next;
   logic ctrl_sched_load_done;
   logic ctrl_wrap_load_valid;
   logic [LOAD_IDX_W-1:0] ctrl_wrap_load_index;
@@ -50,6 +51,18 @@ module tb_gmb_controller;
 
   always #1 clk = !clk;
 
+  // The controller takes its log clear one cycle ahead as well, so run_clear and abort are
+  // driven a cycle early and registered here.
+  logic run_clear_next = 1'b0;
+  logic abort_next = 1'b0;
+
+  always_ff @(posedge clk) begin
+    sched_ctrl_run_clear <= run_clear_next;
+    sched_ctrl_abort <= abort_next;
+  end
+
+  assign sched_ctrl_log_clear_next = run_clear_next || abort_next;
+
   gmb_controller #(
       .CTRL_INDEX(0),
       .NUM_MACROS(NUM_MACROS),
@@ -62,6 +75,7 @@ module tb_gmb_controller;
       .sched_ctrl_algo(sched_ctrl_algo),
       .sched_ctrl_settings(sched_ctrl_settings),
       .sched_ctrl_abort(sched_ctrl_abort),
+      .sched_ctrl_log_clear_next(sched_ctrl_log_clear_next),
       .ctrl_sched_load_done(ctrl_sched_load_done),
       .ctrl_wrap_load_valid(ctrl_wrap_load_valid),
       .ctrl_wrap_load_index(ctrl_wrap_load_index),
@@ -294,9 +308,10 @@ module tb_gmb_controller;
     sched_ctrl_algo <= gmb_algo_e'($urandom_range(2, 0));
     sched_ctrl_settings <= gmb_settings_t'({$urandom, $urandom});
     @(posedge clk);
-    sched_ctrl_run_clear <= 1'b1;
+    run_clear_next <= 1'b1;
     @(posedge clk);
-    sched_ctrl_run_clear <= 1'b0;
+    run_clear_next <= 1'b0;
+    @(posedge clk);
     for (int index = 0; index < 10; index++) begin
       @(negedge clk);
       if (!ctrl_wrap_load_valid || (ctrl_wrap_load_index != LOAD_IDX_W'(index)) ||
@@ -467,13 +482,13 @@ module tb_gmb_controller;
 
       if (abort_run) begin
         repeat ($urandom_range(60, 1)) @(posedge clk);
-        sched_ctrl_abort <= 1'b1;
+        abort_next <= 1'b1;
         for (int lane = 0; lane < LANES; lane++) begin
           lane_active[lane] = 1'b0;
           lane_idle[lane]   = 1'b1;
         end
         @(posedge clk);
-        sched_ctrl_abort <= 1'b0;
+        abort_next <= 1'b0;
       end
 
       wait_drained(run);
