@@ -24,6 +24,7 @@ SYNTH_TOPS ?= gmb_top_prod gmb_top_safety
 SYNTH_DIR ?= $(BUILD_DIR)/synth
 SYNTH_EFFORT ?= medium
 SYNTH_THREADS ?= $(JOBS)
+SYNTH_SEED ?= 0
 
 FLOW_HOME ?= /opt/orfs/flow
 ASAP7_DIR := $(FLOW_HOME)/platforms/asap7
@@ -50,12 +51,13 @@ SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYNTH_DEFINES := GMB_RAM_MACROS
 
 # SYNTH_TABLE=name builds the tops on the macro table dv/tables/gmb_table_<name>_pkg.sv
-# in place of the full one, in build/synth/<top>_<name>
+# in place of the full one, in build/synth/<top>_<name>; SYNTH_SEED=n other than 0 draws
+# the gate order anew, into a folder ending in _seed<n>
 SYNTH_TABLE ?=
 SYNTH_TABLE_PKG := $(if $(SYNTH_TABLE),gmb_table_$(SYNTH_TABLE)_pkg)
 SYNTH_PARAMETERS := $(if $(SYNTH_TABLE),NUM_MACROS=$(SYNTH_TABLE_PKG)::NUM_MACROS \
   MACRO_CFG=$(SYNTH_TABLE_PKG)::MACRO_CFG)
-SYNTH_SUFFIX := $(if $(SYNTH_TABLE),_$(SYNTH_TABLE))
+SYNTH_SUFFIX := $(if $(SYNTH_TABLE),_$(SYNTH_TABLE))$(if $(filter-out 0,$(SYNTH_SEED)),_seed$(SYNTH_SEED))
 
 .PHONY: synth $(SYNTH_TOPS:%=synth-%)
 
@@ -67,7 +69,7 @@ $(SYNTH_TOPS:%=synth-%): synth-%: rtl/%.f syn/constraints.sdc syn/groups.tcl too
 	  > $(SYNTH_DIR)/$*$(SYNTH_SUFFIX)/files.f
 	SYNTH_LIBS="$(SYNTH_LIBS)" SYNTH_LEFS="$(SYNTH_LEFS)" SYNTH_DONT_USE="$(SYNTH_DONT_USE)" \
 	  SYNTH_DEFINES="$(SYNTH_DEFINES)" SYNTH_PARAMETERS="$(SYNTH_PARAMETERS)" \
-	  SYNTH_EFFORT=$(SYNTH_EFFORT) SYNTH_THREADS=$(SYNTH_THREADS) \
+	  SYNTH_EFFORT=$(SYNTH_EFFORT) SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_SEED=$(SYNTH_SEED) \
 	  gatesyn --run-record $(SYNTH_DIR)/$*$(SYNTH_SUFFIX)/run.json tools/synth.tcl $* \
 	  $(SYNTH_DIR)/$*$(SYNTH_SUFFIX)/files.f syn/constraints.sdc syn/groups.tcl \
 	  $(SYNTH_DIR)/$*$(SYNTH_SUFFIX) 2>&1 | tee $(SYNTH_DIR)/$*$(SYNTH_SUFFIX)/synth.log

@@ -55,7 +55,10 @@ set_keep_hierarchy -all -across
 set_design_rules -same_polarity
 read_sdc $sdc
 
-synthesize -effort [env_or SYNTH_EFFORT medium]
+# The netlist is the same for the same text, seed and options at any thread count. The
+# seed sets the order in which gates are taken, and so does an edit anywhere in the
+# design, which can move the slack of an unchanged path by a few hundred ps.
+synthesize -effort [env_or SYNTH_EFFORT medium] -seed [env_or SYNTH_SEED 0]
 puts "synthesis: [expr {[clock seconds] - $start}] s"
 
 report_results > $out_dir/results.txt
