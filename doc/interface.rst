@@ -1153,8 +1153,11 @@ emptied and takes two cycles. When the last fail of a run leaves the lane's comp
 ``clk`` cycle t, the verdict is ready in cycle t + 4 + Q. Q counts the cycles in which
 the loop keeps its head for an allocation, from the last cycle in which the queue was
 empty before t until it is empty again, so Q is at most ``spare_rows`` + ``spare_cols``.
-The verdict reaches the scheduler over the link, so a ``ctrl_done`` that waits for this
-verdict last rises in cycle t + 5 + Q + L.
+Q is not the number of must-repair spares. An allocation that also places its head keeps
+no cycle, and a fail that finds room in the table is inserted, must-repair or not, and
+gets its spares from the search at no extra cycle. The verdict reaches the scheduler in
+cycle t + 4 + Q + L, so ``ctrl_done`` rises in cycle t + 5 + Q + L at the earliest. It
+rises later when the weight return or the log of the run ends later (see Run results).
 
 The result of a macro is cleared by a START that selects it, by ABORT (for every macro)
 and by ``rst_n``, and stays until then. ``ROW_EN``, ``COL_EN``, ``REPAIR_ROWS`` and

@@ -610,3 +610,35 @@ async def worst_end_of_run(dut):
         worst = max(worst, latency)
     dut._log.info("worst end of run: done %d clk cycles after the finish, limit %d", worst, limit)
     report(bench, "worst_end_of_run")
+
+
+# failing data bits of the last reads of March C-, in read order, on the last rows
+LAST_READS_PATTERNS = {
+    "rows then columns": ((0, 3, 7), (1, 4, 9), (11,), (13,)),
+    "cascade of four": ((2, 6), (2, 6), (12,), (2, 5, 14)),
+}
+
+
+@cocotb.test()
+async def last_reads_must_repair(dut):
+    """Only the last four reads of the run fail, back to back, and need every spare. Each
+    fail finds room in the table, so the loop keeps no head and the verdict comes exactly as
+    many clk cycles after the finish as for a lone fail on the last read."""
+    bench = await bring_up(dut)
+    if bench.spare_rows != 2 or bench.spare_cols != 2 or bench.width < 15 or bench.rows < 8:
+        dut._log.info("last_reads_must_repair: not run, the patterns need 2 spare rows, 2 spare "
+                      "columns and 15 data bits")
+        return
+    lone = [None] * 4 + [Fail(bench.rows - 1, 1 << (bench.width - 1))]
+    result, baseline = await bench.run(lone, InUse())
+    bench.check("lone fail on the last read", bench.fails_of(lone), InUse(), result, baseline,
+                latency_limit=DONE_LATENCY)
+    for what, pattern in LAST_READS_PATTERNS.items():
+        rows = range(bench.rows - len(pattern), bench.rows)
+        burst = [Fail(row, sum(1 << bit for bit in bits)) for row, bits in zip(rows, pattern)]
+        stream = [None] * 4 + burst
+        result, latency = await bench.run(stream, InUse())
+        dut._log.info("%s: done %d clk cycles after the finish, lone fail %d", what, latency, baseline)
+        bench.check(what, bench.fails_of(stream), InUse(), result, latency, latency_limit=baseline)
+        assert latency == baseline, f"{what}: done {latency} clk cycles after the finish, lone fail {baseline}"
+    report(bench, "last_reads_must_repair")
