@@ -263,3 +263,72 @@ through it with the existing run protocol. The cases below changed the specifica
      - The window state is reset only when both are asserted. Either alone makes the
        engine write back every word it has written, then release the window.
      - suite ``online``, tests ``resets_in_each_element`` and ``reset_at_window_start``
+
+Closure review
+--------------
+
+The plan for closing 425 MHz, the layout build and the last weaknesses was reviewed before
+its RTL was written, by working its cases through the specification and the run protocol.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 30 22
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - The online engine samples its settings only when it requests a window, so a START is
+       accepted while a request waits. The owner then grants a window on a macro that is
+       already in test mode, and the run clock stops for up to 16W + 32 cycles, past
+       10N + 32.
+     - high
+     - ``ENABLE`` and the run level reach the engine every cycle through synchronizers on
+       its own reset and withdraw a request not yet granted. Only the multi-bit settings are
+       registered, when the engine takes a window. The engine reports busy while a window is
+       requested or open and, while enabled, until it has seen the run, so a START is held
+       for three cycles and no window opens while a macro is in test mode.
+     - unit bench ``dv/unit/online``, tests ``start`` and ``settings`` at link stages 0 to 3,
+       and suite ``online``, tests ``start_while_request_waits`` and
+       ``rst_n_during_settings_writes``
+   * - An analyzer loop that decides once per two ``clk`` overflows its queue of
+       1 + R + C entries: a bit line already covered by a new spare column fails on every
+       cycle of a row-fast element.
+     - high
+     - The loop keeps one head per ``clk``. Its table summaries are registers updated with
+       each table write, and the queue has a registered head in front of a ring, so a pop
+       only moves a pointer.
+     - unit bench ``dv/unit/bira``, test ``covered_line_every_cycle``, the queue bound in
+       ``gmb_bira_chk`` and its proof in ``make formal`` at every spare count of 0 to 2
+   * - The March C- target keeps 4 cycles of slack with the analyzer's verdict, and the
+       worst end of run (the last reads forcing must-repair allocations of every spare) was
+       not measured.
+     - medium
+     - The end-of-run latency is a formula in the specification (verdict at t + 4 + Q).
+       The measured worst case misses by one cycle, because the lane's two fail credits stop
+       the run clock for five cycles when the last four reads fail back to back. Open, in
+       the known issues.
+     - suite ``cycles``, test ``march_cm_cycle_target_must_repair_at_end`` (673 of 672
+       ``clk`` cycles at N = 64), and unit bench ``dv/unit/bira``, tests
+       ``worst_end_of_run`` and ``last_reads_must_repair``
+   * - Registering the fail slots' pop makes the merge name a lane whose head was just
+       popped, so one entry is written twice and its credit returned twice.
+     - high
+     - The pop is not registered. Each entry stays in its slot behind read and write
+       pointers, the group registers its winning lane one-hot and forms its own pops, and
+       the log clear is registered one cycle early in every slot, group and merge.
+     - suites ``log_stop`` and ``review`` (logs entry by entry against the model) and the
+       fail-slot cases of ``dv/unit/diag_log``
+   * - A layout SDC copied from synthesis cuts every asynchronous pin, so recovery and
+       removal of the buffered reset tree go untimed and the layout is called met.
+     - high
+     - The layout SDC cuts asynchronous pins only until the clock tree is built, then cuts
+       only the reset ports into their synchronizers and times recovery at the slow corner
+       and removal at the fast corner from the synchronizer outputs.
+     - ``make pnr``: recovery 544.7 ps and removal 44.6 ps over 23,648 asynchronous pins,
+       printed by ``scripts/layout_report.py``
+   * - The platform's macros have no write mask, so a repair shell writes whole words, and a
+       coupling fault whose aggressor is a bit replaced by a spare column still acts.
+     - low
+     - None. The specification states it, and the tests leave the case out.
+     - unit bench ``dv/unit/shell``
