@@ -126,6 +126,8 @@ class JtagLogDrain(LogDrain):
     def __init__(self, reg, table):
         super().__init__(reg, table)
         self.port = reg.port
+        # the driver's tck runs only inside its scans, so there is no idle to wait in
+        self.pop_settle = 0
 
     async def _select(self, ctrl):
         await self.port.scan("LOG", ctrl & 7)
