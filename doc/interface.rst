@@ -843,7 +843,7 @@ REG_ACCESS
      - Captured
    * - 31:0
      - write data
-     - read data of the last completed access, 0 after a write or an error
+     - read data of the last completed access, 0 after a write, an error or an abort
    * - 33:32
      - byte address [1:0]
      - access status
@@ -969,13 +969,13 @@ The access status (REG_ACCESS and STATUS) and the log status (LOG) use the codes
      - the last access or log transfer completed with an OK response, or none has been made since ``trst_n``
    * - 1
      - BUSY
-     - an access (or log transfer) is queued or in flight, or the system side is in reset
+     - an access (or log transfer) is queued or in flight, or the bridge has not completed a transfer since the last ``rst_n`` or ``trst_n``
    * - 2
      - ERROR
-     - the last one completed with an error response, or was cut by ``rst_n``
+     - the last one completed with an error response
    * - 3
      - ABORTED
-     - the last one was issued while the system side was still in reset and was not performed
+     - the last one was cut by ``rst_n`` and was not performed after it
 
 Polling
 ^^^^^^^
@@ -1041,7 +1041,8 @@ Resets of the access path
 The ``tck`` side of the bridge and the TDRs are reset by ``trst_n``. The ``clk`` side and
 the register block are reset by the synchronized ``rst_n``. The ``tck`` side also sees
 ``rst_n`` through a reset synchronizer (asynchronous assertion), so it reports BUSY at
-once, even while ``tck`` is stopped.
+once, even while ``tck`` is stopped. It goes on reporting BUSY after the reset until the
+bridge has completed a transfer, which is when the STATUS snapshot becomes valid again.
 
 .. list-table::
    :header-rows: 1
@@ -1049,21 +1050,36 @@ once, even while ``tck`` is stopped.
    * - Event
      - Access path
    * - ``rst_n`` with an access or log transfer queued or in flight
-     - the queued request is dropped, the TDR reports BUSY while the system side is in reset and then ERROR for that access. A request still high when the system side leaves reset is acknowledged ABORTED and not performed. The next access completes normally.
-   * - a request issued after the ``tck`` side has seen the reset end, while the system side is still in reset
-     - ABORTED
+     - BUSY until the bridge has completed a transfer after the reset, then ABORTED. The access is not performed after the reset. The next access completes normally.
+   * - ``GO`` shifted while the system side is in reset or before the bridge has completed a transfer after it
+     - BUSY at Update-DR, so the access is dropped and the status is unchanged
    * - ``trst_n``
-     - the TDRs and their results return to reset (status READY). A transfer already taken by the system side completes there, one not yet taken never starts, and its response is dropped. The ``tck`` side first waits for the acknowledge to be low, then completes one empty transfer that carries the previous request data unchanged, then resumes.
+     - the TDRs and their results return to reset (status READY). A transfer already taken by the system side completes there, one not yet taken never starts, and its response is dropped. The ``tck`` side first waits for the acknowledge to be low, then completes one empty transfer that carries the previous request data unchanged, then resumes. The status reads BUSY until that transfer has completed.
    * - Test-Logic-Reset by ``tms``
      - the TDRs and their results return to reset. The bridge is not reset, so a queued or in-flight transfer completes in the system domain and its response is dropped. The status reads BUSY until it has completed.
 
-After its own reset the ``clk`` side waits two cycles for the request synchronizer to
-fill, then acknowledges a request that is already high with ABORTED. After ``trst_n``
-the request data register keeps its value and only the transfer kind is reset, to an
-empty transfer. The kinds are encoded so that an empty transfer differs from a register
-access or a pop in one bit. A request cut by ``trst_n`` that the ``clk`` side still takes
-is therefore performed as it was shifted or not at all. The request data register is
-cleared instead while the system side is in reset and no request is high.
+An access or log transfer cut by ``rst_n`` ends ABORTED, whether it was queued or in
+flight. A queued one is dropped on the ``tck`` side. One in flight keeps its request high
+across the reset. After its own reset the ``clk`` side waits two cycles for the request
+synchronizer to fill, then acknowledges a request that is already high with ABORTED and
+does not perform it. The held response resets to ABORTED, so an access that the ``clk``
+side acknowledged just before the reset, and whose acknowledge the ``tck`` side sees only
+during the reset, also ends ABORTED. An access that the ``clk`` side took shortly before
+the reset may have reached the register block. ABORTED therefore means that at most the
+effects kept by ``rst_n`` remain (see Resets), and software repeats the access.
+
+The first transfer to complete after the reset is the one the reset cut or a refresh that
+the ``tck`` side starts when it sees the reset end. Because the TDRs report BUSY until it
+has completed, a register access or log transfer never reaches the ``clk`` side while that
+side still waits for its synchronizer. Only the refresh, or the empty transfer after
+``trst_n``, can therefore be acknowledged ABORTED without having been cut, and neither
+carries an access.
+
+After ``trst_n`` the request data register keeps its value and only the transfer kind is
+reset, to an empty transfer. The kinds are encoded so that an empty transfer differs from
+a register access or a pop in one bit. A request cut by ``trst_n`` that the ``clk`` side
+still takes is therefore performed as it was shifted or not at all. The request data
+register is cleared instead while the system side is in reset and no request is high.
 
 Resets
 ------
@@ -1074,7 +1090,7 @@ Resets
    * - Reset
      - What it alone does
    * - ``rst_n``
-     - aborts every run, clears logs, results, analyzer results and registers, and takes every collar out of test mode. Repair outputs, loaded flags, power-up due flags and holds are kept, and an open online window is restored and released. A bridge transfer in flight ends with ERROR or ABORTED, never with a hang.
+     - aborts every run, clears logs, results, analyzer results and registers, and takes every collar out of test mode. Repair outputs, loaded flags, power-up due flags and holds are kept, and an open online window is restored and released. A bridge transfer queued or in flight ends ABORTED, never with a hang.
    * - ``func_rst_n[c]``
      - resets the functional side of controller c's wrappers and marks their repair not loaded, so their stalls rise until the repair is loaded again. In the safety build it sets the power-up due flag of controller c and the hold of its ``powerup`` macros. An open online window of controller c is restored and released.
    * - ``rst_n`` and ``func_rst_n[c]`` together
@@ -1083,8 +1099,8 @@ Resets
      - resets the TAP and its TDRs. Runs, logs and results are untouched. A transfer cut by it either completes in the system domain or never starts, and its response is lost.
 
 No port accepts a transfer while the logic behind it is in reset. The TAP side reports
-BUSY while the system side is in reset, and APB holds ``PREADY`` low until its reset has
-ended.
+BUSY while the system side is in reset and until the bridge has completed a transfer
+after it, and APB holds ``PREADY`` low until its reset has ended.
 
 The bridge is a four-phase request and acknowledge handshake. Each side waits after its
 own reset for the other's level to return low. A system side that leaves reset and finds

@@ -317,7 +317,8 @@ module gmb_tck_bridge
     end
   end
 
-  assign bridge_tdr_sys_up = tck_sys_rst_n;
+  // up only once a transfer has completed after either reset, so no access meets the settle wait
+  assign bridge_tdr_sys_up = tck_sys_rst_n && tck_snapshot_valid_q;
   assign bridge_tdr_reg_busy = tck_reg_pending_q || (tck_state_q == TCK_BUSY && tck_owner_q == OWNER_REG);
   assign bridge_tdr_log_busy = tck_log_pending_q || (tck_state_q == TCK_BUSY && tck_owner_q == OWNER_LOG);
   assign bridge_tdr_reg_done = tck_complete && (tck_owner_q == OWNER_REG);
@@ -356,8 +357,7 @@ module gmb_tck_bridge
   assign sys_sample = (sys_wait_q == '0)
       && ((sys_state_q == SYS_SETTLE && sys_req_sync) || sys_state_q == SYS_SAMPLE);
 
-  // after reset, wait for the request synchronizer to fill. a request that is high then
-  // was raised while this side was in reset, so it is acknowledged as aborted.
+  // after reset, let the request synchronizer fill, then answer a request still high aborted
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sys_state_q <= SYS_SETTLE;
@@ -436,10 +436,12 @@ module gmb_tck_bridge
     end
   end
 
-  // held response
+  // held response. it resets to aborted, so a transfer that the tck side completes while
+  // this side is in reset ends aborted.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sys_tck_rsp_q <= '0;
+      sys_tck_rsp_q.status <= ACC_ABORTED;
     end else if (sys_sample) begin
       if (sys_state_q == SYS_SETTLE) begin
         sys_tck_rsp_q.status <= ACC_ABORTED;

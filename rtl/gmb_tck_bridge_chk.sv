@@ -10,6 +10,17 @@ module gmb_tck_bridge_chk #(
     input logic tck_sys_req_q,
     input logic [REQ_W-1:0] tck_sys_req_data,
     input logic tck_ack_sync,
+    input logic tck_sys_rst_n,
+    input logic tck_in_flight,
+    input logic tck_issue,
+    input logic tck_access_issue,
+    input logic tck_access_complete,
+    input logic tck_rsp_aborted,
+    input logic bridge_tdr_sys_up,
+    input logic bridge_tdr_reg_busy,
+    input logic bridge_tdr_reg_done,
+    input logic bridge_tdr_log_busy,
+    input logic bridge_tdr_log_done,
     input logic sys_tck_ack_q,
     input logic [RSP_W-1:0] sys_tck_rsp_q,
     input logic sys_req_sync,
@@ -23,6 +34,8 @@ module gmb_tck_bridge_chk #(
   logic tck_live_q;
   logic sys_live_q;
   logic sys_taken_q;
+  logic tck_cut_q;
+  logic tck_cut;
 
   always_ff @(posedge tck or negedge trst_n) begin
     if (!trst_n) begin
@@ -49,6 +62,19 @@ module gmb_tck_bridge_chk #(
       sys_taken_q <= 1'b0;
     end
   end
+
+  // in flight at a tck edge that saw the system side in reset
+  always_ff @(posedge tck or negedge trst_n) begin
+    if (!trst_n) begin
+      tck_cut_q <= 1'b0;
+    end else if (tck_issue) begin
+      tck_cut_q <= 1'b0;
+    end else if (tck_in_flight && !tck_sys_rst_n) begin
+      tck_cut_q <= 1'b1;
+    end
+  end
+
+  assign tck_cut = tck_cut_q || !tck_sys_rst_n;
 
   // four-phase order, tck side
   assert property (@(posedge tck) disable iff (!trst_n) tck_live_q && $rose(
@@ -86,6 +112,24 @@ module gmb_tck_bridge_chk #(
       sys_tck_rsp_q
   ));
 
+  // after rst_n, accesses wait for the system side to answer once, so the clk side answers
+  // aborted exactly the register and log transfers that the reset cut
+  assert property (@(posedge tck) disable iff (!trst_n) tck_access_issue |-> bridge_tdr_sys_up);
+  assert property (@(posedge tck) disable iff (!trst_n)
+      tck_access_complete |-> tck_rsp_aborted == tck_cut);
+
+  // a TDR transfer leaves the bridge without a done only in rst_n
+  assert property (@(posedge tck) disable iff (!trst_n) tck_live_q && $fell(
+      bridge_tdr_reg_busy
+  ) |-> $past(
+      bridge_tdr_reg_done || !tck_sys_rst_n
+  ));
+  assert property (@(posedge tck) disable iff (!trst_n) tck_live_q && $fell(
+      bridge_tdr_log_busy
+  ) |-> $past(
+      bridge_tdr_log_done || !tck_sys_rst_n
+  ));
+
   // register request held until taken
   assert property (@(posedge clk) disable iff (!rst_n)
       bridge_regs_valid && !regs_bridge_ready |=> bridge_regs_valid && $stable(
@@ -106,6 +150,17 @@ bind gmb_tck_bridge gmb_tck_bridge_chk #(
     .tck_sys_req_q(tck_sys_req_q),
     .tck_sys_req_data(tck_sys_req_data),
     .tck_ack_sync(tck_ack_sync),
+    .tck_sys_rst_n(tck_sys_rst_n),
+    .tck_in_flight(tck_state_q == TCK_BUSY),
+    .tck_issue(tck_issue),
+    .tck_access_issue(tck_issue && tck_owner_next != OWNER_REFRESH),
+    .tck_access_complete(tck_complete && tck_owner_q != OWNER_REFRESH),
+    .tck_rsp_aborted(bridge_tdr_status == ACC_ABORTED),
+    .bridge_tdr_sys_up(bridge_tdr_sys_up),
+    .bridge_tdr_reg_busy(bridge_tdr_reg_busy),
+    .bridge_tdr_reg_done(bridge_tdr_reg_done),
+    .bridge_tdr_log_busy(bridge_tdr_log_busy),
+    .bridge_tdr_log_done(bridge_tdr_log_done),
     .sys_tck_ack_q(sys_tck_ack_q),
     .sys_tck_rsp_q(sys_tck_rsp_q),
     .sys_req_sync(sys_req_sync),

@@ -104,6 +104,7 @@ module gmb_tdr_log
     end
   end
 
+  // a transfer cut by rst_n ends ABORTED, as in REG_ACCESS
   always_ff @(posedge tck or negedge trst_n) begin
     if (!trst_n) begin
       wait_q   <= 1'b0;
@@ -111,14 +112,14 @@ module gmb_tdr_log
     end else if (tap_tdr_reset) begin
       wait_q   <= 1'b0;
       status_q <= ACC_READY;
-    end else if (wait_q && !bridge_tdr_sys_up) begin
-      wait_q   <= 1'b0;
-      status_q <= ACC_ERROR;
     end else if (tdr_bridge_log_go) begin
       wait_q <= 1'b1;
     end else if (wait_q && bridge_tdr_log_done) begin
       wait_q   <= 1'b0;
       status_q <= bridge_tdr_status;
+    end else if (wait_q && !bridge_tdr_log_busy) begin
+      wait_q   <= 1'b0;
+      status_q <= ACC_ABORTED;
     end
   end
 

@@ -67,8 +67,8 @@ module gmb_tdr_reg_access
   assign tdr_bridge_reg_addr = shift_value.addr;
   assign tdr_bridge_reg_wdata = shift_value.data;
 
-  // a transfer cut by rst_n ends here with ERROR. the bridge may still finish it, and its
-  // done pulse then finds no waiting access and is dropped, as after trst_n.
+  // an access cut by rst_n ends ABORTED. one in flight is answered aborted by the bridge, and
+  // one still queued leaves the bridge with no answer.
   always_ff @(posedge tck or negedge trst_n) begin
     if (!trst_n) begin
       wait_q   <= 1'b0;
@@ -78,14 +78,14 @@ module gmb_tdr_reg_access
       wait_q   <= 1'b0;
       status_q <= ACC_READY;
       rdata_q  <= '0;
-    end else if (wait_q && !bridge_tdr_sys_up) begin
-      wait_q   <= 1'b0;
-      status_q <= ACC_ERROR;
-      rdata_q  <= '0;
     end else if (wait_q && bridge_tdr_reg_done) begin
       wait_q   <= 1'b0;
       status_q <= bridge_tdr_status;
       rdata_q  <= bridge_tdr_rdata;
+    end else if (wait_q && !bridge_tdr_reg_busy) begin
+      wait_q   <= 1'b0;
+      status_q <= ACC_ABORTED;
+      rdata_q  <= '0;
     end else if (tdr_bridge_reg_go) begin
       wait_q <= 1'b1;
     end
