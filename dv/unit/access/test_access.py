@@ -469,7 +469,7 @@ async def test_rst_cut_tck_running(dut):
     hold = max(20 * bench.clk_ps // 1000, 3 * bench.tck_ns)
     for _ in range(4):
         await cut_by_rst(bench, park_tck=False, hold_ns=hold)
-        await finish_after_reset(bench)
+        assert await finish_after_reset(bench) in (READY, ABORTED)
         await bench.read(RUN_CFG, 0)
 
 
@@ -480,8 +480,34 @@ async def test_rst_cut_tck_parked(dut):
     for _ in range(4):
         await cut_by_rst(bench, park_tck=True, hold_ns=hold)
         await Timer(hold, unit="ns")
-        await finish_after_reset(bench)
+        assert await finish_after_reset(bench) in (READY, ABORTED)
         await bench.read(RUN_CFG, 0)
+
+
+@cocotb.test()
+async def test_log_cut_by_rst(dut):
+    bench = await setup(dut)
+    rng = random.Random(12)
+    await bench.push_log(1, random_log(rng, 77))
+    for ctrl in (1, 2, 1, 2):
+        # the scan that changes the controller queues a fetch, and tck stops before it completes
+        await log_scan(bench, ctrl, False)
+        dut.rst_n.value = 0
+        await bench.clk_cycles(6)
+        dut.rst_n.value = 1
+        for _ in range(400):
+            status, _, _ = await log_scan(bench, ctrl, False)
+            if status != BUSY:
+                break
+        assert status == ABORTED, f"log status {status} after a fetch cut by rst_n"
+
+    # the next selection completes
+    await log_scan(bench, 1, False)
+    for _ in range(400):
+        status, _, _ = await log_scan(bench, 1, False)
+        if status != BUSY:
+            break
+    assert status == READY
 
 
 @cocotb.test()
@@ -556,10 +582,11 @@ async def test_aborted(dut):
         await bench.clk_cycles(4)
         dut.rst_n.value = 1
         await bench.clk_cycles(20)
-        # the request still high after the reset is acknowledged ABORTED, not performed
+        # the request still high after the reset is acknowledged ABORTED, not performed, and
+        # the capture shows that answer
         rsp = int(bridge.sys_tck_rsp_q.value)
         assert int(bridge.sys_tck_ack_q.value) == 1
         assert rsp >> (len(bridge.sys_tck_rsp_q) - 2) == ABORTED
         status = await finish_after_reset(bench)
-        assert status == ERROR
+        assert status == ABORTED
         await bench.read(LOG_SEL, 0)
