@@ -276,17 +276,17 @@ async def parked_write(bench, value):
 
 
 async def after_parked_write(bench, what):
-    """Restarts tck and polls: the cut write ends ERROR or ABORTED, is not performed after the
-    reset, and the next access completes."""
+    """Restarts tck and polls: the cut write ends ABORTED, is not performed after the reset,
+    and the next access completes."""
     await bench.clk_cycles(40)
     restart_clock(bench.dut, "tck")
     status, _ = await bench.reg.poll()
     bench.log.info("%s: %s", what, status.name)
-    if status not in (RegStatus.ERROR, RegStatus.ABORTED):
-        bench.scoreboard.error(f"{what}: status {status.name}, expected ERROR or ABORTED")
+    bench.scoreboard.check_equal(f"{what}: status", status, RegStatus.ABORTED)
     bench.forget_settings()
     bench.scoreboard.check_equal(f"{what}: BUDGET", await bench.reg.read(Reg.BUDGET), 0xFFFF)
     bench.scoreboard.check_equal(f"{what}: status of the next access", bench.reg.last_status, RegStatus.READY)
+    return status
 
 
 # tck rising edges from the start of a REG_ACCESS scan in Run-Test/Idle to the one that leaves
@@ -299,11 +299,12 @@ SLOW_CLK_RATIOS = (4, 8, 16)
 async def aborted_after_rst_n(dut):
     """rst_n released at every tck edge over the end of a GO scan of a BUDGET write, with clk
     4, 8 and 16 times slower than tck so that the tck side can see the reset end before the system
-    side has left it. The write either is dropped (BUSY at Update-DR), or completes READY and
-    is performed, or is answered ABORTED at the REG_ACCESS capture and is not performed; the
-    ABORTED answer must be seen at least once. A write whose request a parked tck leaves high
-    across a whole rst_n pulse, taken by the system side before the pulse or not, ends ERROR
-    or ABORTED and is not performed after the reset. The next access completes every time."""
+    side has left it. The TDR reports BUSY until the bridge has completed a transfer after the
+    reset, so the write either is dropped (BUSY at Update-DR, not performed, status unchanged)
+    or completes READY and is performed. A write whose request a parked tck leaves high
+    across a whole rst_n pulse, taken by the system side before the pulse or not, ends ABORTED
+    at the REG_ACCESS capture and is not performed after the reset; the ABORTED answer must be
+    seen at least once. The next access completes every time."""
     bench = await bring_up(dut)
     outcomes = {}
 
@@ -324,12 +325,9 @@ async def aborted_after_rst_n(dut):
             status, _ = await bench.reg.poll()
             budget = await bench.reg.read(Reg.BUDGET)
             outcomes[(ratio, before)] = (status.name, budget)
-            if status == RegStatus.READY:
-                performed = budget in (value, 0xFFFF)
-            else:
-                performed = budget == 0xFFFF
+            performed = budget in (value, 0xFFFF)
             what = f"clk {ratio} times slower than tck, rst_n released {before} tck edges before Update-DR"
-            if status == RegStatus.BUSY or not performed:
+            if status != RegStatus.READY or not performed:
                 bench.scoreboard.error(f"{what}: {status.name}, BUDGET {budget:#x} (written {value:#x})")
             bench.scoreboard.check_equal(f"{what}: next access", bench.reg.last_status, RegStatus.READY)
         kinds = [("performed" if budget != 0xFFFF else "dropped") if status == "READY" else status
@@ -338,8 +336,6 @@ async def aborted_after_rst_n(dut):
                        ratio, len(kinds) - 1, kinds)
     set_clock_period(dut, "clk", CLK_PERIOD_PS)
     bench.forget_settings()
-    if "ABORTED" not in {status for status, _ in outcomes.values()}:
-        bench.scoreboard.error("no request was answered ABORTED")
     snapshot = await bench.reg.status_tdr()
     bench.scoreboard.check_equal("STATUS snapshot valid after the sweep", snapshot.valid, 1)
 
@@ -348,7 +344,7 @@ async def aborted_after_rst_n(dut):
     restart_clock(dut, "clk")
     await bench.clk_cycles(40)
     await bench.resets.pulse_rst(cycles=6)
-    await after_parked_write(bench, "write acknowledged before rst_n, tck parked")
+    parked = [await after_parked_write(bench, "write acknowledged before rst_n, tck parked")]
 
     # still waiting for the system side when rst_n comes
     await parked_write(bench, 0x3333)
@@ -358,5 +354,7 @@ async def aborted_after_rst_n(dut):
     await FallingEdge(dut.clk)
     await Timer(700, unit="ps")
     dut.rst_n.value = 1
-    await after_parked_write(bench, "write not yet taken at rst_n, tck parked")
+    parked.append(await after_parked_write(bench, "write not yet taken at rst_n, tck parked"))
+    if RegStatus.ABORTED not in parked:
+        bench.scoreboard.error("no request was answered ABORTED")
     bench.finish()
