@@ -81,27 +81,32 @@ elab: $(BUILDS:%=elab-%) elab-layout
 
 # simulation
 
-# make test runs every suite but the full-table ones on Verilator with coverage, one model per
-# configuration, and make coverage reads that data. The four-state simulator takes the
-# full-table suite and the tests that need X, side by side with the Verilator runs.
+# make test runs every suite on Verilator with coverage, one model per configuration, and
+# make coverage reads that data. The four-state simulator takes the suites of
+# FOUR_STATE_SUITES, whose Verilator builds would cost more than their runs, and the tests
+# that need X, side by side with the Verilator runs.
 TEST_DIR := $(BUILD_DIR)/test
+FOUR_STATE_SUITES := full layout
 FOUR_STATE_TESTS := sram_model:read_latency_and_x,random_faults_repaired repair:access_after_func_rst
-RELEASE_SUITES := full_release
-VERILATOR_EXCLUDE := full $(RELEASE_SUITES)
+RELEASE_SUITES := full_release fail_margin_l0 fail_margin_l1 fail_margin_l2 fail_margin_l3
+VERILATOR_EXCLUDE := $(FOUR_STATE_SUITES) $(RELEASE_SUITES)
 
 test:
 	@mkdir -p $(TEST_DIR); rm -f $(TEST_DIR)/summary.txt $(TEST_DIR)/part-*.txt $(BUILD_DIR)/coverage/coverage.dat; \
-	$(SIM_RUN) --suite full --jobs 1 --build-dir $(BUILD_DIR) --summary $(TEST_DIR)/part-full.txt \
-	  > $(TEST_DIR)/full.log 2>&1 & \
+	for suite in $(FOUR_STATE_SUITES); do \
+	  $(SIM_RUN) --suite $$suite --jobs 1 --build-dir $(BUILD_DIR) --summary $(TEST_DIR)/part-$$suite.txt \
+	    > $(TEST_DIR)/$$suite.log 2>&1 & \
+	done; \
 	$(SIM_RUN) --model --units --sim verilator --coverage $(VERILATOR_EXCLUDE:%=--exclude %) \
 	  --jobs $(JOBS) --build-dir $(BUILD_DIR) --summary $(TEST_DIR)/part-verilator.txt || true; \
 	for item in $(FOUR_STATE_TESTS); do \
 	  $(SIM_RUN) --suite $${item%%:*} --testcase $${item#*:} --jobs 1 --build-dir $(BUILD_DIR) \
 	    --summary $(TEST_DIR)/part-$${item%%:*}.txt || true; \
 	done; \
-	wait || true; cat $(TEST_DIR)/full.log; \
-	$(PYTHON) scripts/test_summary.py $(TEST_DIR)/summary.txt \
-	  $(TEST_DIR)/part-verilator.txt $(TEST_DIR)/part-full.txt \
+	wait || true; \
+	for suite in $(FOUR_STATE_SUITES); do cat $(TEST_DIR)/$$suite.log; done; \
+	$(PYTHON) scripts/test_summary.py $(TEST_DIR)/summary.txt $(TEST_DIR)/part-verilator.txt \
+	  $(FOUR_STATE_SUITES:%=$(TEST_DIR)/part-%.txt) \
 	  $(foreach item,$(FOUR_STATE_TESTS),$(TEST_DIR)/part-$(firstword $(subst :, ,$(item))).txt)
 
 # suites kept out of make test for their run time, run before each release
