@@ -205,8 +205,8 @@ hold it until the stall falls. ``func_rdata`` always carries ``mem_rdata``.
 * while the macro is in test mode, that is from the second ``clk`` cycle after the START
   of a run that selects it (at the latest ``LINK_STAGES`` + 2 cycles after START is
   accepted, and always before its first test operation) until its lane finishes. In the
-  safety build a START that meets an open online window is held until every window has
-  been released (see Online transparent test), and the times count from then;
+  safety build the online engines can hold a START (see Online transparent test), and the
+  times then count from the end of the hold;
 * while its repair is not loaded (a macro with spares, after ``func_rst_n`` of its
   controller until the repair chain has loaded it, see Repair chain and fuses);
 * in the safety build, while an online window of the macro is open (see Online
@@ -1366,15 +1366,31 @@ is not seen within ``ONLINE_TIMEOUT`` cycles, ``win_req[m]`` falls, the window i
 skipped, ``ONLINE_COUNT.TIMEOUTS`` counts it, and the engine waits its interval again.
 A timeout is not a fault.
 
+The engine runs on its own reset (see Resets) and sees the registers and the run through
+its own flops. ``ENABLE`` and ``RUN_STATUS.ACTIVE`` reach it every cycle through
+two-stage synchronizers, so it acts on each two cycles after the register shows it. The
+engine takes a window two cycles before ``win_req[m]`` rises, and in that cycle it
+registers ``ONLINE_WORDS``, ``ONLINE_TIMEOUT``, ``ONLINE_INTERVAL``, its
+``ONLINE_MACRO`` bits and which of its macros are held (see the table below). These
+registered values serve the window until its release, and the interval that follows it.
+A write that lands later takes effect from the next window taken.
+
 A window is taken when it is requested. A window that times out, is withdrawn, is
 restored after a reset or is dropped is not repeated: the macro's next window follows
 it. Without a grant ``win_req[m]`` stays high for exactly ``ONLINE_TIMEOUT`` cycles,
-and for one cycle when ``ONLINE_TIMEOUT`` is 0. The interval starts when ``ENABLE`` is
-set and again when ``win_req`` falls, and the next ``win_req`` rises two cycles after it
-has run out. No window is requested while ``rst_n`` or ``func_rst_n[c]`` is asserted,
-and a request not yet granted is withdrawn then. The engine sees both resets through a
-synchronizer, so a grant that arrives in the first cycles of a reset can still open the
-window. Such a window is restored and released as for a reset during an open window.
+and for one cycle when ``ONLINE_TIMEOUT`` is 0. The interval starts three cycles after
+``ENABLE`` is set, with the ``ONLINE_INTERVAL`` value of that cycle, and again when
+``win_req`` falls. The next ``win_req`` rises two cycles after the interval has run out.
+When the engine takes a window while none of its macros is enabled and free, it raises
+no request and takes again two cycles later.
+
+A request not yet granted is withdrawn when ``ENABLE`` is cleared, when a run is
+active, or when ``rst_n`` or ``func_rst_n[c]`` is asserted, and no window is requested
+while any of these holds. ``win_req[m]`` falls in the third cycle after ``ENABLE``
+reads 0 or ``RUN_STATUS.ACTIVE`` reads 1, so a grant in the two cycles before still
+opens the window. The engine sees both resets through a synchronizer, so a grant that
+arrives in the first cycles of a reset can still open the window. Such a window is
+restored and released as for a reset during an open window.
 
 The owner raises ``win_gnt[m]`` when it has no request outstanding. A functional
 request in the cycle in which ``win_gnt[m]`` is first high is still performed.
@@ -1416,7 +1432,18 @@ window is released 2L + RL + 3 cycles after its last read leaves the engine. A w
 A write-back after a reset adds at most n + L + 2 cycles, which keeps the window within
 the limit.
 
-The open window holds the macro in the collar, so a run cleared for the macro while its
+A START can be held by the engines, with ``RUN_STATUS.ACTIVE`` at 1 and no macro in test
+mode. The run goes on from the first cycle, counted from the cycle in which the START is
+accepted, in which no engine has a window requested or open and either no engine is
+enabled or ``RUN_STATUS.ACTIVE`` read 1 in each of the two cycles before. An engine
+counts as enabled while its ``ENABLE`` bit reads 1 and for two cycles after it reads 0.
+A START accepted in cycle s while an engine is enabled and no window is requested is
+therefore held in cycles s + 1 to s + 3, and its macros enter test mode three cycles later
+than without the hold. A request that was up at the START is withdrawn as above unless it
+is granted first, and the run then waits for that window's release. No macro is put into
+test mode while a window is open, and no window opens while a macro is in test mode.
+
+The open window holds the macro in the collar, so a macro whose run is cleared while its
 window is granted enters test mode only at the release, and ``func_stall[m]`` stays high
 from the window into test mode.
 
@@ -1430,18 +1457,20 @@ from the window into test mode.
        in this window, then releases the window. It reports no fault and does not count
        the window. The owner stays stalled until the release. The registers still follow
        ``rst_n``, so after ``rst_n`` the engine is disabled once the window is released.
+   * - ``rst_n`` alone while the online registers are written or a request waits
+     - a request not yet granted is withdrawn and not counted. The window's registered
+       settings stay as they were taken until the release. After the reset the engine is
+       disabled, and the first window after ``ENABLE`` is set again takes the register
+       values of that time
    * - ``rst_n`` and ``func_rst_n[c]`` asserted together
      - the engine and its window state are reset, the window is dropped and its words
        may be left complemented
    * - a run active (``RUN_STATUS.ACTIVE``)
      - no window is requested, and a requested window that is not yet granted is
        withdrawn without being counted
-   * - START while a window is open
-     - the run is accepted, and it puts no macro into test mode and starts no lane until
-       every open window has been released. A grant that arrives in the very cycle of the
-       START can still open a window after the run has put other macros into test mode.
-       The window's own macro then enters test mode only at the release, with
-       ``func_stall`` high throughout, and no run cycle passes while the window is open.
+   * - START while a window is requested or open
+     - the run is accepted and held as above. It puts no macro into test mode and starts
+       no lane until every window granted before the withdrawal has been released
    * - a macro whose repair is not loaded, or that is held for its power-up test
      - no window is requested on it. The engine passes over it as if its ``ONLINE_MACRO``
        bit were clear, and its window position does not advance. The hold reaches the
@@ -1450,9 +1479,9 @@ from the window into test mode.
        cycles after that fall
    * - ABORT while a window is open
      - no effect on the window
-   * - a write to an online register during a window
-     - takes effect from the next window. Clearing ``ENABLE`` lets an open window finish
-       and withdraws a request not yet granted.
+   * - a write to an online register during a window or a request
+     - takes effect from the next window taken. Clearing ``ENABLE`` lets an open window
+       finish and withdraws a request not yet granted.
 
 A macro is never in test mode and in an open window at the same time.
 
