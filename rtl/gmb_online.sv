@@ -98,6 +98,9 @@ module gmb_online
     WIN_CLOSE   = 3'd6
   } win_state_e;
 
+  localparam int unsigned SYNC_STAGES = 2;
+  localparam int unsigned LIVE_W = $clog2(SYNC_STAGES + 1);
+
   // Either reset alone sends an open window into its write-back. The levels are sampled
   // through flops that the resets clear, then synchronized to the window state.
   logic rst_live_q;
@@ -138,37 +141,101 @@ module gmb_online
 
   assign reset_seen = !rst_live_sync || !func_live_sync;
 
-  // settings and slots
-  logic enable;
-  logic [WINDOW_W-1:0] words_set;
-  logic [SLOTS-1:0] slot_en;
-  logic [SLOTS-1:0] slot_gnt;
+  // Settings are registered only once rst_n has been live for the synchronizer depth, so
+  // that none is taken while a reset of the registers may still be on its way.
+  logic [LIVE_W-1:0] live_count_q;
+  logic live_ok;
+
+  always_ff @(posedge clk or negedge win_rst_n) begin
+    if (!win_rst_n) begin
+      live_count_q <= '0;
+    end else if (!rst_live_sync) begin
+      live_count_q <= '0;
+    end else if (!live_ok) begin
+      live_count_q <= live_count_q + LIVE_W'(1);
+    end
+  end
+
+  assign live_ok = live_count_q == LIVE_W'(SYNC_STAGES);
+
+  // ENABLE and the run level, which change with rst_n asynchronously to the window state
+  logic enable_sync;
+  logic active_sync;
   logic blocked;
 
-  assign enable = access_online_cfg.enable[CTRL_INDEX];
-  assign words_set = (access_online_cfg.words == '0) ? WINDOW_W'(1) :
-      (access_online_cfg.words > WINDOW_W'(WINDOW_MAX)) ? WINDOW_W'(WINDOW_MAX) :
-      access_online_cfg.words;
+  gmb_sync #(
+      .STAGES(SYNC_STAGES)
+  ) u_enable_sync (
+      .clk(clk),
+      .rst_n(win_rst_n),
+      .sync_in(access_online_cfg.enable[CTRL_INDEX]),
+      .sync_out(enable_sync)
+  );
+
+  gmb_sync #(
+      .STAGES(SYNC_STAGES)
+  ) u_active_sync (
+      .clk(clk),
+      .rst_n(win_rst_n),
+      .sync_in(sched_online_active),
+      .sync_out(active_sync)
+  );
+
+  assign blocked = !enable_sync || active_sync || reset_seen;
+
+  // Copies of the synchronizer stages on the register side. The scheduler holds a START
+  // until they show that the engine has seen the run, so no request can rise after it.
+  logic [SYNC_STAGES-1:0] enable_hist_q;
+  logic [SYNC_STAGES-1:0] active_hist_q;
+  logic enable_recent;
+  logic run_unseen;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enable_hist_q <= '0;
+      active_hist_q <= '0;
+    end else begin
+      enable_hist_q <= {enable_hist_q[SYNC_STAGES-2:0], access_online_cfg.enable[CTRL_INDEX]};
+      active_hist_q <= {active_hist_q[SYNC_STAGES-2:0], sched_online_active};
+    end
+  end
+
+  assign enable_recent = access_online_cfg.enable[CTRL_INDEX] || (|enable_hist_q);
+  assign run_unseen = enable_recent && !(&active_hist_q);
+
+  // settings as registered for the window
+  typedef struct packed {
+    logic [WINDOW_W-1:0] words;
+    logic [ONLINE_INTERVAL_W-1:0] interval;
+    logic [ONLINE_TIMEOUT_W-1:0] timeout;
+    logic [SLOTS-1:0] slot_en;
+  } settings_t;
+
+  settings_t settings_q;
+  logic [SLOTS-1:0] slot_free;
+  logic [SLOTS-1:0] slot_gnt;
+  logic [WINDOW_W-1:0] words_set;
 
   always_comb begin
-    slot_en  = '0;
-    slot_gnt = '0;
+    slot_free = '0;
+    slot_gnt  = '0;
     for (int unsigned slot = 0; slot < SLOTS_USED; slot++) begin
       // a macro without its repair or held for its power-up test gets no window
-      slot_en[slot]  = access_online_cfg.macro_en[SLOT_MACRO[slot]] &&
+      slot_free[slot] = access_online_cfg.macro_en[SLOT_MACRO[slot]] &&
           !hub_online_held[SLOT_MACRO[slot]];
       slot_gnt[slot] = win_gnt[SLOT_MACRO[slot]];
     end
   end
 
-  assign blocked = !enable || sched_online_active || reset_seen;
+  assign words_set = (settings_q.words == '0) ? WINDOW_W'(1) :
+      (settings_q.words > WINDOW_W'(WINDOW_MAX)) ? WINDOW_W'(WINDOW_MAX) : settings_q.words;
 
   // window state
   win_state_e state_q;
+  logic enable_seen_q;
   logic [SLOT_W-1:0] slot_q;
   logic [MACRO_IDX_W-1:0] macro_q;
   logic [WIN_POS_W-1:0] base_q;
-  logic [WINDOW_W-1:0] words_q;
   logic [WINDOW_W-1:0] count_q;
   logic [ONLINE_TIMEOUT_W-1:0] timeout_last_q;
   logic [ONLINE_TIMEOUT_W-1:0] req_age_q;
@@ -178,10 +245,12 @@ module gmb_online
   logic [SLOTS-1:0][WIN_POS_W-1:0] next_pos_q;
   logic [SLOT_W-1:0] prev_slot_q;
 
+  logic window_open;
   logic grant;
   logic timed_out;
   logic release_done;
   logic release_restored;
+  logic interval_load;
   logic take;
   logic seq_start;
   logic seq_stop;
@@ -192,10 +261,13 @@ module gmb_online
   logic [ELEM_IDX_W-1:0] sig_ctrl_elem;
 
   // next enabled slot after the previous window's, in index order
+  logic [SLOTS-1:0] slot_en;
   logic [SLOTS-1:0] slot_after;
   logic [SLOT_W-1:0] cand_slot;
   logic [SLOT_W-1:0] cand_after;
   logic [SLOT_W-1:0] cand_first;
+
+  assign slot_en = settings_q.slot_en;
 
   always_comb begin
     cand_after = '0;
@@ -213,27 +285,33 @@ module gmb_online
   end
 
   // the window's size: the last window of a macro ends at its last word
+  logic [WIN_POS_W-1:0] cand_pos;
   logic [WIN_POS_W-1:0] remain;
   logic last_window;
   logic [WINDOW_W-1:0] count_d;
   logic [WIN_POS_W-1:0] next_pos_d;
 
   always_comb begin
-    remain = WIN_POS_W'(SLOT_CFG[0].depth);
+    cand_pos = next_pos_q[0];
+    remain   = WIN_POS_W'(SLOT_CFG[0].depth);
     for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-      if (slot_q == SLOT_W'(slot)) begin
-        remain = WIN_POS_W'(SLOT_CFG[slot].depth);
+      if (cand_slot == SLOT_W'(slot)) begin
+        cand_pos = next_pos_q[slot];
+        remain   = WIN_POS_W'(SLOT_CFG[slot].depth);
       end
     end
-    remain = remain - base_q;
+    remain = remain - cand_pos;
   end
 
-  assign last_window = remain <= WIN_POS_W'(words_q);
-  assign count_d = last_window ? WINDOW_W'(remain) : words_q;
-  assign next_pos_d = last_window ? '0 : base_q + WIN_POS_W'(words_q);
+  assign last_window = remain <= WIN_POS_W'(words_set);
+  assign count_d = last_window ? WINDOW_W'(remain) : words_set;
+  assign next_pos_d = last_window ? '0 : cand_pos + WIN_POS_W'(words_set);
 
   // state machine
-  assign take = (state_q == WIN_IDLE) && (interval_q == '0) && (|slot_en) && !blocked;
+  assign window_open = (state_q == WIN_RUN) || (state_q == WIN_DRAIN) ||
+      (state_q == WIN_RESTORE) || (state_q == WIN_CLOSE);
+  assign interval_load = (state_q == WIN_IDLE) && enable_sync && !enable_seen_q && live_ok;
+  assign take = (state_q == WIN_IDLE) && enable_seen_q && (interval_q == '0) && !blocked && live_ok;
   assign grant = (state_q == WIN_REQ) && (|(req_slot_q & slot_gnt));
   assign timed_out = (state_q == WIN_REQ) && !grant && !blocked && (req_age_q == timeout_last_q);
   assign seq_start = grant;
@@ -241,13 +319,24 @@ module gmb_online
   assign release_done = (state_q == WIN_DRAIN) && !reset_seen && sig_ctrl_done;
   assign release_restored = (state_q == WIN_CLOSE) && (close_q == '0);
 
+  // the first interval after ENABLE is seen takes the register's value
+  always_ff @(posedge clk or negedge win_rst_n) begin
+    if (!win_rst_n) begin
+      enable_seen_q <= 1'b0;
+    end else if (!enable_sync) begin
+      enable_seen_q <= 1'b0;
+    end else if (interval_load) begin
+      enable_seen_q <= 1'b1;
+    end
+  end
+
   always_ff @(posedge clk or negedge win_rst_n) begin
     if (!win_rst_n) begin
       state_q <= WIN_IDLE;
+      settings_q <= '0;
       slot_q <= '0;
       macro_q <= '0;
       base_q <= '0;
-      words_q <= '0;
       count_q <= '0;
       timeout_last_q <= '0;
       req_age_q <= '0;
@@ -259,31 +348,34 @@ module gmb_online
     end else begin
       case (state_q)
         WIN_IDLE: begin
-          if (!enable) begin
+          if (interval_load) begin
             interval_q <= access_online_cfg.interval;
-          end else if (interval_q != '0) begin
+          end else if (enable_seen_q && (interval_q != '0)) begin
             interval_q <= interval_q - ONLINE_INTERVAL_W'(1);
           end
           if (take) begin
             state_q <= WIN_SIZE;
-            slot_q <= cand_slot;
-            macro_q <= MACRO_IDX_W'(SLOT_MACRO[cand_slot]);
-            base_q <= next_pos_q[cand_slot];
-            words_q <= words_set;
-            timeout_last_q <= (access_online_cfg.timeout == '0) ? '0 :
-                access_online_cfg.timeout - ONLINE_TIMEOUT_W'(1);
+            settings_q.words <= access_online_cfg.words;
+            settings_q.interval <= access_online_cfg.interval;
+            settings_q.timeout <= access_online_cfg.timeout;
+            settings_q.slot_en <= slot_free;
           end
         end
         WIN_SIZE: begin
-          if (blocked) begin
+          if (blocked || !(|slot_en)) begin
             state_q <= WIN_IDLE;
           end else begin
             state_q <= WIN_REQ;
+            slot_q <= cand_slot;
+            macro_q <= MACRO_IDX_W'(SLOT_MACRO[cand_slot]);
+            base_q <= cand_pos;
             count_q <= count_d;
-            next_pos_q[slot_q] <= next_pos_d;
-            prev_slot_q <= slot_q;
+            timeout_last_q <= (settings_q.timeout == '0) ? '0 :
+                settings_q.timeout - ONLINE_TIMEOUT_W'(1);
+            next_pos_q[cand_slot] <= next_pos_d;
+            prev_slot_q <= cand_slot;
             req_age_q <= '0;
-            req_slot_q[slot_q] <= 1'b1;
+            req_slot_q[cand_slot] <= 1'b1;
           end
         end
         WIN_REQ: begin
@@ -292,7 +384,7 @@ module gmb_online
           end else if (blocked || timed_out) begin
             state_q <= WIN_IDLE;
             req_slot_q <= '0;
-            interval_q <= access_online_cfg.interval;
+            interval_q <= settings_q.interval;
           end else begin
             req_age_q <= req_age_q + ONLINE_TIMEOUT_W'(1);
           end
@@ -310,7 +402,7 @@ module gmb_online
           end else if (release_done) begin
             state_q <= WIN_IDLE;
             req_slot_q <= '0;
-            interval_q <= access_online_cfg.interval;
+            interval_q <= settings_q.interval;
           end
         end
         WIN_RESTORE: begin
@@ -323,7 +415,7 @@ module gmb_online
           if (release_restored) begin
             state_q <= WIN_IDLE;
             req_slot_q <= '0;
-            interval_q <= access_online_cfg.interval;
+            interval_q <= settings_q.interval;
           end else begin
             close_q <= close_q - 3'd1;
           end
@@ -343,8 +435,8 @@ module gmb_online
     end
   end
 
-  assign online_sched_busy = (state_q == WIN_RUN) || (state_q == WIN_DRAIN) ||
-      (state_q == WIN_RESTORE) || (state_q == WIN_CLOSE);
+  // a START waits while a window is requested or open, or the engine has not seen the run
+  assign online_sched_busy = window_open || (state_q == WIN_REQ) || run_unseen;
   assign online_hub_win_macro = macro_q;
 
   // window buffer
@@ -476,7 +568,7 @@ module gmb_online
     online_access_status.windows = windows_q;
     online_access_status.timeouts = timeouts_q;
     online_access_status.req = state_q == WIN_REQ;
-    online_access_status.open = online_sched_busy;
+    online_access_status.open = window_open;
     online_access_status.restore = (state_q == WIN_RESTORE) || (state_q == WIN_CLOSE);
     online_access_status.macro = macro_q;
   end

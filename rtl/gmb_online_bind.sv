@@ -2,13 +2,18 @@ bind gmb_online gmb_online_chk #(
     .CTRL_INDEX (CTRL_INDEX),
     .NUM_MACROS (NUM_MACROS),
     .MACRO_CFG  (MACRO_CFG),
-    .LINK_STAGES(LINK_STAGES)
+    .LINK_STAGES(LINK_STAGES),
+    .SETTINGS_W ($bits(settings_q))
 ) u_online_chk (
     .clk(clk),
     .win_rst_n(win_rst_n),
-    .access_online_cfg(access_online_cfg),
     .sched_online_active(sched_online_active),
     .online_sched_busy(online_sched_busy),
+    .enable_sync(enable_sync),
+    .active_sync(active_sync),
+    .live_ok(live_ok),
+    .take(take),
+    .window_open(window_open),
     .online_win_req(online_win_req),
     .win_gnt(win_gnt),
     .online_hub_win(online_hub_win),
@@ -17,7 +22,9 @@ bind gmb_online gmb_online_chk #(
     .reset_seen(reset_seen),
     .seq_stop(seq_stop),
     .base_q(base_q),
-    .words_q(words_q),
+    .words_set(words_set),
     .count_q(count_q),
-    .timeout_last_q(timeout_last_q)
+    .timeout_last_q(timeout_last_q),
+    .settings_q(settings_q),
+    .macro_q(macro_q)
 );

@@ -5,13 +5,18 @@ module gmb_online_chk
     parameter int unsigned CTRL_INDEX = 0,
     parameter int unsigned NUM_MACROS = 1,
     parameter gmb_macro_cfg_t [NUM_MACROS-1:0] MACRO_CFG = '0,
-    parameter int unsigned LINK_STAGES = 1
+    parameter int unsigned LINK_STAGES = 1,
+    parameter int unsigned SETTINGS_W = 1
 ) (
     input logic clk,
     input logic win_rst_n,
-    input gmb_online_cfg_t access_online_cfg,
     input logic sched_online_active,
     input logic online_sched_busy,
+    input logic enable_sync,
+    input logic active_sync,
+    input logic live_ok,
+    input logic take,
+    input logic window_open,
     input logic [NUM_MACROS-1:0] online_win_req,
     input logic [NUM_MACROS-1:0] win_gnt,
     input gmb_win_down_t online_hub_win,
@@ -20,9 +25,11 @@ module gmb_online_chk
     input logic reset_seen,
     input logic seq_stop,
     input logic [WIN_POS_W-1:0] base_q,
-    input logic [WINDOW_W-1:0] words_q,
+    input logic [WINDOW_W-1:0] words_set,
     input logic [WINDOW_W-1:0] count_q,
-    input logic [ONLINE_TIMEOUT_W-1:0] timeout_last_q
+    input logic [ONLINE_TIMEOUT_W-1:0] timeout_last_q,
+    input logic [SETTINGS_W-1:0] settings_q,
+    input logic [MACRO_IDX_W-1:0] macro_q
 );
 
   localparam int unsigned AGE_W = ONLINE_TIMEOUT_W + 1;
@@ -53,7 +60,7 @@ module gmb_online_chk
   assign cfg = MACRO_CFG[online_hub_win_macro];
   assign req_any = |online_win_req;
   assign gnt_now = |(online_win_req & win_gnt);
-  assign withdraw = !access_online_cfg.enable[CTRL_INDEX] || sched_online_active || reset_seen;
+  assign withdraw = !enable_sync || active_sync || reset_seen;
 
   always_ff @(posedge clk or negedge win_rst_n) begin
     if (!win_rst_n) begin
@@ -98,19 +105,60 @@ module gmb_online_chk
 
   assert property (@(posedge clk) disable iff (!win_rst_n) $rose(
       req_any
-  ) |-> !$past(
-      sched_online_active
+  ) |-> $past(
+      !withdraw
   ) && $past(
-      access_online_cfg.enable[CTRL_INDEX]
+      !withdraw, 2
   ))
-  else $error("window requested while a run is active or the engine is disabled");
+  else $error("window requested while a run is active, the engine is disabled or in reset");
+
+  // settings only from live registers, and fixed from the request to the release
+  assert property (@(posedge clk) disable iff (!win_rst_n) take |-> live_ok && !withdraw)
+  else $error("settings registered while the registers may be in reset");
+
+  assert property (@(posedge clk) disable iff (!win_rst_n) req_any && $past(
+      req_any
+  ) |-> $stable(
+      settings_q
+  ) && $stable(
+      macro_q
+  ) && $stable(
+      base_q
+  ) && $stable(
+      words_set
+  ) && $stable(
+      count_q
+  ) && $stable(
+      timeout_last_q
+  ))
+  else $error("window settings changed while the window is requested or open");
 
   assert property (@(posedge clk) disable iff (!win_rst_n)
-      granted_q && req_any |-> online_sched_busy)
+      granted_q && req_any |-> online_sched_busy && window_open)
   else $error("open window not reported busy to the scheduler");
 
-  assert property (@(posedge clk) disable iff (!win_rst_n) online_sched_busy |-> req_any)
-  else $error("busy without a window");
+  assert property (@(posedge clk) disable iff (!win_rst_n) req_any |-> online_sched_busy)
+  else $error("request not reported busy to the scheduler");
+
+  assert property (@(posedge clk) disable iff (!win_rst_n) window_open |-> req_any)
+  else $error("window open without a request");
+
+  // Once the scheduler has seen the engine quiet in a run, it may put macros into test
+  // mode, so no request may rise until the run ends.
+  logic run_quiet_q;
+
+  always_ff @(posedge clk or negedge win_rst_n) begin
+    if (!win_rst_n) begin
+      run_quiet_q <= 1'b0;
+    end else if (!sched_online_active) begin
+      run_quiet_q <= 1'b0;
+    end else if (!online_sched_busy) begin
+      run_quiet_q <= 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!win_rst_n) run_quiet_q |-> !$rose(req_any))
+  else $error("window requested in a run after the engine reported no request");
 
   // bus only inside the window, closed at the collar no later than the release
   assert property (@(posedge clk) disable iff (!win_rst_n) online_hub_win.ce |-> online_hub_win.open)
@@ -130,8 +178,8 @@ module gmb_online_chk
 
   always_comb begin
     expected_count = int'(cfg.depth) - int'(next_pos_q[online_hub_win_macro]);
-    if (expected_count > int'(words_q)) begin
-      expected_count = int'(words_q);
+    if (expected_count > int'(words_set)) begin
+      expected_count = int'(words_set);
     end
   end
 

@@ -6,7 +6,7 @@ BUILD ?= $(ROOT)/build/unit/online
 RTL_ROOT ?= $(ROOT)/rtl
 RTL := $(abspath $(RTL_ROOT))
 LINKS ?= 0 1 2 3
-TESTS ?= basic short faults resets grant run enable offline
+TESTS ?= basic short faults resets grant run enable offline start settings
 SEED ?= 1
 VERILATOR ?= verilator
 

@@ -92,6 +92,7 @@ module tb_online
       .func_rst_n(hub_func_rst_n),
       .win_rst_n(win_rst_n),
       .access_online_cfg(cfg),
+      .hub_online_held('0),
       .sched_online_active(active),
       .online_sched_busy(online_busy),
       .online_win_req(win_req),
@@ -336,6 +337,32 @@ module tb_online
     end
   end
 
+  // what the engine's flops have seen: cfg_seen[k] was sampled k + 1 edges ago
+  gmb_online_cfg_t cfg_seen[4];
+  logic [3:0] enable_seen = '0;
+  logic [3:0] active_seen = '0;
+
+  always @(posedge clk) begin
+    for (int index = 3; index > 0; index--) cfg_seen[index] <= cfg_seen[index-1];
+    cfg_seen[0] <= cfg;
+    enable_seen <= {enable_seen[2:0], cfg.enable[CTRL]};
+    active_seen <= {active_seen[2:0], active};
+  end
+
+  // the same two levels as the engine reports them to the scheduler, cleared by rst_n
+  logic [1:0] enable_mirror;
+  logic [1:0] active_mirror;
+
+  always @(posedge clk or negedge hub_rst_n) begin
+    if (!hub_rst_n) begin
+      enable_mirror <= '0;
+      active_mirror <= '0;
+    end else begin
+      enable_mirror <= {enable_mirror[0], cfg.enable[CTRL]};
+      active_mirror <= {active_mirror[0], active};
+    end
+  end
+
   // expected windows
   int unsigned next_pos[NUM_MACROS];
   int prev_macro = -1;
@@ -354,7 +381,9 @@ module tb_online
   int unsigned win_macro;
   int unsigned win_base;
   int unsigned win_count;
+  int unsigned win_words;
   int unsigned win_timeout;
+  logic run_cleared = 1'b0;
   logic granted = 1'b0;
   logic snapshot_due = 1'b0;
   logic restore_seen = 1'b0;
@@ -364,10 +393,10 @@ module tb_online
   int unsigned cause_age = 0;
   logic [ONLINE_COUNT_W-1:0] timeouts_prev = '0;
 
-  function automatic int next_enabled(int prev);
+  function automatic int next_enabled(int prev, logic [MACRO_MAX-1:0] macro_en);
     for (int step = 1; step <= int'(NUM_MACROS); step++) begin
       int macro = (prev + step + int'(NUM_MACROS)) % int'(NUM_MACROS);
-      if (MACRO_CFG[macro].ctrl == CTRL_IDX_W'(CTRL) && cfg.macro_en[macro]) begin
+      if (MACRO_CFG[macro].ctrl == CTRL_IDX_W'(CTRL) && macro_en[macro]) begin
         return macro;
       end
     end
@@ -412,7 +441,8 @@ module tb_online
 
   always @(negedge clk) begin
     automatic logic release_now = 1'b0;
-    automatic logic busy_expected = win_active && granted && (win_req != '0);
+    automatic logic enable_recent = cfg.enable[CTRL] || (|enable_mirror);
+    automatic logic busy_expected = (win_req != '0) || (enable_recent && !(&active_mirror));
     cycle++;
 
     if (!hub_rst_n) begin
@@ -434,7 +464,9 @@ module tb_online
     end else begin
       // a new request
       if (win_req != '0 && req_prev == '0) begin
-        automatic int expected = next_enabled(prev_macro);
+        // the engine registered its settings two cycles before the request
+        automatic gmb_online_cfg_t taken = cfg_seen[1];
+        automatic int expected = next_enabled(prev_macro, taken.macro_en);
         win_macro = 0;
         for (int unsigned macro = 0; macro < NUM_MACROS; macro++) begin
           if (win_req[macro]) win_macro = macro;
@@ -442,12 +474,16 @@ module tb_online
         if (check_order && int'(win_macro) != expected) begin
           fail($sformatf("window for macro %0d, expected %0d", win_macro, expected));
         end
-        if (blocked_prev) fail("window requested while blocked");
+        if (!enable_seen[2] || !enable_seen[3] || active_seen[2] || active_seen[3]) begin
+          fail("window requested while blocked");
+        end
+        if (run_cleared) fail("window requested after the run was cleared");
         prev_macro = int'(win_macro);
         win_base   = next_pos[win_macro];
+        win_words  = (taken.words == 0) ? 1 : (taken.words > WINDOW_MAX) ? WINDOW_MAX : taken.words;
         win_count  = MACRO_CFG[win_macro].depth - win_base;
-        if (win_count > cfg.words) win_count = cfg.words;
-        win_timeout = (cfg.timeout == 0) ? 1 : cfg.timeout;
+        if (win_count > win_words) win_count = win_words;
+        win_timeout = (taken.timeout == 0) ? 1 : taken.timeout;
         next_pos[win_macro] = (win_base + win_count == MACRO_CFG[win_macro].depth) ? 0 :
             win_base + win_count;
         win_active = 1'b1;
@@ -479,8 +515,8 @@ module tb_online
           automatic int unsigned offline = cycle - grant_cycle - 1;
           release_now = 1'b1;
           if (offline > offline_max) offline_max = offline;
-          if (offline > 16 * cfg.words + 32 && !restore_seen) begin
-            fail($sformatf("offline %0d cycles for W = %0d", offline, cfg.words));
+          if (offline > 16 * win_words + 32 && !restore_seen) begin
+            fail($sformatf("offline %0d cycles for W = %0d", offline, win_words));
           end
           if (restore_seen) begin
             restored++;
@@ -533,6 +569,9 @@ module tb_online
               end
             end
           end
+        end else if (!hub_rst_n) begin
+          // the reset has just cleared ONLINE_COUNT, so a timeout in this cycle is not seen
+          withdrawn++;
         end else if (status.timeouts != timeouts_prev) begin
           timeouts++;
           if (cycle - req_cycle != win_timeout) begin
@@ -554,7 +593,12 @@ module tb_online
         fail($sformatf("TIMEOUTS %0d, expected %0d", status.timeouts, timeouts));
       end
     end
-    if (online_busy != busy_expected) fail("busy differs from the open window");
+    if (online_busy != busy_expected) fail("busy differs from the request, window and run seen");
+    for (int unsigned macro = 0; macro < NUM_MACROS; macro++) begin
+      if (test_mode[macro] && func_stall[macro] && win_req[macro] && granted && win_macro == macro) begin
+        fail($sformatf("macro %0d in test mode with a window open", macro));
+      end
+    end
     if ((win_req & ~(1 << win_macro)) != '0) fail("request for a second macro");
     if (win_req[1]) fail("request for a macro of another controller");
 
@@ -587,6 +631,13 @@ module tb_online
     cfg_write = 1'b1;
     @(negedge clk);
     cfg_write = 1'b0;
+  endtask
+
+  // clear ENABLE and wait until the engine has seen it and its last window has ended
+  task automatic stop_engine();
+    set_enable(1'b0);
+    repeat (3) @(negedge clk);
+    wait_idle();
   endtask
 
   task automatic wait_completed(int unsigned target);
@@ -631,8 +682,7 @@ module tb_online
       gnt_mode = (size == 1) ? GNT_EAGER : GNT_NORMAL;
       configure(1'b1, sizes[size], $urandom_range(30), 256, CTRL_MACROS);
       wait_completed(completed + ((sizes[size] == 64) ? 20 : 40));
-      set_enable(1'b0);
-      wait_idle();
+      stop_engine();
     end
   endtask
 
@@ -641,16 +691,13 @@ module tb_online
     traffic_pct = 20;
     configure(1'b1, 64, 3, 256, 6'b000100);
     wait_completed(completed + 9);
-    set_enable(1'b0);
-    wait_idle();
+    stop_engine();
     configure(1'b1, 48, 0, 256, 6'b110000);
     wait_completed(completed + 30);
-    set_enable(1'b0);
-    wait_idle();
+    stop_engine();
     configure(1'b1, 60, 0, 256, 6'b000001);
     wait_completed(completed + 3);
-    set_enable(1'b0);
-    wait_idle();
+    stop_engine();
   endtask
 
   // one fault of each kind in the next window of a macro
@@ -688,11 +735,12 @@ module tb_online
           check_reads[macro] = 1'b0;
           configure(1'b1, words, 2, 256, NUM_MACROS'(1) << macro);
           wait_completed(completed + 1);
-          set_enable(1'b0);
-          wait_idle();
+          stop_engine();
           fault[macro].kind = CELL_NONE;
           repeat (4) @(negedge clk);
           resync(macro);
+          // reads taken before the resync still return the old shadow
+          repeat (3) @(negedge clk);
           check_reads[macro] = 1'b1;
         end
       end
@@ -730,8 +778,7 @@ module tb_online
       func_rst_n = 1'b1;
       repeat (4) @(negedge clk);
       wait_idle();
-      set_enable(1'b0);
-      wait_idle();
+      stop_engine();
       repeat (2) @(negedge clk);
     end
     if (restored < 20) fail($sformatf("only %0d windows restored", restored));
@@ -746,26 +793,22 @@ module tb_online
     while (timeouts < 6) @(negedge clk);
     configure(1'b1, 16, 5, 0, CTRL_MACROS);
     while (timeouts < 9) @(negedge clk);
-    set_enable(1'b0);
-    wait_idle();
+    stop_engine();
     gnt_mode = GNT_LATE;
     late_cycles = 30;
     configure(1'b1, 16, 5, 40, CTRL_MACROS);
     wait_completed(completed + 5);
     configure(1'b1, 16, 5, 30, CTRL_MACROS);
     while (timeouts < 12) @(negedge clk);
-    set_enable(1'b0);
-    wait_idle();
+    stop_engine();
     gnt_mode = GNT_DROP;
     configure(1'b1, 16, 5, 40, CTRL_MACROS);
     wait_completed(completed + 6);
-    set_enable(1'b0);
-    wait_idle();
+    stop_engine();
     gnt_mode = GNT_ALWAYS;
     configure(1'b1, 64, 0, 40, CTRL_MACROS);
     wait_completed(completed + 6);
-    set_enable(1'b0);
-    wait_idle();
+    stop_engine();
     gnt_mode = GNT_NORMAL;
   endtask
 
@@ -809,8 +852,7 @@ module tb_online
       wait_idle();
       set_enable(1'b1);
     end
-    set_enable(1'b0);
-    wait_idle();
+    stop_engine();
   endtask
 
   // ENABLE cleared during a request and during an open window
@@ -822,14 +864,115 @@ module tb_online
     for (int unsigned round = 0; round < 10; round++) begin
       configure(1'b1, 16, 0, 256, CTRL_MACROS);
       while (!(win_active && !granted)) @(negedge clk);
-      set_enable(1'b0);
-      wait_idle();
+      stop_engine();
       configure(1'b1, 16, 0, 256, CTRL_MACROS);
       wait_grant();
       done = completed;
-      set_enable(1'b0);
-      wait_idle();
+      stop_engine();
       if (completed != done + 1) fail("window not finished after ENABLE was cleared");
+    end
+    gnt_mode = GNT_NORMAL;
+  endtask
+
+  // START as the scheduler takes it: held while the engine reports busy, then the run
+  // clear crosses the link and the selected macros enter test mode
+  int unsigned holds_plain = 0;
+  int unsigned holds_granted = 0;
+
+  task automatic start_run(logic [NUM_MACROS-1:0] macros, int unsigned length);
+    int unsigned start = cycle;
+    int unsigned hold_end = cycle;
+    logic enabled = cfg.enable[CTRL] || (|enable_mirror);
+    logic quiet = (win_req == '0);
+    logic opened = 1'b0;
+    logic busy_now = online_busy;
+
+    // RUN_STATUS.ACTIVE reads 1 from the cycle after the START
+    @(negedge clk);
+    active = 1'b1;
+    while (busy_now) begin
+      busy_now = online_busy;
+      if (win_req != '0) quiet = 1'b0;
+      if (win_active && granted) opened = 1'b1;
+      hold_end = cycle;
+      if (busy_now) @(negedge clk);
+    end
+    if (enabled && quiet) begin
+      holds_plain++;
+      if (hold_end - start != 3) begin
+        fail($sformatf("START held %0d cycles, expected 3", hold_end - start));
+      end
+    end
+    if (opened) holds_granted++;
+    run_cleared = 1'b1;
+
+    // the run clear leaves the scheduler in the cycle after the hold and crosses the link
+    repeat (hold_end + 1 + LINK_STAGES - cycle) @(negedge clk);
+    run_clear = macros;
+    @(negedge clk);
+    run_clear = '0;
+    repeat (length) @(negedge clk);
+    run_abort = macros;
+    @(negedge clk);
+    run_abort = '0;
+    active = 1'b0;
+    run_cleared = 1'b0;
+  endtask
+
+  task automatic test_start();
+    traffic_pct = 30;
+    for (int unsigned round = 0; round < 80; round++) begin
+      int unsigned interval = (round % 2 == 0) ? $urandom_range(4) : $urandom_range(20, 60);
+      gnt_mode = (round % 3 == 0) ? GNT_EAGER : GNT_LATE;
+      late_cycles = $urandom_range(6);
+      configure(1'b1, (round % 2 == 0) ? 4 : 16, interval, 256, CTRL_MACROS);
+      if (round % 2 == 0) begin
+        // START in the cycles after a request's rise
+        while (win_req == '0) @(negedge clk);
+        repeat ($urandom_range(4)) @(negedge clk);
+      end else begin
+        repeat ($urandom_range(60)) @(negedge clk);
+      end
+      start_run(CTRL_MACROS & NUM_MACROS'($urandom), 5 + $urandom_range(40));
+      stop_engine();
+      repeat ($urandom_range(3)) @(negedge clk);
+    end
+    gnt_mode = GNT_NORMAL;
+    $display("holds without a request %0d, with a window granted in the hold %0d", holds_plain,
+             holds_granted);
+    if (holds_plain < 5 || holds_granted < 3) fail("too few holds of each kind");
+  endtask
+
+  // rst_n alone while the settings are rewritten every cycle and a request waits
+  task automatic test_settings();
+    traffic_pct = 30;
+    for (int unsigned round = 0; round < 60; round++) begin
+      int unsigned writes = 4 + $urandom_range(30);
+      int unsigned reset_at = $urandom_range(writes);
+      int unsigned hold = 1 + $urandom_range(8);
+      gnt_mode = (round % 4 == 0) ? GNT_NEVER : GNT_LATE;
+      late_cycles = 2 + $urandom_range(10);
+      configure(1'b1, 1 + $urandom_range(63), $urandom_range(2), 1 + $urandom_range(20),
+                CTRL_MACROS);
+      while (!(win_active && !granted)) @(negedge clk);
+      repeat ($urandom_range(3)) @(negedge clk);
+      for (int unsigned step = 0; step < writes; step++) begin
+        cfg_next = cfg;
+        cfg_next.words = WINDOW_W'($urandom_range(70));
+        cfg_next.interval = ONLINE_INTERVAL_W'($urandom_range(3));
+        cfg_next.timeout = ONLINE_TIMEOUT_W'($urandom_range(30));
+        cfg_next.macro_en = '0;
+        cfg_next.macro_en[NUM_MACROS-1:0] = CTRL_MACROS & NUM_MACROS'($urandom);
+        cfg_write = 1'b1;
+        if (step == reset_at) rst_n = 1'b0;
+        if (step == reset_at + hold) rst_n = 1'b1;
+        @(negedge clk);
+      end
+      cfg_write = 1'b0;
+      rst_n = 1'b1;
+      repeat (4) @(negedge clk);
+      wait_idle();
+      stop_engine();
     end
     gnt_mode = GNT_NORMAL;
   endtask
@@ -844,8 +987,7 @@ module tb_online
         offline_max = 0;
         configure(1'b1, sizes[size], 0, 256, NUM_MACROS'(1) << macros[slot]);
         wait_completed(completed + 2);
-        set_enable(1'b0);
-        wait_idle();
+        stop_engine();
         $display("offline W %0d macro %0d RL %0d L %0d: %0d cycles (limit %0d)", sizes[size],
                  macros[slot], MACRO_CFG[macros[slot]].read_latency, LINK_STAGES, offline_max,
                  16 * sizes[size] + 32);
@@ -879,6 +1021,8 @@ module tb_online
       "run": test_run();
       "enable": test_enable();
       "offline": test_offline();
+      "start": test_start();
+      "settings": test_settings();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
