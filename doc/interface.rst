@@ -1379,16 +1379,17 @@ A window is taken when it is requested. A window that times out, is withdrawn, i
 restored after a reset or is dropped is not repeated: the macro's next window follows
 it. Without a grant ``win_req[m]`` stays high for exactly ``ONLINE_TIMEOUT`` cycles,
 and for one cycle when ``ONLINE_TIMEOUT`` is 0. The interval starts three cycles after
-``ENABLE`` is set, with the ``ONLINE_INTERVAL`` value of that cycle, and again when
-``win_req`` falls. The next ``win_req`` rises two cycles after the interval has run out.
+``ENABLE`` is set, with the value that ``ONLINE_INTERVAL`` holds in the cycle before, and
+again when ``win_req`` falls. The next ``win_req`` rises two cycles after the interval has
+run out.
 When the engine takes a window while none of its macros is enabled and free, it raises
 no request and takes again two cycles later.
 
 A request not yet granted is withdrawn when ``ENABLE`` is cleared, when a run is
 active, or when ``rst_n`` or ``func_rst_n[c]`` is asserted, and no window is requested
 while any of these holds. ``win_req[m]`` falls in the third cycle after ``ENABLE``
-reads 0 or ``RUN_STATUS.ACTIVE`` reads 1, so a grant in the two cycles before still
-opens the window. The engine sees both resets through a synchronizer, so a grant that
+reads 0 or ``RUN_STATUS.ACTIVE`` reads 1, and a grant seen before then still opens the
+window. The engine sees both resets through a synchronizer, so a grant that
 arrives in the first cycles of a reset can still open the window. Such a window is
 restored and released as for a reset during an open window.
 
