@@ -1,0 +1,80 @@
+import sys
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+
+import cocotb  # noqa: E402
+
+from env import Bench  # noqa: E402
+from env.faults import Fault, FaultKind  # noqa: E402
+from model import RunSettings  # noqa: E402
+
+TABLE = "logstop"
+
+
+async def done_cycles(bench, settings, faults):
+    """One March C- run compared with the model; returns RUN_CYCLES and the clk cycles from
+    the fall of ctrl_done at START to its rise."""
+    macro = next(iter(settings.select))
+    ctrl = bench.table[macro]["ctrl"]
+    marker = len(bench.done_events)
+    _, seen = await bench.run_and_check(settings, faults)
+    events = bench.done_events[marker:]
+    fall = next((c for c, v in events if v is not None and not (v >> ctrl) & 1), None)
+    rise = next((c for c, v in events if fall is not None and c > fall and v is not None and (v >> ctrl) & 1), None)
+    assert fall is not None and rise is not None, f"ctrl_done[{ctrl}] events: {events}"
+    return seen["run_cycles"], rise - fall
+
+
+async def measure(bench, what, macro, row_last, faults):
+    """The same run with and without the faults. The clk cycles that the failing run takes
+    beyond the passing one are the time its fail FIFO stopped the run."""
+    settings = RunSettings(algo=0, bg=0, row_last=row_last, select=frozenset({macro}))
+    run_cycles, passing = await done_cycles(bench, settings, {})
+    failing_cycles, failing = await done_cycles(bench, settings, {macro: faults})
+    bench.scoreboard.check_equal(f"{what}: RUN_CYCLES with and without fails", failing_cycles, run_cycles)
+    lost = failing - passing
+    read_latency = bench.table[macro]["read_latency"]
+    message = (f"fail margin, {what}, RL {read_latency}, L {bench.link_stages}: {len(faults)} faults, "
+               f"{run_cycles} run cycles, {passing} clk passing, {failing} clk failing, {lost} clk lost "
+               f"({100.0 * lost / run_cycles:.1f} % of the run cycles)")
+    bench.log.info(message)
+    print(message)
+    return lost, run_cycles
+
+
+def every_read_faults(bench, macro, rows):
+    """Two cells of each word stuck at opposite values, so that every read of a solid
+    background fails."""
+    faults = []
+    for address in bench.addresses(macro, 0, rows - 1):
+        faults.append(Fault(FaultKind.STUCK, address, 0, value=0))
+        faults.append(Fault(FaultKind.STUCK, address, 1, value=1))
+    return faults
+
+
+def bit_line_faults(bench, macro, rows, data_bit, column):
+    """Every cell of one bit line in the first rows stuck at 1."""
+    config = bench.mtable[macro]
+    return [Fault(FaultKind.STUCK, address, data_bit, value=1)
+            for row, col, address in config.order(0, rows - 1, False) if col == column]
+
+
+@cocotb.test()
+async def fail_fifo_margin(dut):
+    """March C- on a macro failing on every read and on a stuck bit line, at read latency 1
+    and 2. Each run is compared with the model entry by entry, and its RUN_CYCLES with those
+    of the same run without fails."""
+    bench = Bench(dut, TABLE, watchdog_cycles=2_000_000)
+    await bench.start()
+    assert bench.log_depth >= 48, f"LOG_DEPTH {bench.log_depth}: the log must not stop these runs"
+    cases = [
+        ("every read failing", 0, 4, every_read_faults(bench, 0, 4)),
+        ("every read failing", 1, 8, every_read_faults(bench, 1, 8)),
+        ("stuck bit line", 3, 16, bit_line_faults(bench, 3, 16, 5, 1)),
+        ("stuck bit line", 2, 16, bit_line_faults(bench, 2, 16, 3, 2)),
+    ]
+    for what, macro, rows, faults in cases:
+        assert 0 < len(faults) <= 16, f"{what}: {len(faults)} faults"
+        await measure(bench, what, macro, rows - 1, faults)
+    bench.finish()
