@@ -1468,7 +1468,10 @@ test mode while a window is open, and no window opens while a macro is in test m
 
 The open window holds the macro in the collar, so a macro whose run is cleared while its
 window is granted enters test mode only at the release, and ``func_stall[m]`` stays high
-from the window into test mode.
+from the window into test mode. A START held for a window of a macro that it selects does
+not clear the run during the window. ``func_stall[m]`` then falls with ``win_req[m]`` at
+the release and rises again ``LINK_STAGES`` + 2 cycles later, when the macro enters test
+mode, and a functional request in between is performed.
 
 .. list-table::
    :header-rows: 1
