@@ -138,6 +138,12 @@ module gmb_collar_chk
       !(test_mode_q && (win_stall_q || win_collar.open)))
   else $error("macro in test mode and in an online window at once");
 
+  // the window bus moves only with the rising edge of clk, whatever the resets do
+  always @(win_collar) begin
+    assert (win_rst_n !== 1'b1 || clk !== 1'b0)
+    else $error("window bus changed while clk is low");
+  end
+
   // read return buffer
   assert property (@(posedge clk) disable iff (!rst_n)
       return_pop |-> return_count != '0 || return_valid)

@@ -172,6 +172,13 @@ module gmb_online_chk
       online_hub_win.open |-> ##LINK_STAGES req_any)
   else $error("window bus still open at the collar after the release");
 
+  // The macro takes the bus at the rising edge of clk, so the bus must not move while clk
+  // is low. A change there comes from an asynchronous path that a falling-edge monitor misses.
+  always @(online_hub_win) begin
+    assert (win_rst_n !== 1'b1 || clk !== 1'b0)
+    else $error("window bus changed while clk is low");
+  end
+
   // window sizes and positions
   logic [MACRO_MAX-1:0][WIN_POS_W-1:0] next_pos_q;
   int unsigned expected_count;
@@ -197,6 +204,24 @@ module gmb_online_chk
   ) |-> base_q == next_pos_q[online_hub_win_macro] && int'(count_q) == expected_count &&
       count_q != '0)
   else $error("window does not follow the macro's previous one");
+
+  // writes only inside the registered window
+  logic write_inside;
+
+  always_comb begin
+    write_inside = 1'b0;
+    for (int unsigned index = 0; index < WINDOW_MAX; index++) begin
+      if ((index < int'(count_q)) && (online_hub_win.addr == expected_addr(
+              cfg, int'(base_q) + index
+          ))) begin
+        write_inside = 1'b1;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!win_rst_n)
+      online_hub_win.ce && online_hub_win.we |-> write_inside)
+  else $error("window write outside the registered window");
 
   // strict March order on the bus, then the write-back of every written word
   online_phase_e phase_q;
