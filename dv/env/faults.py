@@ -1,7 +1,7 @@
 from dataclasses import dataclass
 from enum import IntEnum
 
-from cocotb.triggers import FallingEdge, RisingEdge
+from cocotb.triggers import FallingEdge, ReadWrite, RisingEdge
 
 FAULT_SLOTS = 16
 
@@ -167,6 +167,9 @@ class FaultPort:
         dut = self.dut
         dut.tb_bd_macro.value = macro
         dut.tb_bd_addr.value = address
+        # a caller's timer can end on a falling edge, which would then fire before the new
+        # address is applied and return the previous word
+        await ReadWrite()
         await FallingEdge(dut.clk)
         value = dut.tb_bd_rdata.value
         return int(value) if value.is_resolvable else None
