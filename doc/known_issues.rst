@@ -168,6 +168,10 @@ Missed targets and weaknesses
        falling edge, for a reason not yet found. The property is proved by ``make formal``
        at one geometry, and suites ``march``, ``log_stop``, ``functional`` and ``online``
        passed with the assertion in.
+   * - Online unit bench
+     - A copy of the engine whose write-back after a reset starts at window position 0
+       instead of the window's base was caught by the engine's checker in the bench's
+       ``settings`` test, but not by its ``resets`` test, and why has not been looked into.
    * - Suite run times
      - On the full table one ``clk`` cycle costs about 5 to 8 ms of simulation with the
        design idle, so ``full`` takes most of its time in the TAP traffic of its setup and
