@@ -132,9 +132,10 @@ module gmb_collar_chk
       !(test_mode_q && (win_stall_q || win_collar.open)))
   else $error("macro in test mode and in an online window at once");
 
-  // the window bus moves only with the rising edge of clk, whatever the resets do
+  // the window bus moves only with the rising edge of clk, whatever the resets do; the
+  // two-state simulator settles every start value at time 0, which is left out
   always @(win_collar) begin
-    assert (win_rst_n !== 1'b1 || clk !== 1'b0)
+    assert ($time == 0 || win_rst_n !== 1'b1 || clk !== 1'b0)
     else $error("window bus changed while clk is low");
   end
 

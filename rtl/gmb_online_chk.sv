@@ -174,8 +174,9 @@ module gmb_online_chk
 
   // The macro takes the bus at the rising edge of clk, so the bus must not move while clk
   // is low. A change there comes from an asynchronous path that a falling-edge monitor misses.
+  // The two-state simulator settles every start value at time 0, which is left out.
   always @(online_hub_win) begin
-    assert (win_rst_n !== 1'b1 || clk !== 1'b0)
+    assert ($time == 0 || win_rst_n !== 1'b1 || clk !== 1'b0)
     else $error("window bus changed while clk is low");
   end
 
