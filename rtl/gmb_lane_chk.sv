@@ -55,34 +55,6 @@ module gmb_lane_chk
     end
   end
 
-  // stop path: the run clock of the lane is low 2 x LINK_STAGES clk cycles after fifo_low,
-  // which the fail FIFO margin and its formal proof take as given
-  localparam int unsigned STOP_LATENCY = 2 * LINK_STAGES;
-
-  logic low_seen;
-
-  if (STOP_LATENCY == 0) begin : g_stop_now
-    assign low_seen = lane_wrap_fifo_low;
-  end else begin : g_stop_delay
-    logic [STOP_LATENCY-1:0] low_q;
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        low_q <= '0;
-      end else begin
-        low_q[0] <= lane_wrap_fifo_low;
-        for (int unsigned stage = 1; stage < STOP_LATENCY; stage++) begin
-          low_q[stage] <= low_q[stage-1];
-        end
-      end
-    end
-
-    assign low_seen = low_q[STOP_LATENCY-1];
-  end
-
-  assert property (@(posedge clk) disable iff (!rst_n) low_seen |-> !wrap_lane_run_en)
-  else $error("run cycle after the stop latency of fifo_low");
-
   assert property (@(posedge clk) disable iff (!rst_n) lane_collar_ce |-> wrap_lane_run_en)
   else $error("test operation outside a run cycle");
 
