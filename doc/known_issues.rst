@@ -87,13 +87,15 @@ Missed targets and weaknesses
        unchanged. A few percent needs about L + 3 credits per lane, that is deeper fail
        slots at the hub.
    * - CI time on two cores
-     - Not shown within 60 minutes. A whole ``.ci/run`` restricted to two cores (``taskset``)
-       on an earlier tree of this release, with lint and elab still run one after the other
-       and the layout suite and the four fail margin suites not yet moved, was still in
-       ``make test`` after 50 minutes, while other work loaded the machine. Most of ``make
-       test`` is the Verilator builds, one per suite configuration (about 3,000 s of CPU,
-       ``powerup`` alone about 1,000 s of wall time), which coverage needs. The lint of the
-       full table takes about 160 s of CPU per top.
+     - Not within 60 minutes. One whole ``.ci/run`` restricted to two cores (``taskset``) on
+       an earlier tree of this release took 4,542 s (76 minutes), of which lint and
+       ``make test`` took 63 minutes, while other work loaded the machine. On that tree lint
+       and elab still ran one after the other, the layout suite and the four fail margin
+       suites still ran on Verilator, and several mutant rows ended early because their
+       clean runs failed, so the figure is not that of this release, which was not measured
+       on two cores. Most of ``make test`` is the Verilator builds, one per suite
+       configuration (about 3,000 s of CPU, ``powerup`` alone about 1,000 s of wall time),
+       which coverage needs, and the lint of the full table takes about 160 s of CPU per top.
    * - Suites kept out of CI
      - ``make test-release`` runs ``full_release`` (the earlier whole-table run over four
        rows with two faults on one macro of every controller, about 1,070 s alone) and
@@ -161,6 +163,11 @@ Missed targets and weaknesses
        ``gmb_lane_chk`` checks in simulation, and the stop on a full log is not proved. The
        collar is proved at one geometry (12 words x 8 bits, mux 2, read latency 2). Four of
        the six deliberate bugs of ``dv/formal/bugs.tsv`` fail first on a helper assertion.
+   * - Fail FIFO stop latency in simulation
+     - The fail FIFO's proof takes as given that the run clock of a lane stops
+       2 x ``LINK_STAGES`` cycles after ``fifo_low``. Its assertion in ``gmb_lane_chk`` was
+       taken out again, because the lane unit bench's own run clock does not follow that
+       latency, so the assumption is checked by no simulation.
    * - Collar pass-through assertion
      - The concurrent assertion that functional pins pass to the macro while
        ``func_stall`` is low was taken out of ``gmb_collar_chk``, because it failed the
