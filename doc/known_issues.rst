@@ -159,8 +159,8 @@ Missed targets and weaknesses
        issue stage with a free program did not finish in 15 minutes. The k-induction proofs
        of address order and both FIFOs read the units' own registers, so a rename of those
        registers stops ``make formal`` until the harness follows it. The fail FIFO proof
-       assumes the run clock stops 2 x ``LINK_STAGES`` cycles after ``fifo_low``, which
-       ``gmb_lane_chk`` checks in simulation, and the stop on a full log is not proved. The
+       assumes the run clock stops 2 x ``LINK_STAGES`` cycles after ``fifo_low`` (see below),
+       and the stop on a full log is not proved. The
        collar is proved at one geometry (12 words x 8 bits, mux 2, read latency 2). Four of
        the six deliberate bugs of ``dv/formal/bugs.tsv`` fail first on a helper assertion.
    * - Fail FIFO stop latency in simulation
