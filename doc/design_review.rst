@@ -308,7 +308,7 @@ its RTL was written, by working its cases through the specification and the run 
        The measured worst case misses by one cycle, because the lane's two fail credits stop
        the run clock for five cycles when the last four reads fail back to back. Open, in
        the known issues.
-     - suite ``cycles``, test ``march_cm_cycle_target_must_repair_at_end`` (673 of 672
+     - suite ``cycles_end``, test ``march_cm_cycle_target_must_repair_at_end`` (673 of 672
        ``clk`` cycles at N = 64), and unit bench ``dv/unit/bira``, tests
        ``worst_end_of_run`` and ``last_reads_must_repair``
    * - Registering the fail slots' pop makes the merge name a lane whose head was just

@@ -35,7 +35,7 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``test_cycles.march_cm_cycle_target_must_repair_at_end``
+   * - ``test_cycles_end.march_cm_cycle_target_must_repair_at_end`` (suite ``cycles_end``, flagged as a known issue)
      - When the last four reads of March C- fail back to back on a macro with two spare
        rows and two spare columns, ``ctrl_done`` rises 673 ``clk`` cycles after START at
        N = 64 (target 672) and 10,273 at N = 1,024 (target 10,272), five cycles after the

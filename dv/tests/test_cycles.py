@@ -8,7 +8,7 @@ import cocotb  # noqa: E402
 from env import Bench  # noqa: E402
 from env.faults import Fault, FaultKind  # noqa: E402
 from env.repair import RepairBench  # noqa: E402
-from model import RunSettings, SpareState, analyze, must_repair_steps  # noqa: E402
+from model import RunSettings, SpareState, analyze  # noqa: E402
 
 TABLE = "cycle"
 
@@ -137,37 +137,3 @@ def last_read_faults(config, pattern):
             aggressor = order[index % 4][2]
             faults.append(Fault(FaultKind.CFID_FALL, aggressor, (5 * index) % config.width, address, bit, value=1))
     return faults
-
-
-@cocotb.test()
-async def march_cm_cycle_target_must_repair_at_end(dut):
-    """The worst end of run for the analyzer: the last reads of March C- force must-repair
-    allocations of both spare rows and both spare columns, on the 64-word and the 1,024-word
-    macro at RL 2. ctrl_done must still rise within 10N + 32 clk cycles of START, exactly one
-    cycle later per allocation than in the run whose last read fails without one, and the
-    verdict must match the model's exhaustive search."""
-    bench = Bench(dut, TABLE, watchdog_cycles=800_000)
-    await bench.start()
-    repair = RepairBench(bench)
-    figures = []
-    for macro in (4, 5):
-        config = bench.mtable[macro]
-        # the same run with one fail on the last read and no allocation: the last fail leaves
-        # the compare in the same clk cycle, so ctrl_done may come later only by the cycles in
-        # which the analyzer keeps its head for an allocation
-        baseline = await measure_with_fail(bench, repair, macro)
-        for what, pattern in MUST_REPAIR_PATTERNS.items():
-            faults = {macro: last_read_faults(config, pattern)}
-            measured, result = await measure_spares(bench, repair, macro, faults, what, len(pattern))
-            steps = must_repair_steps(result.fails[macro], config.spare_rows, config.spare_cols)
-            kinds = sorted(kind for _, kind, address in steps if address is not None)
-            bench.scoreboard.check_equal(f"N={config.depth} {what}: must-repair allocations", kinds,
-                                         ["col", "col", "row", "row"])
-            bench.scoreboard.check_equal(f"N={config.depth} {what}: allocations past the spares",
-                                         [s for s in steps if s[2] is None], [])
-            bench.scoreboard.check_equal(f"N={config.depth} {what}: clk cycles after the run with one fail",
-                                         measured - baseline, len(kinds))
-            figures.append((config.depth, what, measured, 10 * config.depth + 32, steps))
-    for depth, what, measured, limit, steps in figures:
-        bench.log.info("N=%d %s: %d of %d clk, must-repair %s", depth, what, measured, limit, steps)
-    bench.finish()
