@@ -25,6 +25,11 @@ Features not built yet
      - ``make coverage`` merges the data of the top-level suites only. The unit benches of
        ``dv/unit`` build without coverage and write no data of their own, so their units
        are counted from the suites alone.
+   * - Uncovered points without a reason
+     - The last ``make coverage`` left 61 points uncovered, of which 10 are not yet listed
+       with a reason in ``dv/README.rst``, and six rows of that list match no point, because
+       the analyzer, online engine and LOG TDR changes moved or removed their lines. The
+       figures stay above 90 %, but each of the 10 still needs a test or a reason.
 
 Failing tests
 -------------
@@ -87,7 +92,8 @@ Missed targets and weaknesses
        unchanged. A few percent needs about L + 3 credits per lane, that is deeper fail
        slots at the hub.
    * - CI time on two cores
-     - Not within 60 minutes. One whole ``.ci/run`` restricted to two cores (``taskset``) on
+     - The last whole ``.ci/run`` took 1,309 s on eight cores, partly shared with other
+       runs. Not shown within 60 minutes on two cores. One whole ``.ci/run`` restricted to two cores (``taskset``) on
        an earlier tree of this release took 4,542 s (76 minutes), of which lint and
        ``make test`` took 63 minutes, while other work loaded the machine. On that tree lint
        and elab still ran one after the other, the layout suite and the four fail margin
@@ -102,7 +108,7 @@ Missed targets and weaknesses
        ``fail_margin_l0`` to ``fail_margin_l3`` (four more Verilator builds), which are kept
        out of ``make test`` for CI time and are run before each release. CI keeps ``full``,
        one run of all 128 macros over one row with one stuck cell on one macro of every
-       controller (about 930 s on a loaded machine).
+       controller (644 s in the last ``.ci/run``).
    * - TAP master of the top-level suites
      - Suite ``jtag`` drives the TAP through cocotbext-jtag (IDCODE, BYPASS, both TAP
        resets, the register checks of ``tap_regs``, March C- with its log drained through the
