@@ -2,6 +2,7 @@ module gmb_access
   import gmb_pkg::*;
 #(
     parameter int unsigned NUM_MACROS = 1,
+    parameter int unsigned NUM_CTRLS = 1,
     parameter int unsigned LOG_DEPTH = 64,
     parameter int unsigned LINK_STAGES = 1,
     parameter logic [BUDGET_W-1:0] BUDGET_RESET = 16'hFFFF,
@@ -22,8 +23,8 @@ module gmb_access
     output logic [CTRL_IDX_W-1:0] access_ctrl_prog_sel_ctrl,
     output logic [PROG_IDX_W-1:0] access_ctrl_prog_sel_index,
     input logic [PROG_WORD_W-1:0] ctrl_access_prog_rdata,
-    output logic [CTRL_NUM-1:0] access_ctrl_log_pop,
-    input gmb_log_head_t [CTRL_NUM-1:0] ctrl_access_log_head,
+    output logic [CTRL_MAX-1:0] access_ctrl_log_pop,
+    input gmb_log_head_t [CTRL_MAX-1:0] ctrl_access_log_head,
 
     input logic psel,
     input logic penable,
@@ -42,7 +43,7 @@ module gmb_access
     output gmb_fuse_cmd_e access_fuse_cmd,
     input gmb_fuse_status_t fuse_access_status,
     output gmb_online_cfg_t access_online_cfg,
-    output logic [CTRL_NUM-1:0] access_safety_clear,
+    output logic [CTRL_MAX-1:0] access_safety_clear,
     output logic [CTRL_IDX_W-1:0] access_hub_fault_sel,
     input gmb_fault_rec_t hub_access_fault,
     input gmb_safety_status_t hub_access_safety,
@@ -377,6 +378,7 @@ module gmb_access
 
   gmb_regs #(
       .NUM_MACROS(NUM_MACROS),
+      .NUM_CTRLS(NUM_CTRLS),
       .LOG_DEPTH(LOG_DEPTH),
       .LINK_STAGES(LINK_STAGES),
       .BUDGET_RESET(BUDGET_RESET),

@@ -2,35 +2,36 @@ module gmb_fault_report
   import gmb_pkg::*;
 #(
     parameter int unsigned NUM_MACROS = 1,
+    parameter int unsigned NUM_CTRLS = 1,
     parameter gmb_macro_cfg_t [NUM_MACROS-1:0] MACRO_CFG = '0
 ) (
     input logic clk,
     input logic rst_n,
 
     input logic sched_fault_powerup_run,
-    input logic [CTRL_NUM-1:0] ctrl_fault_log_write,
-    input gmb_log_t [CTRL_NUM-1:0] ctrl_fault_log_entry,
-    input logic [CTRL_NUM-1:0] online_fault_valid,
-    input gmb_fault_rec_t [CTRL_NUM-1:0] online_fault_rec,
+    input logic [NUM_CTRLS-1:0] ctrl_fault_log_write,
+    input gmb_log_t [NUM_CTRLS-1:0] ctrl_fault_log_entry,
+    input logic [NUM_CTRLS-1:0] online_fault_valid,
+    input gmb_fault_rec_t [NUM_CTRLS-1:0] online_fault_rec,
 
-    input logic [CTRL_NUM-1:0] access_fault_clear,
+    input logic [NUM_CTRLS-1:0] access_fault_clear,
     input logic [CTRL_IDX_W-1:0] access_fault_sel,
     output gmb_fault_rec_t fault_access_rec,
-    output logic [CTRL_NUM-1:0] fault_hub_safety_error
+    output logic [NUM_CTRLS-1:0] fault_hub_safety_error
 );
 
-  gmb_fault_rec_t [CTRL_NUM-1:0] rec_q;
-  gmb_fault_rec_t [CTRL_NUM-1:0] fault;
-  logic [CTRL_NUM-1:0] fault_valid;
-  logic [CTRL_NUM-1:0] rec_valid;
-  logic [CTRL_NUM-1:0] record;
+  gmb_fault_rec_t [NUM_CTRLS-1:0] rec_q;
+  gmb_fault_rec_t [NUM_CTRLS-1:0] fault;
+  logic [NUM_CTRLS-1:0] fault_valid;
+  logic [NUM_CTRLS-1:0] rec_valid;
+  logic [NUM_CTRLS-1:0] record;
   logic unused_cfg;
 
   assign unused_cfg = ^{NUM_MACROS, MACRO_CFG};
 
   // a power-up fail is the controller's log write during a power-up run
   always_comb begin
-    for (int unsigned ctrl = 0; ctrl < CTRL_NUM; ctrl++) begin
+    for (int unsigned ctrl = 0; ctrl < NUM_CTRLS; ctrl++) begin
       fault_valid[ctrl] = (sched_fault_powerup_run && ctrl_fault_log_write[ctrl]) ||
           online_fault_valid[ctrl];
       if (sched_fault_powerup_run && ctrl_fault_log_write[ctrl]) begin
@@ -52,7 +53,7 @@ module gmb_fault_report
   // the first fault since the last clear is kept; a clear in the cycle of a new fault
   // leaves the new one
   always_comb begin
-    for (int unsigned ctrl = 0; ctrl < CTRL_NUM; ctrl++) begin
+    for (int unsigned ctrl = 0; ctrl < NUM_CTRLS; ctrl++) begin
       rec_valid[ctrl] = rec_q[ctrl].valid;
     end
   end
@@ -63,7 +64,7 @@ module gmb_fault_report
     if (!rst_n) begin
       rec_q <= '0;
     end else begin
-      for (int unsigned ctrl = 0; ctrl < CTRL_NUM; ctrl++) begin
+      for (int unsigned ctrl = 0; ctrl < NUM_CTRLS; ctrl++) begin
         if (record[ctrl]) begin
           rec_q[ctrl] <= fault[ctrl];
         end else if (access_fault_clear[ctrl]) begin
@@ -73,7 +74,7 @@ module gmb_fault_report
     end
   end
 
-  assign fault_access_rec = rec_q[access_fault_sel];
+  assign fault_access_rec = (int'(access_fault_sel) < NUM_CTRLS) ? rec_q[access_fault_sel] : '0;
   assign fault_hub_safety_error = rec_valid;
 
 endmodule

@@ -2,12 +2,13 @@ module gmb_fuse_ctrl
   import gmb_pkg::*;
 #(
     parameter int unsigned NUM_MACROS = 1,
+    parameter int unsigned NUM_CTRLS = 1,
     parameter gmb_macro_cfg_t [NUM_MACROS-1:0] MACRO_CFG = '0,
     parameter int unsigned LINK_STAGES = 1
 ) (
     input logic clk,
     input logic rst_n,
-    input logic [CTRL_NUM-1:0] func_rst_n,
+    input logic [NUM_CTRLS-1:0] func_rst_n,
 
     input  gmb_fuse_cmd_e    access_fuse_cmd,
     output gmb_fuse_status_t fuse_access_status,
@@ -99,11 +100,11 @@ module gmb_fuse_ctrl
     end
   endfunction
 
-  function automatic logic [CTRL_NUM-1:0] ctrl_with_segments();
-    logic [CTRL_NUM-1:0] mask = '0;
+  function automatic logic [NUM_CTRLS-1:0] ctrl_with_segments();
+    logic [NUM_CTRLS-1:0] mask = '0;
     for (int unsigned macro = 0; macro < NUM_MACROS; macro++) begin
       if (has_spares(macro)) begin
-        mask[MACRO_CFG[macro].ctrl] = 1'b1;
+        mask[int'(MACRO_CFG[macro].ctrl)] = 1'b1;
       end
     end
     return mask;
@@ -117,7 +118,7 @@ module gmb_fuse_ctrl
   localparam logic [FUSE_WORDS-1:0] RECORD_IS_COL = record_is_col();
   localparam int unsigned FIRST_SEG = first_segment();
   localparam int unsigned LAST_SEG = last_segment();
-  localparam logic [CTRL_NUM-1:0] CTRL_SEG = ctrl_with_segments();
+  localparam logic [NUM_CTRLS-1:0] CTRL_SEG = ctrl_with_segments();
   localparam logic [FUSE_ADDR_W-1:0] RECORD_LAST = FUSE_ADDR_W'(RECORDS - 1);
 
   if (RECORDS + 1 > FUSE_WORDS) begin : g_image_too_large
@@ -152,13 +153,13 @@ module gmb_fuse_ctrl
 
   logic [FUSE_DATA_W-1:0] port_rdata;
 
-  logic [CTRL_NUM-1:0] func_settled;
-  logic [CTRL_NUM-1:0] ctrl_not_loaded;
-  logic [CTRL_NUM-1:0] ctrl_wait_q;
-  logic [CTRL_NUM-1:0] ctrl_free;
+  logic [NUM_CTRLS-1:0] func_settled;
+  logic [NUM_CTRLS-1:0] ctrl_not_loaded;
+  logic [NUM_CTRLS-1:0] ctrl_wait_q;
+  logic [NUM_CTRLS-1:0] ctrl_free;
   logic need_load_q;
   logic chain_clear_q;
-  logic [CTRL_NUM-1:0] soft_ok;
+  logic [NUM_CTRLS-1:0] soft_ok;
   logic loaded_q;
 
   logic marker_q;
@@ -199,7 +200,7 @@ module gmb_fuse_ctrl
   logic [FUSE_DATA_W-1:0] pgm_word;
 
   // loaded flags of the segments, per controller
-  for (genvar ctrl = 0; ctrl < CTRL_NUM; ctrl++) begin : g_func_settle
+  for (genvar ctrl = 0; ctrl < NUM_CTRLS; ctrl++) begin : g_func_settle
     gmb_reset_sync #(
         .STAGES(FUNC_SETTLE_STAGES)
     ) u_func_settle (
@@ -213,7 +214,7 @@ module gmb_fuse_ctrl
     ctrl_not_loaded = '0;
     for (int unsigned macro = 0; macro < NUM_MACROS; macro++) begin
       if (has_spares(macro) && !wrap_fuse_link[macro].repair_loaded) begin
-        ctrl_not_loaded[MACRO_CFG[macro].ctrl] = 1'b1;
+        ctrl_not_loaded[int'(MACRO_CFG[macro].ctrl)] = 1'b1;
       end
     end
   end
@@ -250,7 +251,7 @@ module gmb_fuse_ctrl
   // Controllers out of reset. A soft repair updates only the controllers that were loaded
   // and out of reset from its start until the update. The capture of a segment in reset
   // holds no repair, and that controller is reloaded from the fuses afterwards instead.
-  for (genvar ctrl = 0; ctrl < CTRL_NUM; ctrl++) begin : g_func_held
+  for (genvar ctrl = 0; ctrl < NUM_CTRLS; ctrl++) begin : g_func_held
     logic free_q;
     logic soft_ok_q;
 

@@ -2,6 +2,7 @@ module gmb_hub
   import gmb_pkg::*;
 #(
     parameter int unsigned NUM_MACROS = 1,
+    parameter int unsigned NUM_CTRLS = 1,
     parameter gmb_macro_cfg_t [NUM_MACROS-1:0] MACRO_CFG = '0,
     parameter int unsigned LINK_STAGES = 1,
     parameter int unsigned LOG_DEPTH = 64,
@@ -11,10 +12,10 @@ module gmb_hub
 ) (
     input logic clk,
     input logic rst_n,
-    input logic [CTRL_NUM-1:0] func_rst_n,
+    input logic [NUM_CTRLS-1:0] func_rst_n,
     output logic hub_rst_n,
-    output logic [CTRL_NUM-1:0] hub_func_rst_n,
-    output logic [CTRL_NUM-1:0] hub_win_rst_n,
+    output logic [NUM_CTRLS-1:0] hub_func_rst_n,
+    output logic [NUM_CTRLS-1:0] hub_win_rst_n,
 
     input  logic tck,
     input  logic tms,
@@ -43,9 +44,9 @@ module gmb_hub
     output logic [FUSE_BIT_W-1:0] fuse_pgm_bit,
     input logic fuse_pgm_ack,
 
-    output logic [CTRL_NUM-1:0] ctrl_done,
-    output logic [CTRL_NUM-1:0] ctrl_pass,
-    output logic [CTRL_NUM-1:0] safety_error,
+    output logic [NUM_CTRLS-1:0] ctrl_done,
+    output logic [NUM_CTRLS-1:0] ctrl_pass,
+    output logic [NUM_CTRLS-1:0] safety_error,
 
     output logic [NUM_MACROS-1:0] win_req,
     input  logic [NUM_MACROS-1:0] win_gnt,
@@ -56,6 +57,23 @@ module gmb_hub
     input  gmb_win_up_t    [NUM_MACROS-1:0] wrap_hub_win
 );
 
+  function automatic bit ctrls_cover_table();
+    for (int unsigned macro = 0; macro < NUM_MACROS; macro++) begin
+      if (int'(MACRO_CFG[macro].ctrl) >= NUM_CTRLS) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  if (NUM_CTRLS < 1 || NUM_CTRLS > CTRL_MAX || !ctrls_cover_table()) begin : g_bad_ctrls
+    $error(
+        "NUM_CTRLS %0d must be 1 to %0d and above every controller of the table",
+        NUM_CTRLS,
+        CTRL_MAX
+    );
+  end
+
   // resets
   gmb_reset_sync u_rst_sync (
       .clk(clk),
@@ -63,7 +81,7 @@ module gmb_hub
       .sync_rst_n(hub_rst_n)
   );
 
-  for (genvar ctrl = 0; ctrl < CTRL_NUM; ctrl++) begin : g_func_rst
+  for (genvar ctrl = 0; ctrl < NUM_CTRLS; ctrl++) begin : g_func_rst
     gmb_reset_sync u_func_rst_sync (
         .clk(clk),
         .rst_n(func_rst_n[ctrl]),
@@ -85,16 +103,16 @@ module gmb_hub
   logic [CTRL_IDX_W-1:0] access_ctrl_prog_sel_ctrl;
   logic [PROG_IDX_W-1:0] access_ctrl_prog_sel_index;
   logic [PROG_WORD_W-1:0] ctrl_access_prog_rdata;
-  logic [CTRL_NUM-1:0][PROG_WORD_W-1:0] ctrl_prog_rdata;
-  logic [CTRL_NUM-1:0] access_ctrl_log_pop;
-  gmb_log_head_t [CTRL_NUM-1:0] ctrl_access_log_head;
+  logic [NUM_CTRLS-1:0][PROG_WORD_W-1:0] ctrl_prog_rdata;
+  logic [CTRL_MAX-1:0] access_ctrl_log_pop;
+  gmb_log_head_t [CTRL_MAX-1:0] ctrl_access_log_head;
   logic [MACRO_IDX_W-1:0] access_hub_repair_sel;
   gmb_repair_view_t hub_access_repair_view;
   logic [MACRO_MAX-1:0] hub_access_unrepairable;
   gmb_fuse_cmd_e access_fuse_cmd;
   gmb_fuse_status_t fuse_access_status;
   gmb_online_cfg_t access_online_cfg;
-  logic [CTRL_NUM-1:0] access_safety_clear;
+  logic [CTRL_MAX-1:0] access_safety_clear;
   logic [CTRL_IDX_W-1:0] access_hub_fault_sel;
   gmb_fault_rec_t hub_access_fault;
   gmb_safety_status_t hub_access_safety;
@@ -103,11 +121,12 @@ module gmb_hub
   logic powerup_access_due;
   // read by the power-up checker only
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [CTRL_NUM-1:0] powerup_hub_due;
+  logic [NUM_CTRLS-1:0] powerup_hub_due;
   /* verilator lint_on UNUSEDSIGNAL */
 
   gmb_access #(
       .NUM_MACROS(NUM_MACROS),
+      .NUM_CTRLS(NUM_CTRLS),
       .LOG_DEPTH(LOG_DEPTH),
       .LINK_STAGES(LINK_STAGES),
       .BUDGET_RESET(BUDGET_RESET),
@@ -155,7 +174,22 @@ module gmb_hub
       .hub_access_powerup_due(powerup_access_due)
   );
 
-  assign ctrl_access_prog_rdata = ctrl_prog_rdata[access_ctrl_prog_sel_ctrl];
+  assign ctrl_access_prog_rdata = (int'(access_ctrl_prog_sel_ctrl) < NUM_CTRLS) ?
+      ctrl_prog_rdata[access_ctrl_prog_sel_ctrl] : '0;
+
+  // absent controllers read as empty logs
+  for (genvar ctrl = NUM_CTRLS; ctrl < CTRL_MAX; ctrl++) begin : g_absent
+    assign ctrl_access_log_head[ctrl] = '0;
+  end
+
+  if (NUM_CTRLS < CTRL_MAX) begin : g_absent_unused
+    logic unused_absent;
+
+    assign unused_absent = ^{
+        access_ctrl_log_pop[CTRL_MAX-1:NUM_CTRLS],
+        access_safety_clear[CTRL_MAX-1:NUM_CTRLS]
+    };
+  end
 
   // repair results for the registers
   always_comb begin
@@ -183,14 +217,15 @@ module gmb_hub
   gmb_settings_t sched_ctrl_settings;
   logic sched_ctrl_abort;
   logic sched_ctrl_log_clear_next;
-  logic [CTRL_NUM-1:0] ctrl_sched_load_done;
-  logic [CTRL_NUM-1:0] ctrl_sched_drained;
+  logic [NUM_CTRLS-1:0] ctrl_sched_load_done;
+  logic [NUM_CTRLS-1:0] ctrl_sched_drained;
   gmb_run_cmd_t powerup_sched_cmd;
   logic sched_powerup_run;
   logic online_sched_busy;
 
   gmb_scheduler #(
       .NUM_MACROS (NUM_MACROS),
+      .NUM_CTRLS  (NUM_CTRLS),
       .MACRO_CFG  (MACRO_CFG),
       .LINK_STAGES(LINK_STAGES)
   ) u_scheduler (
@@ -217,15 +252,15 @@ module gmb_hub
       .sched_hub_ctrl_pass(ctrl_pass)
   );
 
-  // controllers, including those that serve no macro
-  logic [CTRL_NUM-1:0] ctrl_wrap_load_valid;
-  logic [CTRL_NUM-1:0][LOAD_IDX_W-1:0] ctrl_wrap_load_index;
-  logic [CTRL_NUM-1:0][LOAD_DATA_W-1:0] ctrl_wrap_load_data;
-  logic [CTRL_NUM-1:0][NUM_MACROS-1:0] ctrl_wrap_fail_credit;
-  logic [CTRL_NUM-1:0] ctrl_hub_log_write;
-  gmb_log_t [CTRL_NUM-1:0] ctrl_hub_log_entry;
+  // controllers up to the highest of the table, including those that serve no macro
+  logic [NUM_CTRLS-1:0] ctrl_wrap_load_valid;
+  logic [NUM_CTRLS-1:0][LOAD_IDX_W-1:0] ctrl_wrap_load_index;
+  logic [NUM_CTRLS-1:0][LOAD_DATA_W-1:0] ctrl_wrap_load_data;
+  logic [NUM_CTRLS-1:0][NUM_MACROS-1:0] ctrl_wrap_fail_credit;
+  logic [NUM_CTRLS-1:0] ctrl_hub_log_write;
+  gmb_log_t [NUM_CTRLS-1:0] ctrl_hub_log_entry;
 
-  for (genvar ctrl = 0; ctrl < CTRL_NUM; ctrl++) begin : g_ctrl
+  for (genvar ctrl = 0; ctrl < NUM_CTRLS; ctrl++) begin : g_ctrl
     gmb_controller #(
         .CTRL_INDEX(ctrl),
         .NUM_MACROS(NUM_MACROS),
@@ -265,6 +300,7 @@ module gmb_hub
 
   gmb_fuse_ctrl #(
       .NUM_MACROS (NUM_MACROS),
+      .NUM_CTRLS  (NUM_CTRLS),
       .MACRO_CFG  (MACRO_CFG),
       .LINK_STAGES(LINK_STAGES)
   ) u_fuse_ctrl (
@@ -293,13 +329,13 @@ module gmb_hub
   logic [NUM_MACROS-1:0] powerup_wrap_release;
 
   if (SAFETY) begin : g_safety
-    gmb_online_status_t [CTRL_NUM-1:0] online_status;
-    logic [CTRL_NUM-1:0] online_busy;
-    logic [CTRL_NUM-1:0] online_fault_valid;
-    gmb_fault_rec_t [CTRL_NUM-1:0] online_fault;
-    logic [CTRL_NUM-1:0][NUM_MACROS-1:0] online_win_req;
-    gmb_win_down_t [CTRL_NUM-1:0] online_win;
-    logic [CTRL_NUM-1:0][MACRO_IDX_W-1:0] online_win_macro;
+    gmb_online_status_t [NUM_CTRLS-1:0] online_status;
+    logic [NUM_CTRLS-1:0] online_busy;
+    logic [NUM_CTRLS-1:0] online_fault_valid;
+    gmb_fault_rec_t [NUM_CTRLS-1:0] online_fault;
+    logic [NUM_CTRLS-1:0][NUM_MACROS-1:0] online_win_req;
+    gmb_win_down_t [NUM_CTRLS-1:0] online_win;
+    logic [NUM_CTRLS-1:0][MACRO_IDX_W-1:0] online_win_macro;
     logic [NUM_MACROS-1:0] online_held;
     logic [NUM_MACROS-1:0] wrap_powerup_loaded;
     gmb_safety_status_t powerup_status;
@@ -312,6 +348,7 @@ module gmb_hub
 
     gmb_powerup #(
         .NUM_MACROS(NUM_MACROS),
+        .NUM_CTRLS(NUM_CTRLS),
         .MACRO_CFG(MACRO_CFG),
         .LINK_STAGES(LINK_STAGES),
         .BUDGET_RESET(BUDGET_RESET)
@@ -332,11 +369,12 @@ module gmb_hub
 
     always_comb begin
       hub_access_safety = powerup_status;
-      hub_access_safety.safety_error = safety_error;
+      hub_access_safety.safety_error = CTRL_MAX'(safety_error);
     end
 
     gmb_fault_report #(
         .NUM_MACROS(NUM_MACROS),
+        .NUM_CTRLS (NUM_CTRLS),
         .MACRO_CFG (MACRO_CFG)
     ) u_fault_report (
         .clk(clk),
@@ -346,13 +384,13 @@ module gmb_hub
         .ctrl_fault_log_entry(ctrl_hub_log_entry),
         .online_fault_valid(online_fault_valid),
         .online_fault_rec(online_fault),
-        .access_fault_clear(access_safety_clear),
+        .access_fault_clear(access_safety_clear[NUM_CTRLS-1:0]),
         .access_fault_sel(access_hub_fault_sel),
         .fault_access_rec(hub_access_fault),
         .fault_hub_safety_error(safety_error)
     );
 
-    for (genvar ctrl = 0; ctrl < CTRL_NUM; ctrl++) begin : g_online
+    for (genvar ctrl = 0; ctrl < NUM_CTRLS; ctrl++) begin : g_online
       gmb_online #(
           .CTRL_INDEX (ctrl),
           .NUM_MACROS (NUM_MACROS),
@@ -385,11 +423,12 @@ module gmb_hub
         online_held[macro] = wrap_hub_link[macro].func_hold;
       end
     end
-    assign hub_access_online = online_status[access_hub_online_sel];
+    assign hub_access_online = (int'(access_hub_online_sel) < NUM_CTRLS) ?
+        online_status[access_hub_online_sel] : '0;
 
     always_comb begin
       win_req = '0;
-      for (int unsigned ctrl = 0; ctrl < CTRL_NUM; ctrl++) begin
+      for (int unsigned ctrl = 0; ctrl < NUM_CTRLS; ctrl++) begin
         win_req = win_req | online_win_req[ctrl];
       end
     end

@@ -1,7 +1,7 @@
 package gmb_pkg;
 
   // system sizes
-  localparam int unsigned CTRL_NUM = 8;
+  localparam int unsigned CTRL_MAX = 8;
   localparam int unsigned CTRL_IDX_W = 3;
   localparam int unsigned LANES_PER_CTRL = 16;
   localparam int unsigned LANE_IDX_W = 4;
@@ -289,7 +289,7 @@ package gmb_pkg;
 
   // safety build: online settings, fault records and status
   typedef struct packed {
-    logic [CTRL_NUM-1:0] enable;
+    logic [CTRL_MAX-1:0] enable;
     logic [WINDOW_W-1:0] words;
     logic [ONLINE_INTERVAL_W-1:0] interval;
     logic [ONLINE_TIMEOUT_W-1:0] timeout;
@@ -322,9 +322,9 @@ package gmb_pkg;
   } gmb_online_status_t;
 
   typedef struct packed {
-    logic [CTRL_NUM-1:0] safety_error;
-    logic [CTRL_NUM-1:0] powerup_done;
-    logic [CTRL_NUM-1:0] powerup_pass;
+    logic [CTRL_MAX-1:0] safety_error;
+    logic [CTRL_MAX-1:0] powerup_done;
+    logic [CTRL_MAX-1:0] powerup_pass;
     logic powerup_active;
   } gmb_safety_status_t;
 
@@ -343,9 +343,9 @@ package gmb_pkg;
     logic stopped;
     logic aborted;
     logic [STAMP_W-1:0] cycles;
-    logic [CTRL_NUM-1:0] ctrl_busy;
-    logic [CTRL_NUM-1:0] ctrl_done;
-    logic [CTRL_NUM-1:0] ctrl_pass;
+    logic [CTRL_MAX-1:0] ctrl_busy;
+    logic [CTRL_MAX-1:0] ctrl_done;
+    logic [CTRL_MAX-1:0] ctrl_pass;
     logic [MACRO_MAX-1:0] macro_done;
     logic [MACRO_MAX-1:0] macro_fail;
   } gmb_run_status_t;

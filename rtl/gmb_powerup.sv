@@ -2,6 +2,7 @@ module gmb_powerup
   import gmb_pkg::*;
 #(
     parameter int unsigned NUM_MACROS = 1,
+    parameter int unsigned NUM_CTRLS = 1,
     parameter gmb_macro_cfg_t [NUM_MACROS-1:0] MACRO_CFG = '0,
     parameter int unsigned LINK_STAGES = 1,
     parameter logic [BUDGET_W-1:0] BUDGET_RESET = 16'hFFFF
@@ -10,7 +11,7 @@ module gmb_powerup
     input logic rst_n,
     // the fuse controller samples the same synchronized resets as data
     // verilator lint_off SYNCASYNCNET
-    input logic [CTRL_NUM-1:0] func_rst_n,
+    input logic [NUM_CTRLS-1:0] func_rst_n,
     // verilator lint_on SYNCASYNCNET
 
     input gmb_fuse_status_t fuse_powerup_status,
@@ -20,7 +21,7 @@ module gmb_powerup
     output gmb_run_cmd_t powerup_sched_cmd,
     output logic [NUM_MACROS-1:0] powerup_wrap_release,
     output logic powerup_access_due,
-    output logic [CTRL_NUM-1:0] powerup_hub_due,
+    output logic [NUM_CTRLS-1:0] powerup_hub_due,
     output gmb_safety_status_t powerup_hub_status
 );
 
@@ -29,7 +30,7 @@ module gmb_powerup
   localparam int unsigned SETTLE = 2 * LINK_STAGES + 4;
   localparam int unsigned SETTLE_W = $clog2(SETTLE + 1);
 
-  typedef logic [CTRL_NUM-1:0][NUM_MACROS-1:0] ctrl_macros_t;
+  typedef logic [NUM_CTRLS-1:0][NUM_MACROS-1:0] ctrl_macros_t;
 
   function automatic ctrl_macros_t ctrl_macros(bit powerup_only);
     ctrl_macros_t macros = '0;
@@ -53,20 +54,20 @@ module gmb_powerup
 
   powerup_state_e state_q;
   powerup_state_e state_d;
-  logic [CTRL_NUM-1:0] run_ctrl_q;
+  logic [NUM_CTRLS-1:0] run_ctrl_q;
   logic [NUM_MACROS-1:0] run_sel_q;
   logic [NUM_MACROS-1:0] released_q;
   logic [NUM_MACROS-1:0] release_d;
-  logic [CTRL_NUM-1:0] done_q;
-  logic [CTRL_NUM-1:0] pass_q;
+  logic [NUM_CTRLS-1:0] done_q;
+  logic [NUM_CTRLS-1:0] pass_q;
 
-  logic [CTRL_NUM-1:0] due;
-  logic [CTRL_NUM-1:0] rearm;
-  logic [CTRL_NUM-1:0] func_up;
-  logic [CTRL_NUM-1:0] settled;
-  logic [CTRL_NUM-1:0] ctrl_loaded;
-  logic [CTRL_NUM-1:0] ready;
-  logic [CTRL_NUM-1:0] due_clear;
+  logic [NUM_CTRLS-1:0] due;
+  logic [NUM_CTRLS-1:0] rearm;
+  logic [NUM_CTRLS-1:0] func_up;
+  logic [NUM_CTRLS-1:0] settled;
+  logic [NUM_CTRLS-1:0] ctrl_loaded;
+  logic [NUM_CTRLS-1:0] ready;
+  logic [NUM_CTRLS-1:0] due_clear;
   logic [NUM_MACROS-1:0] ready_sel;
   logic launch;
   logic accepted;
@@ -74,7 +75,7 @@ module gmb_powerup
   logic unused_status;
 
   // due flags, set by the functional reset itself and never by rst_n
-  for (genvar ctrl = 0; ctrl < CTRL_NUM; ctrl++) begin : g_ctrl
+  for (genvar ctrl = 0; ctrl < NUM_CTRLS; ctrl++) begin : g_ctrl
     if (CTRL_POWERUP[ctrl] != '0) begin : g_due
       logic due_q;
       logic rearm_q;
@@ -126,7 +127,7 @@ module gmb_powerup
 
   always_comb begin
     ready_sel = '0;
-    for (int unsigned ctrl = 0; ctrl < CTRL_NUM; ctrl++) begin
+    for (int unsigned ctrl = 0; ctrl < NUM_CTRLS; ctrl++) begin
       if (ready[ctrl]) begin
         ready_sel = ready_sel | CTRL_POWERUP[ctrl];
       end
@@ -177,7 +178,7 @@ module gmb_powerup
   always_comb begin
     for (int unsigned macro = 0; macro < NUM_MACROS; macro++) begin
       release_d[macro] = (state_q == PU_RUN) && run_sel_q[macro] && !released_q[macro] &&
-          !rearm[MACRO_CFG[macro].ctrl] && (sched_powerup_status.macro_done[macro] ||
+          !rearm[int'(MACRO_CFG[macro].ctrl)] && (sched_powerup_status.macro_done[macro] ||
           sched_powerup_status.aborted || !sched_powerup_run);
     end
   end
@@ -201,7 +202,7 @@ module gmb_powerup
       done_q <= done_q & ~run_ctrl_q;
       pass_q <= pass_q & ~run_ctrl_q;
     end else if (state_q == PU_RUN) begin
-      for (int unsigned ctrl = 0; ctrl < CTRL_NUM; ctrl++) begin
+      for (int unsigned ctrl = 0; ctrl < NUM_CTRLS; ctrl++) begin
         if (run_ctrl_q[ctrl] && sched_powerup_status.ctrl_done[ctrl]) begin
           done_q[ctrl] <= 1'b1;
           pass_q[ctrl] <= sched_powerup_status.ctrl_pass[ctrl];
@@ -231,8 +232,8 @@ module gmb_powerup
   assign powerup_hub_due = due;
   assign powerup_hub_status = '{
           safety_error: '0,
-          powerup_done: done_q,
-          powerup_pass: pass_q,
+          powerup_done: CTRL_MAX'(done_q),
+          powerup_pass: CTRL_MAX'(pass_q),
           powerup_active: sched_powerup_run
       };
 

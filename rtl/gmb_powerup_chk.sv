@@ -2,13 +2,14 @@ module gmb_powerup_chk
   import gmb_pkg::*;
 #(
     parameter int unsigned NUM_MACROS = 1,
+    parameter int unsigned NUM_CTRLS = 1,
     parameter gmb_macro_cfg_t [NUM_MACROS-1:0] MACRO_CFG = '0,
     parameter int unsigned LINK_STAGES = 1,
     parameter bit SAFETY = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
-    input logic [CTRL_NUM-1:0] due,
+    input logic [NUM_CTRLS-1:0] due,
     input logic powerup_run,
     input logic [NUM_MACROS-1:0] release_sent,
     input logic [NUM_MACROS-1:0] func_stall

@@ -2,6 +2,7 @@ module gmb_regs
   import gmb_pkg::*;
 #(
     parameter int unsigned NUM_MACROS = 1,
+    parameter int unsigned NUM_CTRLS = 1,
     parameter int unsigned LOG_DEPTH = 64,
     parameter int unsigned LINK_STAGES = 1,
     parameter logic [BUDGET_W-1:0] BUDGET_RESET = 16'hFFFF,
@@ -30,8 +31,8 @@ module gmb_regs
     output logic [CTRL_IDX_W-1:0] regs_ctrl_prog_sel_ctrl,
     output logic [PROG_IDX_W-1:0] regs_ctrl_prog_sel_index,
     input logic [PROG_WORD_W-1:0] ctrl_regs_prog_rdata,
-    output logic [CTRL_NUM-1:0] regs_ctrl_log_pop,
-    input gmb_log_head_t [CTRL_NUM-1:0] ctrl_regs_log_head,
+    output logic [CTRL_MAX-1:0] regs_ctrl_log_pop,
+    input gmb_log_head_t [CTRL_MAX-1:0] ctrl_regs_log_head,
 
     // repair results and the fuse controller
     output logic [MACRO_IDX_W-1:0] regs_hub_repair_sel,
@@ -42,7 +43,7 @@ module gmb_regs
 
     // safety build
     output gmb_online_cfg_t regs_online_cfg,
-    output logic [CTRL_NUM-1:0] regs_safety_clear,
+    output logic [CTRL_MAX-1:0] regs_safety_clear,
     output logic [CTRL_IDX_W-1:0] regs_hub_fault_sel,
     input gmb_fault_rec_t hub_regs_fault,
     input gmb_safety_status_t hub_regs_safety,
@@ -71,7 +72,7 @@ module gmb_regs
   localparam logic [REG_DATA_W-1:0] REG_RUN_RANGE_RESET = 32'h3FFF_0000;
   localparam logic [MACRO_MAX-1:0] MACRO_MASK = MACRO_MAX'((MACRO_MAX + 1)'(1) << NUM_MACROS) - 1'b1;
   localparam logic [REG_DATA_W-1:0] CONFIG_VALUE = {
-    4'd0, 4'(LINK_STAGES), 8'(LOG_DEPTH), 3'd0, SAFETY_BUILD, 4'(CTRL_NUM), 8'(NUM_MACROS)
+    4'd0, 4'(LINK_STAGES), 8'(LOG_DEPTH), 3'd0, SAFETY_BUILD, 4'(NUM_CTRLS), 8'(NUM_MACROS)
   };
 
   typedef struct packed {
@@ -124,12 +125,12 @@ module gmb_regs
   logic [CTRL_IDX_W-1:0] prog_wr_ctrl_q;
   logic [PROG_IDX_W-1:0] prog_wr_index_q;
   logic [PROG_WORD_W-1:0] prog_wr_data_q;
-  logic [CTRL_NUM-1:0] log_pop_q;
+  logic [CTRL_MAX-1:0] log_pop_q;
   logic [MACRO_IDX_W-1:0] repair_sel_q;
   logic [MACRO_IDX_W-1:0] repair_sel_d;
   gmb_repair_view_t repair_view_q;
   gmb_fuse_cmd_e fuse_cmd_q;
-  logic [CTRL_NUM-1:0] safety_clear_q;
+  logic [CTRL_MAX-1:0] safety_clear_q;
   logic [CTRL_IDX_W-1:0] fault_sel_q;
   logic [CTRL_IDX_W-1:0] online_sel_q;
   gmb_online_cfg_t online_cfg_q;
@@ -529,7 +530,7 @@ module gmb_regs
                 fail[ERR_READ_ONLY] = exec_write_q;
               end
               REG_SAFETY_CLEAR: begin
-                do_safety_clear = exec_write_q && (exec_wdata_q[CTRL_NUM-1:0] != '0);
+                do_safety_clear = exec_write_q && (exec_wdata_q[CTRL_MAX-1:0] != '0);
               end
               REG_FAULT_SEL: begin
                 read_data = REG_DATA_W'(fault_sel_q);
@@ -700,7 +701,7 @@ module gmb_regs
         online_sel_q <= exec_wdata_q[CTRL_IDX_W-1:0];
       end
       if (write_online_ctrl) begin
-        online_cfg_q.enable <= exec_wdata_q[CTRL_NUM-1:0];
+        online_cfg_q.enable <= exec_wdata_q[CTRL_MAX-1:0];
       end
       if (write_online_words) begin
         online_cfg_q.words <= exec_wdata_q[WINDOW_W-1:0];
@@ -739,9 +740,9 @@ module gmb_regs
       start_q <= exec_valid_q && do_start;
       abort_q <= exec_valid_q && do_abort;
       prog_wr_valid_q <= exec_valid_q && do_prog_write;
-      log_pop_q <= (exec_valid_q && do_log_pop) ? (CTRL_NUM'(1) << pop_ctrl) : '0;
+      log_pop_q <= (exec_valid_q && do_log_pop) ? (CTRL_MAX'(1) << pop_ctrl) : '0;
       fuse_cmd_q <= (exec_valid_q && do_fuse_cmd) ? gmb_fuse_cmd_e'(exec_wdata_q[2:0]) : FUSE_CMD_NONE;
-      safety_clear_q <= (exec_valid_q && do_safety_clear) ? exec_wdata_q[CTRL_NUM-1:0] : '0;
+      safety_clear_q <= (exec_valid_q && do_safety_clear) ? exec_wdata_q[CTRL_MAX-1:0] : '0;
     end
   end
 

@@ -18,8 +18,8 @@ module gmb_regs_chk
     input logic start_q,
     input logic abort_q,
     input logic prog_wr_valid_q,
-    input logic [CTRL_NUM-1:0] log_pop_q,
-    input gmb_log_head_t [CTRL_NUM-1:0] ctrl_regs_log_head
+    input logic [CTRL_MAX-1:0] log_pop_q,
+    input gmb_log_head_t [CTRL_MAX-1:0] ctrl_regs_log_head
 );
 
   logic effect;
@@ -39,7 +39,7 @@ module gmb_regs_chk
       !exec_log_pop_q && (exec_addr_q == REG_REPAIR_SEL) && (fail == '0)));
 
   // a pop only removes a valid head
-  for (genvar ctrl = 0; ctrl < CTRL_NUM; ctrl++) begin : g_pop
+  for (genvar ctrl = 0; ctrl < CTRL_MAX; ctrl++) begin : g_pop
     assert property (@(posedge clk) disable iff (!rst_n) log_pop_q[ctrl] |-> $past(
         ctrl_regs_log_head[ctrl].valid
     ));

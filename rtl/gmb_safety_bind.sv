@@ -17,6 +17,7 @@ bind gmb_apb gmb_apb_chk u_apb_chk (
 
 bind gmb_core gmb_powerup_chk #(
     .NUM_MACROS(NUM_MACROS),
+    .NUM_CTRLS(NUM_CTRLS),
     .MACRO_CFG(MACRO_CFG),
     .LINK_STAGES(LINK_STAGES),
     .SAFETY(SAFETY)

@@ -2,6 +2,7 @@ module gmb_scheduler
   import gmb_pkg::*;
 #(
     parameter int unsigned NUM_MACROS = 1,
+    parameter int unsigned NUM_CTRLS = 1,
     parameter gmb_macro_cfg_t [NUM_MACROS-1:0] MACRO_CFG = '0,
     parameter int unsigned LINK_STAGES = 1
 ) (
@@ -28,11 +29,11 @@ module gmb_scheduler
     output gmb_settings_t sched_ctrl_settings,
     output logic sched_ctrl_abort,
     output logic sched_ctrl_log_clear_next,
-    input logic [CTRL_NUM-1:0] ctrl_sched_load_done,
-    input logic [CTRL_NUM-1:0] ctrl_sched_drained,
+    input logic [NUM_CTRLS-1:0] ctrl_sched_load_done,
+    input logic [NUM_CTRLS-1:0] ctrl_sched_drained,
 
-    output logic [CTRL_NUM-1:0] sched_hub_ctrl_done,
-    output logic [CTRL_NUM-1:0] sched_hub_ctrl_pass
+    output logic [NUM_CTRLS-1:0] sched_hub_ctrl_done,
+    output logic [NUM_CTRLS-1:0] sched_hub_ctrl_pass
 );
 
   localparam int unsigned RETURN_DELAY = 2 * LINK_STAGES + 2;
@@ -47,7 +48,7 @@ module gmb_scheduler
 
   typedef logic [NUM_MACROS-1:0] macro_vec_t;
   typedef int unsigned macro_order_t[NUM_MACROS];
-  typedef logic [CTRL_NUM-1:0][NUM_MACROS-1:0] ctrl_macros_t;
+  typedef logic [NUM_CTRLS-1:0][NUM_MACROS-1:0] ctrl_macros_t;
 
   // position p holds the macro with the p-th smallest (rank, macro index)
   function automatic macro_order_t start_order();
@@ -114,9 +115,9 @@ module gmb_scheduler
   logic [NUM_MACROS-1:0][RETURN_W-1:0] return_wait_q;
   macro_vec_t macro_done_q;
   macro_vec_t macro_fail_q;
-  logic [CTRL_NUM-1:0] drained_q;
-  logic [CTRL_NUM-1:0] ctrl_done_q;
-  logic [CTRL_NUM-1:0] ctrl_pass_q;
+  logic [NUM_CTRLS-1:0] drained_q;
+  logic [NUM_CTRLS-1:0] ctrl_done_q;
+  logic [NUM_CTRLS-1:0] ctrl_pass_q;
   logic stopped_q;
   logic abort_q;
   logic [ABORT_WAIT_W-1:0] abort_wait_q;
@@ -164,9 +165,9 @@ module gmb_scheduler
   logic [WEIGHT_W-1:0] winner_weight;
   logic [BUDGET_W-1:0] winner_weight_d;
   logic [BUDGET_W-1:0] return_weight_eff;
-  logic [CTRL_NUM-1:0] ctrl_left;
-  logic [CTRL_NUM-1:0] ctrl_failed;
-  logic [CTRL_NUM-1:0] ctrl_verdict;
+  logic [NUM_CTRLS-1:0] ctrl_left;
+  logic [NUM_CTRLS-1:0] ctrl_failed;
+  logic [NUM_CTRLS-1:0] ctrl_verdict;
   logic results_open;
   logic fails_open;
 
@@ -430,7 +431,7 @@ module gmb_scheduler
   assign fails_open   = (state_q == RUN_CYCLE) || (state_q == RUN_DRAIN);
 
   always_comb begin
-    for (int unsigned ctrl = 0; ctrl < CTRL_NUM; ctrl++) begin
+    for (int unsigned ctrl = 0; ctrl < NUM_CTRLS; ctrl++) begin
       ctrl_left[ctrl] = |((pending_q | charged_q) & CTRL_MACROS[ctrl]);
       ctrl_failed[ctrl] = |(macro_fail_q & CTRL_MACROS[ctrl]);
       ctrl_verdict[ctrl] = &(verdict_seen | ~(sel_q & CTRL_MACROS[ctrl]));
@@ -458,7 +459,7 @@ module gmb_scheduler
       end else if (abort_take) begin
         aborted_q   <= 1'b1;
         ctrl_done_q <= '1;
-        for (int unsigned ctrl = 0; ctrl < CTRL_NUM; ctrl++) begin
+        for (int unsigned ctrl = 0; ctrl < NUM_CTRLS; ctrl++) begin
           if (!ctrl_done_q[ctrl]) begin
             ctrl_pass_q[ctrl] <= !(|(sel_q & CTRL_MACROS[ctrl]));
           end
@@ -467,7 +468,7 @@ module gmb_scheduler
         if (fails_open) begin
           macro_fail_q <= macro_fail_q | (fail_seen & sel_q);
         end
-        for (int unsigned ctrl = 0; ctrl < CTRL_NUM; ctrl++) begin
+        for (int unsigned ctrl = 0; ctrl < NUM_CTRLS; ctrl++) begin
           if (!ctrl_done_q[ctrl] && !ctrl_left[ctrl] && drained_q[ctrl] && ctrl_verdict[ctrl]) begin
             ctrl_done_q[ctrl] <= 1'b1;
             ctrl_pass_q[ctrl] <= !ctrl_failed[ctrl];
@@ -504,9 +505,9 @@ module gmb_scheduler
     sched_access_status.stopped = stopped_q;
     sched_access_status.aborted = aborted_q;
     sched_access_status.cycles = run_cycle_q;
-    sched_access_status.ctrl_busy = (state_q != RUN_IDLE) ? ~ctrl_done_q : '0;
-    sched_access_status.ctrl_done = ctrl_done_q;
-    sched_access_status.ctrl_pass = ctrl_pass_q;
+    sched_access_status.ctrl_busy[NUM_CTRLS-1:0] = (state_q != RUN_IDLE) ? ~ctrl_done_q : '0;
+    sched_access_status.ctrl_done[NUM_CTRLS-1:0] = ctrl_done_q;
+    sched_access_status.ctrl_pass[NUM_CTRLS-1:0] = ctrl_pass_q;
     sched_access_status.macro_done[NUM_MACROS-1:0] = macro_done_q;
     sched_access_status.macro_fail[NUM_MACROS-1:0] = macro_fail_q;
   end

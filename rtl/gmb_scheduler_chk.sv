@@ -2,6 +2,7 @@ module gmb_scheduler_chk
   import gmb_pkg::*;
 #(
     parameter int unsigned NUM_MACROS = 1,
+    parameter int unsigned NUM_CTRLS = 1,
     parameter gmb_macro_cfg_t [NUM_MACROS-1:0] MACRO_CFG = '0,
     parameter int unsigned LINK_STAGES = 1
 ) (
@@ -23,9 +24,9 @@ module gmb_scheduler_chk
     input logic [BUDGET_W-1:0] free,
     input logic [BUDGET_W-1:0] budget,
     input logic [BUDGET_W-1:0] winner_weight,
-    input logic [CTRL_NUM-1:0] ctrl_left,
-    input logic [CTRL_NUM-1:0] drained,
-    input logic [CTRL_NUM-1:0] ctrl_done,
+    input logic [NUM_CTRLS-1:0] ctrl_left,
+    input logic [NUM_CTRLS-1:0] drained,
+    input logic [NUM_CTRLS-1:0] ctrl_done,
     input logic active,
     input logic running,
     input logic aborted,
@@ -115,7 +116,7 @@ module gmb_scheduler_chk
   assert property (@(posedge clk) disable iff (!rst_n) start_fire |-> (winner_weight <= free));
 
   // results
-  for (genvar ctrl = 0; ctrl < CTRL_NUM; ctrl++) begin : g_ctrl
+  for (genvar ctrl = 0; ctrl < NUM_CTRLS; ctrl++) begin : g_ctrl
     done_after_drain :
     assert property (@(posedge clk) disable iff (!rst_n) ($rose(
         ctrl_done[ctrl]
@@ -135,6 +136,7 @@ endmodule
 
 bind gmb_scheduler gmb_scheduler_chk #(
     .NUM_MACROS (NUM_MACROS),
+    .NUM_CTRLS  (NUM_CTRLS),
     .MACRO_CFG  (MACRO_CFG),
     .LINK_STAGES(LINK_STAGES)
 ) u_scheduler_chk (

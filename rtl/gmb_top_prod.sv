@@ -2,6 +2,7 @@ module gmb_top_prod
   import gmb_pkg::*;
 #(
     parameter int unsigned NUM_MACROS = gmb_table_full_pkg::NUM_MACROS,
+    parameter int unsigned NUM_CTRLS = gmb_table_full_pkg::NUM_CTRLS,
     parameter gmb_macro_cfg_t [NUM_MACROS-1:0] MACRO_CFG = gmb_table_full_pkg::MACRO_CFG,
     parameter int unsigned LINK_STAGES = 1,
     parameter int unsigned LOG_DEPTH = 64,
@@ -10,7 +11,7 @@ module gmb_top_prod
 ) (
     input logic clk,
     input logic rst_n,
-    input logic [CTRL_NUM-1:0] func_rst_n,
+    input logic [NUM_CTRLS-1:0] func_rst_n,
 
     input  logic tck,
     input  logic tms,
@@ -28,8 +29,8 @@ module gmb_top_prod
     output logic [FUSE_BIT_W-1:0] fuse_pgm_bit,
     input logic fuse_pgm_ack,
 
-    output logic [CTRL_NUM-1:0] ctrl_done,
-    output logic [CTRL_NUM-1:0] ctrl_pass,
+    output logic [NUM_CTRLS-1:0] ctrl_done,
+    output logic [NUM_CTRLS-1:0] ctrl_pass,
 
     input logic [NUM_MACROS-1:0] func_ce,
     input logic [NUM_MACROS-1:0] func_we,
@@ -51,7 +52,7 @@ module gmb_top_prod
     output logic [NUM_MACROS-1:0][SPARE_MAX-1:0][BIT_IDX_W-1:0] mem_spare_col_addr
 );
 
-  logic [CTRL_NUM-1:0] unused_safety_error;
+  logic [NUM_CTRLS-1:0] unused_safety_error;
   logic [NUM_MACROS-1:0] unused_win_req;
   logic unused_pready;
   logic [REG_DATA_W-1:0] unused_prdata;
@@ -59,6 +60,7 @@ module gmb_top_prod
 
   gmb_core #(
       .NUM_MACROS(NUM_MACROS),
+      .NUM_CTRLS(NUM_CTRLS),
       .MACRO_CFG(MACRO_CFG),
       .LINK_STAGES(LINK_STAGES),
       .LOG_DEPTH(LOG_DEPTH),

@@ -18,7 +18,7 @@ from .table import load_table
 from .tap import Tap
 from .watchdog import Watchdog
 
-CTRL_NUM = 8
+CTRL_MAX = 8
 ELEM_COUNT_INDEX = 8
 
 
@@ -34,6 +34,8 @@ class Bench:
                  tap_pause_rate=0.0):
         self.dut = dut
         self.table = load_table(table)
+        self.num_ctrls = self.table.num_ctrls
+        self.all_ctrls = (1 << self.num_ctrls) - 1
         if seed is None:
             seed = int(os.environ.get("COCOTB_RANDOM_SEED", 1))
         self.seed = seed
@@ -63,6 +65,11 @@ class Bench:
         width = len(self.dut.func_ce)
         if width != len(self.table):
             raise RuntimeError(f"testbench has {width} macros, table {self.table.name} has {len(self.table)}")
+        width = len(self.dut.func_rst_n)
+        if width != self.num_ctrls:
+            raise RuntimeError(
+                f"testbench has {width} controllers, table {self.table.name} has {self.num_ctrls}"
+            )
         self.log.info(
             "table %s, LINK_STAGES %d, LOG_DEPTH %d, seed %d", self.table.name, self.link_stages, self.log_depth,
             self.seed,
@@ -162,6 +169,7 @@ class Bench:
         return self.cycle()
 
     async def wait_done(self, ctrl_mask=0xFF, max_cycles=None):
+        ctrl_mask &= self.all_ctrls
         waited = 0
         step = 64
         while True:
@@ -259,7 +267,7 @@ class Bench:
         start = await self.start_run()
         while True:
             value = self.dut.ctrl_done.value
-            if value.is_resolvable and int(value) == 0xFF:
+            if value.is_resolvable and int(value) == self.all_ctrls:
                 break
             if max_cycles is not None and self.cycle() - start > max_cycles:
                 raise TimeoutError(f"run not done {max_cycles} clk after START")

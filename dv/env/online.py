@@ -4,6 +4,7 @@ import cocotb
 from cocotb.triggers import ClockCycles, FallingEdge, Timer, ValueChange
 
 from .functional import DATA_W, _bit, _field
+from .resets import set_func_rst
 
 
 @dataclass
@@ -170,11 +171,11 @@ class ResetAtGrant:
         if self.kind in ("rst_n", "both"):
             dut.rst_n.value = 0
         if self.kind in ("func_rst_n", "both"):
-            dut.func_rst_n.value = self.released & ~(1 << self.ctrl)
+            set_func_rst(dut, self.released & ~(1 << self.ctrl))
         await ClockCycles(dut.clk, self.hold)
         await Timer(700, unit="ps")
         dut.rst_n.value = 1
-        dut.func_rst_n.value = self.released
+        set_func_rst(dut, self.released)
 
     @property
     def done(self):

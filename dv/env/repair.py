@@ -3,13 +3,14 @@ from cocotb.triggers import FallingEdge, First, ReadOnly, Timer, ValueChange
 
 from .predict import model, model_faults
 from .regs import Reg, RegStatus
+from .resets import set_func_rst
 
 from model import fuse as fuse_model  # noqa: E402  (dv/ is on the path once predict is imported)
 
 ROW_W = 14
 BIT_IDX_W = 8
 SPARE_MAX = 2
-CTRL_NUM = 8
+CTRL_MAX = 8
 SPARE_FAULT_W = 26
 
 FUSE_LOAD = 1
@@ -247,12 +248,12 @@ class RepairBench:
         await FallingEdge(dut.clk)
         await Timer(700, unit="ps")
         dut.rst_n.value = 0
-        dut.func_rst_n.value = 0
+        set_func_rst(dut, 0)
         await self.bench.clk_cycles(cycles)
         await FallingEdge(dut.clk)
         await Timer(700, unit="ps")
         dut.rst_n.value = 1
-        dut.func_rst_n.value = 0xFF
+        set_func_rst(dut, 0xFF)
         self.bench.forget_settings()
         self.results = {}
 
@@ -326,7 +327,7 @@ class RepairBench:
         stopped_seen = 0
         while True:
             value = self.dut.ctrl_done.value
-            if value.is_resolvable and int(value) == 0xFF:
+            if value.is_resolvable and int(value) == bench.all_ctrls:
                 break
             if bench.cycle() - begin > max_cycles:
                 raise TimeoutError(f"run not done {max_cycles} clk after START, ctrl_done {value}")
@@ -408,7 +409,7 @@ class RepairBench:
 
 def _rebuild_logs(mtable, result):
     settings = result.settings
-    logs = {ctrl: [] for ctrl in range(CTRL_NUM)}
+    logs = {ctrl: [] for ctrl in range(CTRL_MAX)}
     for index in sorted(result.plans):
         for fail in result.fails[index]:
             logs[mtable[index].ctrl].append(
@@ -424,7 +425,7 @@ def _rebuild_logs(mtable, result):
     result.macro_fail = frozenset(index for index in selected if result.fails[index])
     result.ctrl_pass = tuple(
         not any(index in result.macro_fail for index in selected if mtable[index].ctrl == ctrl)
-        for ctrl in range(CTRL_NUM)
+        for ctrl in range(mtable.num_ctrls)
     )
 
 

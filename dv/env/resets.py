@@ -2,8 +2,18 @@ import cocotb
 from cocotb.triggers import ClockCycles, FallingEdge, Timer
 from cocotb.utils import get_sim_time
 
-CTRL_NUM = 8
-ALL_CTRL = (1 << CTRL_NUM) - 1
+CTRL_MAX = 8
+ALL_CTRL = (1 << CTRL_MAX) - 1
+
+
+def present_ctrls(dut):
+    """Mask of the controllers the table builds, one bit per func_rst_n bit."""
+    return (1 << len(dut.func_rst_n)) - 1
+
+
+def set_func_rst(dut, value):
+    """Drives func_rst_n with the bits of the controllers the table builds."""
+    dut.func_rst_n.value = value & present_ctrls(dut)
 
 
 class Resets:
@@ -18,7 +28,7 @@ class Resets:
             level = 1
             cocotb.start_soon(self._fall())
         self.dut.rst_n.value = level
-        self.dut.func_rst_n.value = ALL_CTRL * level
+        set_func_rst(self.dut, ALL_CTRL * level)
         self.dut.trst_n.value = level
 
     async def _fall(self):
@@ -29,7 +39,7 @@ class Resets:
         await ClockCycles(self.dut.clk, cycles)
         await Timer(400, unit="ps")
         self.dut.rst_n.value = 1
-        self.dut.func_rst_n.value = ALL_CTRL
+        set_func_rst(self.dut, ALL_CTRL)
         self.dut.trst_n.value = 1
 
     async def pulse_rst(self, cycles=4, offset_ps=700):
@@ -46,10 +56,10 @@ class Resets:
         await FallingEdge(self.dut.clk)
         await Timer(offset_ps, unit="ps")
         before = int(self.dut.func_rst_n.value)
-        self.dut.func_rst_n.value = before & ~ctrl_mask
+        set_func_rst(self.dut, before & ~ctrl_mask)
         await ClockCycles(self.dut.clk, cycles)
         await Timer(offset_ps, unit="ps")
-        self.dut.func_rst_n.value = before | ctrl_mask
+        set_func_rst(self.dut, before | ctrl_mask)
 
     async def pulse_trst(self, tck_cycles=2, offset_ps=3100):
         await FallingEdge(self.dut.tck)

@@ -11,7 +11,7 @@ from .faults import PROGRAMMED
 from .functional import DATA_W, _bit, _field
 from .log import LogEntry
 from .pkg import CONST
-from .resets import ALL_CTRL
+from .resets import ALL_CTRL, set_func_rst
 
 # every register of the map by name, from gmb_pkg
 REG = {
@@ -138,7 +138,7 @@ class SafetyBench(Bench):
         await ClockCycles(dut.clk, 4)
         await Timer(400, unit="ps")
         dut.rst_n.value = 1
-        dut.func_rst_n.value = release
+        set_func_rst(dut, release)
         dut.trst_n.value = 1
         self.reset_end = self.cycle()
         await FallingEdge(dut.clk)

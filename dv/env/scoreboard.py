@@ -2,7 +2,7 @@ import logging
 
 from .log import LogEntry
 
-CTRL_NUM = 8
+CTRL_MAX = 8
 
 
 class Scoreboard:
@@ -43,7 +43,7 @@ class Scoreboard:
 
     def compare_result(self, result, seen):
         """seen holds logs, macro_done, macro_fail, ctrl_done, ctrl_pass and run_cycles."""
-        for ctrl in range(CTRL_NUM):
+        for ctrl in range(CTRL_MAX):
             if ctrl in seen["logs"]:
                 self.compare_log(ctrl, seen["logs"][ctrl], result.logs[ctrl])
         self.check_equal("MACRO_DONE", seen["macro_done"], result.macro_done_words())

@@ -33,6 +33,11 @@ class Table:
     def __len__(self):
         return len(self.macros)
 
+    @property
+    def num_ctrls(self):
+        """NUM_CTRLS of the table package: its highest controller index plus one."""
+        return max(m["ctrl"] for m in self.macros) + 1
+
     def __getitem__(self, index):
         return self.macros[index]
 

@@ -6,7 +6,7 @@ from .memory import MacroMemory
 from .program import MARCH_CM
 from .run import MacroSetup, RunResult, RunSettings
 from .schedule import run_end, schedule, weight_return
-from .table import CTRL_NUM
+from .table import CTRL_MAX
 
 FULL_ROWS = 0x3FFF
 BOUND_FACTOR = 1.10
@@ -116,7 +116,7 @@ def run_powerup(table, due, budget, link_stages=1, setups=None, clk_offset=0):
 
     memories = {}
     fails = {}
-    logs = {ctrl: [] for ctrl in range(CTRL_NUM)}
+    logs = {ctrl: [] for ctrl in range(CTRL_MAX)}
     for index in selected:
         setup = setups.get(index, MacroSetup())
         memory = MacroMemory(
@@ -149,7 +149,7 @@ def run_powerup(table, due, budget, link_stages=1, setups=None, clk_offset=0):
     macro_fail = frozenset(index for index in selected if fails[index])
     ctrl_pass = []
     ctrl_done_cycle = {}
-    for ctrl in range(CTRL_NUM):
+    for ctrl in range(table.num_ctrls):
         own = [index for index in selected if table[index].ctrl == ctrl]
         ctrl_pass.append(not any(index in macro_fail for index in own))
         ctrl_done_cycle[ctrl] = max((lanes[index].weight_return for index in own), default=None)
@@ -164,7 +164,7 @@ def run_powerup(table, due, budget, link_stages=1, setups=None, clk_offset=0):
         run_cycles=run_end(lanes),
         macro_done=frozenset(selected),
         macro_fail=macro_fail,
-        ctrl_done=(True,) * CTRL_NUM,
+        ctrl_done=(True,) * table.num_ctrls,
         ctrl_pass=tuple(ctrl_pass),
         ctrl_done_cycle=ctrl_done_cycle,
         fails=fails,

@@ -5,7 +5,7 @@ from .log import LogEntry
 from .memory import MacroMemory
 from .program import ALGO_PROG, MARCH_CM, program_for
 from .schedule import run_end, schedule
-from .table import CTRL_NUM, MACRO_MAX
+from .table import CTRL_MAX, MACRO_MAX
 
 ROW_MASK = 0x3FFF
 
@@ -107,7 +107,7 @@ class RunResult:
     fails: dict = field(default_factory=dict)
 
     def entries(self):
-        return [entry for ctrl in range(CTRL_NUM) for entry in self.logs[ctrl]]
+        return [entry for ctrl in range(CTRL_MAX) for entry in self.logs[ctrl]]
 
     def macro_done_words(self):
         return _words(self.macro_done)
@@ -158,7 +158,7 @@ def run(table, settings, link_stages=1, setups=None, clk_offset=0):
 
     memories = {}
     fails = {}
-    logs = {ctrl: [] for ctrl in range(CTRL_NUM)}
+    logs = {ctrl: [] for ctrl in range(CTRL_MAX)}
     for index in selected:
         setup = setups.get(index, MacroSetup())
         memory = MacroMemory(
@@ -191,7 +191,7 @@ def run(table, settings, link_stages=1, setups=None, clk_offset=0):
     macro_fail = frozenset(index for index in selected if fails[index])
     ctrl_pass = []
     ctrl_done_cycle = {}
-    for ctrl in range(CTRL_NUM):
+    for ctrl in range(table.num_ctrls):
         own = [index for index in selected if table[index].ctrl == ctrl]
         ctrl_pass.append(not any(index in macro_fail for index in own))
         ctrl_done_cycle[ctrl] = max((lanes[index].weight_return for index in own), default=None)
@@ -206,7 +206,7 @@ def run(table, settings, link_stages=1, setups=None, clk_offset=0):
         run_cycles=run_end(lanes),
         macro_done=frozenset(selected),
         macro_fail=macro_fail,
-        ctrl_done=(True,) * CTRL_NUM,
+        ctrl_done=(True,) * table.num_ctrls,
         ctrl_pass=tuple(ctrl_pass),
         ctrl_done_cycle=ctrl_done_cycle,
         clk_limit=_clk_limit(table, plans),

@@ -3,7 +3,7 @@ from dataclasses import dataclass
 from functools import cached_property
 from pathlib import Path
 
-CTRL_NUM = 8
+CTRL_MAX = 8
 MACRO_MAX = 128
 DATA_W = 144
 
@@ -172,6 +172,11 @@ class Table:
 
     def __len__(self):
         return len(self.macros)
+
+    @property
+    def num_ctrls(self):
+        """Controllers built for the table: its highest controller index plus one."""
+        return max(macro.ctrl for macro in self.macros) + 1
 
     def __getitem__(self, index):
         return self.macros[index]

@@ -43,8 +43,8 @@ package gmb_tb_cover_pkg;
   logic [MACRO_MAX-1:0] func_held = '0;
   collar_mode_e collar_mode[MACRO_MAX] = '{default: COLLAR_FUNC};
   logic log_stop = 1'b0;
-  window_phase_e window_phase[CTRL_NUM] = '{default: WINDOW_NONE};
-  logic [CTRL_NUM-1:0] window_rst_n = '1;
-  logic [CTRL_NUM-1:0] window_func_rst_n = '1;
-  logic [CTRL_NUM-1:0][MACRO_IDX_W-1:0] window_macro = '0;
+  window_phase_e window_phase[CTRL_MAX] = '{default: WINDOW_NONE};
+  logic [CTRL_MAX-1:0] window_rst_n = '1;
+  logic [CTRL_MAX-1:0] window_func_rst_n = '1;
+  logic [CTRL_MAX-1:0][MACRO_IDX_W-1:0] window_macro = '0;
 endpackage

@@ -144,9 +144,9 @@ module gmb_tb_cover_top
   end
 
   // online window phase against the resets and a functional burst of the window's owner
-  logic [CTRL_NUM-1:0] rst_q = '1;
-  logic [CTRL_NUM-1:0] func_rst_q = '1;
-  logic [CTRL_NUM-1:0] held_q = '0;
+  logic [CTRL_MAX-1:0] rst_q = '1;
+  logic [CTRL_MAX-1:0] func_rst_q = '1;
+  logic [CTRL_MAX-1:0] held_q = '0;
   logic held;
   window_phase_e phase;
   window_event_e window_event;
@@ -171,7 +171,7 @@ module gmb_tb_cover_top
   window_cg window = new();
 
   always @(posedge clk) begin
-    for (int unsigned ctrl = 0; ctrl < CTRL_NUM; ctrl++) begin
+    for (int unsigned ctrl = 0; ctrl < CTRL_MAX; ctrl++) begin
       phase = window_phase[ctrl];
       held  = func_held[window_macro[ctrl]];
       rst_q[ctrl] <= window_rst_n[ctrl];

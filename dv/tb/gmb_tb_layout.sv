@@ -14,13 +14,14 @@ module gmb_tb_layout
 #(
     // the layout top's own settings, which a netlist of it keeps
     parameter int unsigned NUM_MACROS = gmb_table_layout_pkg::NUM_MACROS,
+    parameter int unsigned NUM_CTRLS = gmb_table_layout_pkg::NUM_CTRLS,
     parameter int unsigned LINK_STAGES = 1,
     parameter int unsigned LOG_DEPTH = 64,
     parameter int unsigned FUSE_DELAY_MAX = `GMB_FUSE_DELAY_MAX,
     parameter logic [31:0] FUSE_SEED = `GMB_FUSE_SEED
 ) (
     input logic rst_n,
-    input logic [CTRL_NUM-1:0] func_rst_n,
+    input logic [NUM_CTRLS-1:0] func_rst_n,
 
     input  logic tms,
     input  logic tdi,
@@ -39,9 +40,9 @@ module gmb_tb_layout
     output logic [REG_DATA_W-1:0] PRDATA,
     output logic PSLVERR,
 
-    output logic [CTRL_NUM-1:0] ctrl_done,
-    output logic [CTRL_NUM-1:0] ctrl_pass,
-    output logic [CTRL_NUM-1:0] safety_error,
+    output logic [NUM_CTRLS-1:0] ctrl_done,
+    output logic [NUM_CTRLS-1:0] ctrl_pass,
+    output logic [NUM_CTRLS-1:0] safety_error,
 
     input logic [NUM_MACROS-1:0] func_ce,
     input logic [NUM_MACROS-1:0] func_we,

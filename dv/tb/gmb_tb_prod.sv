@@ -22,6 +22,7 @@ module gmb_tb_prod
   import gmb_tb_pkg::*;
 #(
     parameter int unsigned NUM_MACROS = `GMB_TABLE_PKG::NUM_MACROS,
+    parameter int unsigned NUM_CTRLS = `GMB_TABLE_PKG::NUM_CTRLS,
     parameter gmb_macro_cfg_t [NUM_MACROS-1:0] MACRO_CFG = `GMB_TABLE_PKG::MACRO_CFG,
     parameter int unsigned LINK_STAGES = `GMB_LINK_STAGES,
     parameter int unsigned LOG_DEPTH = `GMB_LOG_DEPTH,
@@ -30,7 +31,7 @@ module gmb_tb_prod
     parameter logic [31:0] FUSE_SEED = `GMB_FUSE_SEED
 ) (
     input logic rst_n,
-    input logic [CTRL_NUM-1:0] func_rst_n,
+    input logic [NUM_CTRLS-1:0] func_rst_n,
 
     input  logic tms,
     input  logic tdi,
@@ -38,8 +39,8 @@ module gmb_tb_prod
     output logic tdo,
     output logic tdo_en,
 
-    output logic [CTRL_NUM-1:0] ctrl_done,
-    output logic [CTRL_NUM-1:0] ctrl_pass,
+    output logic [NUM_CTRLS-1:0] ctrl_done,
+    output logic [NUM_CTRLS-1:0] ctrl_pass,
 
     input logic [NUM_MACROS-1:0] func_ce,
     input logic [NUM_MACROS-1:0] func_we,
@@ -144,6 +145,7 @@ module gmb_tb_prod
 
   gmb_top_prod #(
       .NUM_MACROS(NUM_MACROS),
+      .NUM_CTRLS(NUM_CTRLS),
       .MACRO_CFG(MACRO_CFG),
       .LINK_STAGES(LINK_STAGES),
       .LOG_DEPTH(LOG_DEPTH),

@@ -25,6 +25,7 @@ module gmb_tb_safety
   import gmb_tb_pkg::gmb_fault_kind_e;
 #(
     parameter int unsigned NUM_MACROS = `GMB_TABLE_PKG::NUM_MACROS,
+    parameter int unsigned NUM_CTRLS = `GMB_TABLE_PKG::NUM_CTRLS,
     parameter gmb_macro_cfg_t [NUM_MACROS-1:0] MACRO_CFG = `GMB_TABLE_PKG::MACRO_CFG,
     parameter int unsigned LINK_STAGES = `GMB_LINK_STAGES,
     parameter int unsigned LOG_DEPTH = `GMB_LOG_DEPTH,
@@ -33,7 +34,7 @@ module gmb_tb_safety
     parameter logic [31:0] FUSE_SEED = `GMB_FUSE_SEED
 ) (
     input logic rst_n,
-    input logic [CTRL_NUM-1:0] func_rst_n,
+    input logic [NUM_CTRLS-1:0] func_rst_n,
 
     input  logic tms,
     input  logic tdi,
@@ -52,9 +53,9 @@ module gmb_tb_safety
     output logic [REG_DATA_W-1:0] PRDATA,
     output logic PSLVERR,
 
-    output logic [CTRL_NUM-1:0] ctrl_done,
-    output logic [CTRL_NUM-1:0] ctrl_pass,
-    output logic [CTRL_NUM-1:0] safety_error,
+    output logic [NUM_CTRLS-1:0] ctrl_done,
+    output logic [NUM_CTRLS-1:0] ctrl_pass,
+    output logic [NUM_CTRLS-1:0] safety_error,
 
     input logic [NUM_MACROS-1:0] func_ce,
     input logic [NUM_MACROS-1:0] func_we,
@@ -152,6 +153,7 @@ module gmb_tb_safety
 
   gmb_top_safety #(
       .NUM_MACROS(NUM_MACROS),
+      .NUM_CTRLS(NUM_CTRLS),
       .MACRO_CFG(MACRO_CFG),
       .LINK_STAGES(LINK_STAGES),
       .LOG_DEPTH(LOG_DEPTH),

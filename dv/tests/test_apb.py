@@ -9,7 +9,7 @@ from cocotb.triggers import FallingEdge, RisingEdge, Timer  # noqa: E402
 from env import RegStatus  # noqa: E402
 from env.apb import ApbPins, ApbTrace  # noqa: E402
 from env.faults import Fault, FaultKind  # noqa: E402
-from env.resets import ALL_CTRL  # noqa: E402
+from env.resets import ALL_CTRL, set_func_rst  # noqa: E402
 from env.safety import (  # noqa: E402
     ERR_BAD_VALUE,
     ERR_FUSE_BUSY,
@@ -35,6 +35,8 @@ MARCH_CM = [0x00000222, 0x00000C40, 0x00000940, 0x00000C41, 0x00000941, 0x000000
 HELD = 0x01
 RELEASED = ALL_CTRL & ~HELD
 RUN_MACRO = 3
+# a built controller with neither the held power-up macro nor RUN_MACRO, free for program writes
+SPARE_CTRL = 2
 
 WRITE_ONLY = ("RUN_CTRL", "LOG_POP", "FUSE_CMD", "SAFETY_CLEAR")
 READ_ONLY = (
@@ -68,7 +70,7 @@ def present_bits(bench, word_index):
 def reset_values(bench):
     values = {
         "ID": REG_ID_VALUE,
-        "CONFIG": len(bench.table) | (8 << 8) | (1 << 12) | (bench.log_depth << 16) | (bench.link_stages << 24),
+        "CONFIG": len(bench.table) | (bench.num_ctrls << 8) | (1 << 12) | (bench.log_depth << 16) | (bench.link_stages << 24),
         "RUN_CFG": 0,
         "RUN_RANGE": 0x3FFF0000,
         "BUDGET": bench.table.data["budget"],
@@ -133,8 +135,8 @@ async def register_reset_values(dut):
     await bench.write(address("BUDGET"), 77)
     await bench.write(address("ONLINE_WORDS"), 3)
     await bench.write(address("ONLINE_INTERVAL"), 99)
-    await bench.write(address("FAULT_SEL"), 6)
-    await bench.write(address("PROG_SEL"), 0x25)
+    await bench.write(address("FAULT_SEL"), SPARE_CTRL)
+    await bench.write(address("PROG_SEL"), 0x5 | (SPARE_CTRL << 4))
     await bench.apb.write(0x008, 1)
     await bench.resets.pulse_rst()
     await bench.clk_cycles(8)
@@ -185,14 +187,14 @@ async def read_write_registers(dut):
     # the program store of an idle controller through PROG_SEL and PROG_DATA
     words = [bench.rng.getrandbits(24) << 8 | (2 << 5) | bench.rng.choice((0, 1, 2)) for _ in range(8)]
     for index, word in enumerate(words):
-        await bench.write(address("PROG_SEL"), index | (4 << 4))
+        await bench.write(address("PROG_SEL"), index | (SPARE_CTRL << 4))
         await bench.write(address("PROG_DATA"), word)
     for index, word in enumerate(words):
-        await bench.write(address("PROG_SEL"), index | (4 << 4))
-        bench.scoreboard.check_equal(f"store 4 element {index}", await bench.read(address("PROG_DATA")), word)
-    await bench.write(address("PROG_SEL"), 8 | (4 << 4))
+        await bench.write(address("PROG_SEL"), index | (SPARE_CTRL << 4))
+        bench.scoreboard.check_equal(f"store {SPARE_CTRL} element {index}", await bench.read(address("PROG_DATA")), word)
+    await bench.write(address("PROG_SEL"), 8 | (SPARE_CTRL << 4))
     await bench.write(address("PROG_DATA"), 0xFFFF_FFF3)
-    bench.scoreboard.check_equal("store 4 element count", await bench.read(address("PROG_DATA")) & 0xF, 3)
+    bench.scoreboard.check_equal(f"store {SPARE_CTRL} element count", await bench.read(address("PROG_DATA")) & 0xF, 3)
 
     # ERR is write one to clear
     await bench.apb.read(0x008)
@@ -256,15 +258,15 @@ async def error_responses(dut):
     bench.scoreboard.check_equal("ONLINE_WORDS after BAD_VALUE", await bench.read(address("ONLINE_WORDS")), 9)
     for value in (0, 5, 6, 7):
         await bench.expect_error(ERR_BAD_VALUE, address("FUSE_CMD"), write=True, data=value)
-    await bench.write(address("PROG_SEL"), 2 | (3 << 4))
+    await bench.write(address("PROG_SEL"), 2 | (SPARE_CTRL << 4))
     for word in (0x00000000, 0x000000E0, 0x00000CE0, 0x000000E1):
         await bench.expect_error(ERR_BAD_VALUE, address("PROG_DATA"), write=True, data=word)
-    bench.scoreboard.check_equal("store 3 element 2", await bench.read(address("PROG_DATA")), MARCH_CM[2])
-    await bench.write(address("PROG_SEL"), 8 | (3 << 4))
+    bench.scoreboard.check_equal(f"store {SPARE_CTRL} element 2", await bench.read(address("PROG_DATA")), MARCH_CM[2])
+    await bench.write(address("PROG_SEL"), 8 | (SPARE_CTRL << 4))
     for count in (0, 9, 15):
         await bench.expect_error(ERR_BAD_VALUE, address("PROG_DATA"), write=True, data=count)
-    bench.scoreboard.check_equal("store 3 count", await bench.read(address("PROG_DATA")) & 0xF, 6)
-    await bench.write(address("PROG_SEL"), 11 | (3 << 4))
+    bench.scoreboard.check_equal(f"store {SPARE_CTRL} count", await bench.read(address("PROG_DATA")) & 0xF, 6)
+    await bench.write(address("PROG_SEL"), 11 | (SPARE_CTRL << 4))
     await bench.expect_error(ERR_BAD_VALUE, address("PROG_DATA"), write=True, data=MARCH_CM[0])
     bench.scoreboard.check_equal("PROG_DATA at index 11", await bench.read(address("PROG_DATA")), 0)
     await bench.write(address("RUN_SEL0"), 1 << RUN_MACRO)
@@ -431,7 +433,7 @@ async def tap_and_apb_together(dut):
 
     # the same register from both sides, the APB write swept over the TAP write
     orders = {}
-    await bench.write(address("PROG_SEL"), 0 | (6 << 4))
+    await bench.write(address("PROG_SEL"), 0 | (SPARE_CTRL << 4))
     for offset in range(40):
         await bench.write(address("PROG_DATA"), MARCH_CM[0])
         tap_value, apb_value = 0x00011C40, 0x00022940
@@ -583,13 +585,13 @@ async def fault_report_and_clear(dut):
     prediction = run_powerup(bench.mtable, {0}, bench.table.data["budget"], bench.link_stages, setups)
     record = prediction.fault_records()[0]
     bench.scoreboard.check_equal("safety_error before the power-up run", int(dut.safety_error.value), 0)
-    dut.func_rst_n.value = ALL_CTRL
+    set_func_rst(dut, ALL_CTRL)
     status = await bench.wait_powerup([0], restart=True)
     bench.scoreboard.check_equal("SAFETY_STATUS after a failing power-up run", status.word,
                                  prediction.safety_error_bits() | (prediction.done_bits() << 8)
                                  | (prediction.pass_bits() << 16))
     bench.scoreboard.check_equal("safety_error", int(dut.safety_error.value), 0x01)
-    for ctrl in range(8):
+    for ctrl in range(bench.num_ctrls):
         info, where = await bench.fault_record(ctrl)
         if ctrl == 0:
             bench.scoreboard.check_equal("FAULT_INFO of controller 0", info, record.info_word())
@@ -683,7 +685,7 @@ async def back_to_back_alternating(dut):
                                  [check[1] for _, check in burst])
 
     # reads and writes alternating on one register, each way round
-    await bench.write(address("PROG_SEL"), 0 | (5 << 4))
+    await bench.write(address("PROG_SEL"), 0 | (SPARE_CTRL << 4))
     registers = {"RUN_RANGE": 0x3FFF3FFF, "BUDGET": 0xFFFF, "ONLINE_INTERVAL": 0xFFFFFF, "ONLINE_TIMEOUT": 0xFFFF,
                  "RUN_SEL0": present_bits(bench, 0), "REPAIR_SEL": 0x7F, "LOG_SEL": 0x7, "PROG_DATA": None}
     for name, mask in registers.items():
@@ -821,7 +823,7 @@ async def wait_states_held(dut):
     # program writes through the TAP hold off the register block between APB reads
     interval = bench.rng.getrandbits(24)
     await bench.write(address("ONLINE_INTERVAL"), interval)
-    await bench.write(address("PROG_SEL"), 0 | (5 << 4))
+    await bench.write(address("PROG_SEL"), 0 | (SPARE_CTRL << 4))
     stop = False
 
     async def tap_side():

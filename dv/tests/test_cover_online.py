@@ -7,6 +7,7 @@ import cocotb  # noqa: E402
 from cocotb.triggers import FallingEdge, Timer  # noqa: E402
 
 from env.safety import REG  # noqa: E402
+from env.resets import set_func_rst  # noqa: E402
 from model.online import window_addresses  # noqa: E402
 from test_online import INTERVAL, RELEASED, TIMEOUT, Online, bring_up, ctrl_of  # noqa: E402
 
@@ -21,10 +22,10 @@ async def pulse(bench, kind, ctrl, cycles=4):
     if kind == "rst_n":
         dut.rst_n.value = 0
     else:
-        dut.func_rst_n.value = RELEASED & ~(1 << ctrl)
+        set_func_rst(dut, RELEASED & ~(1 << ctrl))
     await bench.clk_cycles(cycles)
     dut.rst_n.value = 1
-    dut.func_rst_n.value = RELEASED
+    set_func_rst(dut, RELEASED)
 
 
 async def event_in_restore(bench, online, first, second, offset):

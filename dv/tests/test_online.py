@@ -12,7 +12,7 @@ from env.apb import ApbPins  # noqa: E402
 from env.online import EdgeLog, PinRecorder, ResetAtGrant, WindowTracker  # noqa: E402
 from env.pkg import CONST  # noqa: E402
 from env.predict import model_faults  # noqa: E402
-from env.resets import ALL_CTRL  # noqa: E402
+from env.resets import ALL_CTRL, set_func_rst  # noqa: E402
 from env.safety import REG, SafetyBench  # noqa: E402
 from model import MacroMemory, MacroSetup, RunSettings  # noqa: E402
 from model.online import (  # noqa: E402
@@ -335,10 +335,10 @@ async def reset_in_element(bench, online, macro, words, element, kind):
     if kind in ("rst_n", "both"):
         dut.rst_n.value = 0
     if kind in ("func_rst_n", "both"):
-        dut.func_rst_n.value = RELEASED & ~(1 << ctrl)
+        set_func_rst(dut, RELEASED & ~(1 << ctrl))
     await bench.clk_cycles(4)
     dut.rst_n.value = 1
-    dut.func_rst_n.value = RELEASED
+    set_func_rst(dut, RELEASED)
     waited = 0
     while trace.stall_fall is None and waited < 5000:
         await FallingEdge(dut.clk)
@@ -765,12 +765,12 @@ async def withdrawn_requests(dut):
 
     trace = await requested()
     await FallingEdge(dut.clk)
-    dut.func_rst_n.value = RELEASED & ~(1 << ctrl)
+    set_func_rst(dut, RELEASED & ~(1 << ctrl))
     await withdrawn(trace, "func_rst_n")
     quiet = len(online.tracker.traces)
     await bench.clk_cycles(INTERVAL + 200)
     bench.scoreboard.check_equal("requests while func_rst_n is asserted", len(online.tracker.traces), quiet)
-    dut.func_rst_n.value = RELEASED
+    set_func_rst(dut, RELEASED)
     await bench.write(REG["ONLINE_CTRL"], 0)
     await bench.clk_cycles(200)
 
@@ -1016,10 +1016,10 @@ async def no_window_while_repair_unloaded(dut):
 
     # func_rst_n in the gap before the next request
     await Timer(700, unit="ps")
-    dut.func_rst_n.value = RELEASED & ~(1 << ctrl)
+    set_func_rst(dut, RELEASED & ~(1 << ctrl))
     asserted = bench.cycle()
     await bench.clk_cycles(8)
-    dut.func_rst_n.value = RELEASED
+    set_func_rst(dut, RELEASED)
     released = bench.cycle()
 
     samples = []
@@ -1094,7 +1094,7 @@ async def no_window_while_held_for_powerup(dut):
         if windows:
             # right at the release of the window before, so that no window is open
             await Timer(700, unit="ps")
-            dut.func_rst_n.value = RELEASED
+            set_func_rst(dut, RELEASED)
             asserted = bench.cycle()
             await check_powerup_pass(bench, ctrl, rounds[windows - 1])
             await bench.clk_cycles(8)
@@ -1104,7 +1104,7 @@ async def no_window_while_held_for_powerup(dut):
         powerup = run_powerup(bench.mtable, {ctrl}, bench.table.data["budget"], bench.link_stages, setups)
         online.memories[macro] = MacroMemory(bench.mtable[macro], initial=list(powerup.run.memories[macro].words))
         await Timer(700, unit="ps")
-        dut.func_rst_n.value = RELEASED | 1 << ctrl
+        set_func_rst(dut, RELEASED | 1 << ctrl)
         released = bench.cycle()
 
         trace = await released_window(bench, online, macro, windows)

@@ -10,7 +10,7 @@ from env import RegStatus  # noqa: E402
 from env.faults import Fault, FaultKind  # noqa: E402
 from env.functional import DATA_W, _bit, _field  # noqa: E402
 from env.predict import model_faults  # noqa: E402
-from env.resets import ALL_CTRL  # noqa: E402
+from env.resets import ALL_CTRL, set_func_rst  # noqa: E402
 from env.safety import ERR_RUN_ACTIVE, REG, SafetyBench  # noqa: E402
 from model import MacroSetup, RunSettings  # noqa: E402
 from model.powerup import BOUND_FACTOR, run_powerup  # noqa: E402
@@ -321,7 +321,7 @@ async def held_controllers_stay_out(dut):
                                  [m for m in held if bench.stall(m) != 1], [])
 
     await FallingEdge(dut.clk)
-    dut.func_rst_n.value = ctrl_mask(SHORT, OTHER_SHORT)
+    set_func_rst(dut, ctrl_mask(SHORT, OTHER_SHORT))
     await busy_while_running(bench, ctrl_mask(OTHER_SHORT), "after the release of controller 7")
     await bench.wait_powerup([OTHER_SHORT], SHORT_RUN_LIMIT, restart=True)
     await check_results(bench, predict(bench, {OTHER_SHORT}), "after the release of controller 7")
@@ -349,7 +349,7 @@ async def functional_write_held_until_tested(dut):
     for macro, (_, _, task) in writes.items():
         bench.scoreboard.check_equal(f"write to macro {macro} before the release", task.done(), False)
     await FallingEdge(dut.clk)
-    dut.func_rst_n.value = ctrl_mask(SHORT)
+    set_func_rst(dut, ctrl_mask(SHORT))
     await bench.wait_powerup([SHORT], SHORT_RUN_LIMIT, restart=True)
     for macro, (address, value, task) in writes.items():
         await task
@@ -380,7 +380,7 @@ async def fault_at_powerup(dut):
     await bench.set_faults(faults)
     prediction = predict(bench, {SHORT, OTHER_SHORT}, faults)
     await FallingEdge(dut.clk)
-    dut.func_rst_n.value = ctrl_mask(SHORT, OTHER_SHORT)
+    set_func_rst(dut, ctrl_mask(SHORT, OTHER_SHORT))
     await bench.wait_powerup([SHORT, OTHER_SHORT], SHORT_RUN_LIMIT, restart=True)
     await check_results(bench, prediction, "failing power-up run")
     records = prediction.fault_records()
@@ -415,15 +415,15 @@ async def start_while_due(dut):
     outcomes = {}
     for offset in range(-3, 8):
         await FallingEdge(dut.clk)
-        dut.func_rst_n.value = ctrl_mask(OTHER_SHORT)
+        set_func_rst(dut, ctrl_mask(OTHER_SHORT))
         await bench.clk_cycles(20)
         # release controller 6 and write START offset clk cycles later (before it when negative)
         if offset < 0:
             bench.apb.queue(True, REG["RUN_CTRL"], 1)
             await bench.clk_cycles(-offset)
-            dut.func_rst_n.value = ctrl_mask(SHORT, OTHER_SHORT)
+            set_func_rst(dut, ctrl_mask(SHORT, OTHER_SHORT))
         else:
-            dut.func_rst_n.value = ctrl_mask(SHORT, OTHER_SHORT)
+            set_func_rst(dut, ctrl_mask(SHORT, OTHER_SHORT))
             await bench.clk_cycles(offset)
             bench.apb.queue(True, REG["RUN_CTRL"], 1)
         ((_, refused),) = await bench.apb.wait_all()
@@ -528,7 +528,7 @@ async def start_while_held_in_reset(dut):
     # release controllers 6 and 7, still due
     prediction = predict(bench, {SHORT, OTHER_SHORT})
     await FallingEdge(dut.clk)
-    dut.func_rst_n.value = ctrl_mask(SHORT, OTHER_SHORT)
+    set_func_rst(dut, ctrl_mask(SHORT, OTHER_SHORT))
     await busy_while_running(bench, ctrl_mask(SHORT, OTHER_SHORT), "after the release of controllers 6 and 7")
     await bench.wait_powerup([SHORT, OTHER_SHORT], SHORT_RUN_LIMIT, restart=True)
     await check_results(bench, prediction, "after the release of controllers 6 and 7")
@@ -539,7 +539,7 @@ async def start_while_held_in_reset(dut):
 
     # the others, still due, make the next power-up run, which ABORT ends
     await FallingEdge(dut.clk)
-    dut.func_rst_n.value = ALL_CTRL
+    set_func_rst(dut, ALL_CTRL)
     await busy_while_running(bench, ALL_CTRL & ~ctrl_mask(SHORT, OTHER_SHORT), "after the release of the others")
     await bench.write(REG["RUN_CTRL"], 2)
     await bench.clk_cycles(40)
@@ -633,7 +633,7 @@ async def func_rst_n_at_release(dut):
                                    f"controller {SHORT}: {safety}, CTRL_BUSY {busy:#04x}")
         await falling_edge_of(bench, anchor + aim + offset)
         await Timer(700, unit="ps")
-        dut.func_rst_n.value = int(dut.func_rst_n.value) & ~ctrl_mask(SHORT)
+        set_func_rst(dut, int(dut.func_rst_n.value) & ~ctrl_mask(SHORT))
         asserted.append(bench.cycle())
         for macro in macros:
             if macro not in writes or writes[macro][-1][2].done():
@@ -646,7 +646,7 @@ async def func_rst_n_at_release(dut):
                                      [m for m in macros if bench.stall(m) != 1], [])
         await bench.clk_cycles(width - 1)
         await Timer(700, unit="ps")
-        dut.func_rst_n.value = int(dut.func_rst_n.value) | ctrl_mask(SHORT)
+        set_func_rst(dut, int(dut.func_rst_n.value) | ctrl_mask(SHORT))
         anchor = await next_run(bench, SHORT, asserted[-1])
 
     # the last run has no pulse and releases every macro

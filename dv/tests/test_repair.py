@@ -20,6 +20,7 @@ from env.repair import (  # noqa: E402
     RepairBench,
 )
 from env.simulator import four_state_only  # noqa: E402
+from env.resets import set_func_rst  # noqa: E402
 from model import RunSettings, SpareState  # noqa: E402
 from model import fuse as fuse_model  # noqa: E402
 
@@ -328,12 +329,12 @@ async def func_rst_held_through_the_power_on_load(dut):
     await FallingEdge(dut.clk)
     await Timer(700, unit="ps")
     dut.rst_n.value = 0
-    dut.func_rst_n.value = 0
+    set_func_rst(dut, 0)
     await bench.clk_cycles(6)
     await FallingEdge(dut.clk)
     await Timer(700, unit="ps")
     dut.rst_n.value = 1
-    dut.func_rst_n.value = 0xF7
+    set_func_rst(dut, 0xF7)
     bench.forget_settings()
     access = cocotb.start_soon(bench.reg.access(Reg.FUSE_STATUS))
     others = [m for m in repair.spared if m not in CTRL3_MACROS]
@@ -355,7 +356,7 @@ async def func_rst_held_through_the_power_on_load(dut):
 
     await FallingEdge(dut.clk)
     release = bench.cycle()
-    dut.func_rst_n.value = 0xFF
+    set_func_rst(dut, 0xFF)
     await repair.wait_loaded()
     for macro in CTRL3_MACROS:
         repair.outputs[macro] = expected[macro]
@@ -394,11 +395,11 @@ async def func_rst_pulsed_in_a_load(dut):
         if extra:
             await bench.clk_cycles(extra)
         await Timer(700, unit="ps")
-        dut.func_rst_n.value = 0xF7
+        set_func_rst(dut, 0xF7)
         await bench.clk_cycles(3)
         await FallingEdge(dut.clk)
         release = bench.cycle()
-        dut.func_rst_n.value = 0xFF
+        set_func_rst(dut, 0xFF)
         if command is not None:
             await command
         await repair.wait_loaded()
@@ -497,11 +498,11 @@ async def access_after_func_rst(dut):
 
     await FallingEdge(dut.clk)
     await Timer(700, unit="ps")
-    dut.func_rst_n.value = 0xF7
+    set_func_rst(dut, 0xF7)
     await bench.clk_cycles(4)
     await FallingEdge(dut.clk)
     await Timer(700, unit="ps")
-    dut.func_rst_n.value = 0xFF
+    set_func_rst(dut, 0xFF)
     access = cocotb.start_soon(bench.reg.access(Reg.REPAIR_STATUS))
     held = await bench.func.write(F3, address, 0xABCDEF)
     bench.log.info("functional write after func_rst_n[3] held %d cycles", held)

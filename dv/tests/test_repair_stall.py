@@ -8,6 +8,7 @@ from cocotb.triggers import FallingEdge  # noqa: E402
 
 from env import Bench  # noqa: E402
 from env.repair import PinMonitor, RepairBench  # noqa: E402
+from env.resets import set_func_rst  # noqa: E402
 from model import SpareState  # noqa: E402
 from model import fuse as fuse_model  # noqa: E402
 
@@ -82,13 +83,13 @@ async def func_rst_n_1(bench, repair):
     monitor.start()
     start = bench.cycle()
     await FallingEdge(dut.clk)
-    dut.func_rst_n.value = 0xFD
+    set_func_rst(dut, 0xFD)
     await bench.clk_cycles(3)
     await FallingEdge(dut.clk)
     bench.scoreboard.check_equal("stall of macro 2 in func_rst_n[1]", bench.func.stall(2), 1)
     bench.scoreboard.check_equal("stall of macro 0 in func_rst_n[1]", bench.func.stall(0), 0)
     release = bench.cycle()
-    dut.func_rst_n.value = 0xFF
+    set_func_rst(dut, 0xFF)
     await wait_stall_low(bench, {0, 1, 2})
     repair.check_pins("after the reload of controller 1")
 

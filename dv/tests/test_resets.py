@@ -9,6 +9,7 @@ from cocotb.triggers import FallingEdge, RisingEdge, Timer  # noqa: E402
 from env import Bench, Reg, RegStatus  # noqa: E402
 from env.faults import Fault, FaultKind  # noqa: E402
 from env.regs import IR_IDCODE  # noqa: E402
+from env.resets import set_func_rst  # noqa: E402
 from model import RunSettings  # noqa: E402
 
 TABLE = "small"
@@ -114,10 +115,10 @@ async def func_rst_n_in_a_run(dut):
     await bench.clk_cycles(2000)
 
     await FallingEdge(dut.clk)
-    dut.func_rst_n.value = 0xFE
+    set_func_rst(dut, 0xFE)
     await bench.clk_cycles(4)
     await FallingEdge(dut.clk)
-    dut.func_rst_n.value = 0xFF
+    set_func_rst(dut, 0xFF)
     await RisingEdge(dut.clk)
     held = await bench.func.write(0, 3, 0x5A5A5A5A)
     bench.log.info("functional write after func_rst_n[0] held %d cycles", held)
@@ -143,9 +144,9 @@ async def func_rst_n_in_a_transfer(dut):
         await bench.reg.poll()
         await bench.reg.scan(Reg.BUDGET, True, value, go=True)
         await Timer(delay_ps + 1, unit="ps")
-        dut.func_rst_n.value = 0
+        set_func_rst(dut, 0)
         await bench.clk_cycles(4)
-        dut.func_rst_n.value = 0xFF
+        set_func_rst(dut, 0xFF)
         status, _ = await bench.reg.poll()
         bench.scoreboard.check_equal("status of a write cut by func_rst_n", status, RegStatus.READY)
         bench.scoreboard.check_equal("BUDGET after func_rst_n", await bench.reg.read(Reg.BUDGET), value)

@@ -13,6 +13,8 @@ from model import RunSettings  # noqa: E402
 TABLE = "small"
 ERR_PROG_LOCKED = 1 << 2
 ERR_RUN_ACTIVE = 1 << 3
+# no macro of the busy run below is on controller 0, so its store takes writes
+IDLE_CTRL = 0
 MARCH_CM_ELEM_1 = 0x00000C40
 
 
@@ -53,7 +55,7 @@ async def refused_while_running(dut):
     await bench.reg.write(Reg.ERR, 0xFF)
 
     words = program("up(w1) up(r1)")
-    await bench.load_program(5, words)
+    await bench.load_program(IDLE_CTRL, words)
     bench.scoreboard.check_equal("RUN_STATUS.ACTIVE after the refused accesses",
                                  (await bench.reg.read(Reg.RUN_STATUS)) & 1, 1)
 
@@ -62,8 +64,8 @@ async def refused_while_running(dut):
     bench.scoreboard.compare_result(result, seen)
     bench.check_status(seen, result)
     for index, word in enumerate(words):
-        await bench.reg.write(Reg.PROG_SEL, index | (5 << 4))
-        bench.scoreboard.check_equal(f"store 5 element {index}", await bench.reg.read(Reg.PROG_DATA), word)
+        await bench.reg.write(Reg.PROG_SEL, index | (IDLE_CTRL << 4))
+        bench.scoreboard.check_equal(f"store {IDLE_CTRL} element {index}", await bench.reg.read(Reg.PROG_DATA), word)
     bench.finish()
 
 
@@ -83,7 +85,7 @@ async def abort(dut):
     bench.scoreboard.check_equal("func_stall after ABORT", int(dut.func_stall.value), 0)
     status = await bench.reg.read(Reg.RUN_STATUS)
     bench.scoreboard.check_equal("RUN_STATUS after ABORT", status & 0x7, 0x4)
-    bench.scoreboard.check_equal("RUN_STATUS.CTRL_DONE after ABORT", (status >> 8) & 0xFF, 0xFF)
+    bench.scoreboard.check_equal("RUN_STATUS.CTRL_DONE after ABORT", (status >> 8) & 0xFF, bench.all_ctrls)
     snapshot = await bench.reg.status_tdr()
     bench.scoreboard.check_equal("STATUS TDR ABORTED", snapshot.aborted, 1)
 

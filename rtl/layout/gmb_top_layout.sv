@@ -5,12 +5,13 @@ module gmb_top_layout
     parameter int unsigned LOG_DEPTH = 64,
     parameter logic [31:0] IDCODE = IDCODE_DEFAULT,
     localparam int unsigned NUM_MACROS = gmb_table_layout_pkg::NUM_MACROS,
+    localparam int unsigned NUM_CTRLS = gmb_table_layout_pkg::NUM_CTRLS,
     localparam int unsigned FUNC_ADDR_W = 11,
     localparam int unsigned FUNC_DATA_W = 62
 ) (
     input logic clk,
     input logic rst_n,
-    input logic [CTRL_NUM-1:0] func_rst_n,
+    input logic [NUM_CTRLS-1:0] func_rst_n,
 
     input  logic tck,
     input  logic tms,
@@ -39,9 +40,9 @@ module gmb_top_layout
     output logic [FUSE_BIT_W-1:0] fuse_pgm_bit,
     input logic fuse_pgm_ack,
 
-    output logic [CTRL_NUM-1:0] ctrl_done,
-    output logic [CTRL_NUM-1:0] ctrl_pass,
-    output logic [CTRL_NUM-1:0] safety_error,
+    output logic [NUM_CTRLS-1:0] ctrl_done,
+    output logic [NUM_CTRLS-1:0] ctrl_pass,
+    output logic [NUM_CTRLS-1:0] safety_error,
 
     input logic [NUM_MACROS-1:0] func_ce,
     input logic [NUM_MACROS-1:0] func_we,
@@ -83,6 +84,7 @@ module gmb_top_layout
 
   gmb_top_safety #(
       .NUM_MACROS(NUM_MACROS),
+      .NUM_CTRLS(NUM_CTRLS),
       .MACRO_CFG(MACRO_CFG),
       .LINK_STAGES(LINK_STAGES),
       .LOG_DEPTH(LOG_DEPTH),

@@ -2,6 +2,7 @@ module tb_access
   import gmb_pkg::*;
 #(
     parameter int unsigned NUM_MACROS = 20,
+    parameter int unsigned NUM_CTRLS = CTRL_MAX,
     parameter int unsigned LOG_DEPTH = 8,
     parameter int unsigned LINK_STAGES = 2,
     parameter logic [BUDGET_W-1:0] BUDGET_RESET = 16'h0123
@@ -20,9 +21,9 @@ module tb_access
     input logic status_stopped,
     input logic status_aborted,
     input logic [31:0] status_cycles,
-    input logic [CTRL_NUM-1:0] status_ctrl_busy,
-    input logic [CTRL_NUM-1:0] status_ctrl_done,
-    input logic [CTRL_NUM-1:0] status_ctrl_pass,
+    input logic [CTRL_MAX-1:0] status_ctrl_busy,
+    input logic [CTRL_MAX-1:0] status_ctrl_done,
+    input logic [CTRL_MAX-1:0] status_ctrl_pass,
     input logic [MACRO_MAX-1:0] status_macro_done,
     input logic [MACRO_MAX-1:0] status_macro_fail,
 
@@ -37,7 +38,7 @@ module tb_access
     output logic [15:0] prog_write_count,
     output logic [15:0] pop_count,
     output logic [$bits(gmb_run_cmd_t)-1:0] cmd,
-    output logic [CTRL_NUM*8-1:0] log_levels
+    output logic [CTRL_MAX*8-1:0] log_levels
 );
 
   localparam int unsigned STUB_DEPTH = 8;
@@ -50,8 +51,8 @@ module tb_access
   logic [CTRL_IDX_W-1:0] access_ctrl_prog_sel_ctrl;
   logic [PROG_IDX_W-1:0] access_ctrl_prog_sel_index;
   logic [PROG_WORD_W-1:0] ctrl_access_prog_rdata;
-  logic [CTRL_NUM-1:0] access_ctrl_log_pop;
-  gmb_log_head_t [CTRL_NUM-1:0] ctrl_access_log_head;
+  logic [CTRL_MAX-1:0] access_ctrl_log_pop;
+  gmb_log_head_t [CTRL_MAX-1:0] ctrl_access_log_head;
 
   gmb_reset_sync u_rst_sync (
       .clk(clk),
@@ -73,6 +74,7 @@ module tb_access
 
   gmb_access #(
       .NUM_MACROS(NUM_MACROS),
+      .NUM_CTRLS(NUM_CTRLS),
       .LOG_DEPTH(LOG_DEPTH),
       .LINK_STAGES(LINK_STAGES),
       .BUDGET_RESET(BUDGET_RESET)
@@ -113,11 +115,11 @@ module tb_access
   end
 
   // program store stand-in, reset to March C-
-  logic [CTRL_NUM-1:0][PROG_WORDS-1:0][PROG_WORD_W-1:0] store_q;
+  logic [CTRL_MAX-1:0][PROG_WORDS-1:0][PROG_WORD_W-1:0] store_q;
 
   always_ff @(posedge clk or negedge sys_rst_n) begin
     if (!sys_rst_n) begin
-      for (int unsigned ctrl = 0; ctrl < CTRL_NUM; ctrl++) begin
+      for (int unsigned ctrl = 0; ctrl < CTRL_MAX; ctrl++) begin
         for (int unsigned index = 0; index < PROG_ELEMS; index++) begin
           store_q[ctrl][index] <= PROG_MARCH_CM.elems[index];
         end
@@ -133,7 +135,7 @@ module tb_access
 
   // log stand-in: one FIFO per controller, head registered so it is current from the
   // second clk after a pop
-  for (genvar ctrl = 0; ctrl < CTRL_NUM; ctrl++) begin : g_log
+  for (genvar ctrl = 0; ctrl < CTRL_MAX; ctrl++) begin : g_log
     gmb_log_t [STUB_DEPTH-1:0] fifo_q;
     logic [2:0] read_q;
     logic [2:0] write_q;

@@ -20,7 +20,7 @@ module tb_regs
   gmb_prog_wr_t regs_ctrl_prog_wr;
   logic [CTRL_IDX_W-1:0] regs_ctrl_prog_sel_ctrl;
   logic [PROG_IDX_W-1:0] regs_ctrl_prog_sel_index;
-  logic [CTRL_NUM-1:0] regs_ctrl_log_pop;
+  logic [CTRL_MAX-1:0] regs_ctrl_log_pop;
 
   always_comb begin
     sched_regs_status = '0;
@@ -29,6 +29,7 @@ module tb_regs
 
   gmb_regs #(
       .NUM_MACROS(128),
+      .NUM_CTRLS(CTRL_MAX),
       .HOSTS(2)
   ) u_regs (
       .clk(clk),

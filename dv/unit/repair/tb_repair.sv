@@ -11,6 +11,7 @@ module tb_repair;
   parameter int unsigned ACK_MAX = 4;
 
   localparam int unsigned NUM_MACROS = `TB_TABLE_PKG::NUM_MACROS;
+  localparam int unsigned NUM_CTRLS = `TB_TABLE_PKG::NUM_CTRLS;
   localparam gmb_macro_cfg_t [NUM_MACROS-1:0] MACRO_CFG = `TB_TABLE_PKG::MACRO_CFG;
   localparam int unsigned WAIT_LIMIT = 400000;
 
@@ -20,9 +21,9 @@ module tb_repair;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
-  logic [CTRL_NUM-1:0] func_rst_n = '0;
+  logic [NUM_CTRLS-1:0] func_rst_n = '0;
   logic hub_rst_n;
-  logic [CTRL_NUM-1:0] hub_func_rst_n;
+  logic [NUM_CTRLS-1:0] hub_func_rst_n;
 
   gmb_fuse_cmd_e fuse_cmd = FUSE_CMD_NONE;
   gmb_fuse_status_t status;
@@ -70,7 +71,7 @@ module tb_repair;
       .sync_rst_n(hub_rst_n)
   );
 
-  for (genvar ctrl = 0; ctrl < CTRL_NUM; ctrl++) begin : g_func_rst
+  for (genvar ctrl = 0; ctrl < NUM_CTRLS; ctrl++) begin : g_func_rst
     gmb_reset_sync u_func_rst_sync (
         .clk(clk),
         .rst_n(func_rst_n[ctrl]),
@@ -80,6 +81,7 @@ module tb_repair;
 
   gmb_fuse_ctrl #(
       .NUM_MACROS (NUM_MACROS),
+      .NUM_CTRLS  (NUM_CTRLS),
       .MACRO_CFG  (MACRO_CFG),
       .LINK_STAGES(LINK_STAGES)
   ) u_fuse_ctrl (
