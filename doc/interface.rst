@@ -2,7 +2,7 @@ Gerbil-MBIST interface specification
 ====================================
 
 Gerbil-MBIST tests, diagnoses and repairs up to 128 single-port SRAM macros under
-eight controllers. Every macro sits in its own wrapper (``gmb_mem_wrap``), which holds
+up to eight controllers. Every macro sits in its own wrapper (``gmb_mem_wrap``), which holds
 the collar and a complete test lane, so every macro under test receives one March
 operation per run cycle independently of the others. A hub (``gmb_hub``) holds the
 test access, the scheduler and the controllers. Both meet on one link per macro. The
@@ -25,6 +25,9 @@ Builds and parameters
    * - ``NUM_MACROS``
      - 128 (full table)
      - number of macros, 1 to 128
+   * - ``NUM_CTRLS``
+     - 8 (full table)
+     - number of controllers built, 1 to 8, the table's ``NUM_CTRLS``
    * - ``MACRO_CFG``
      - ``gmb_table_full_pkg::MACRO_CFG``
      - the macro table, one ``gmb_macro_cfg_t`` entry per macro
@@ -42,6 +45,14 @@ Builds and parameters
      - value of the IDCODE register, set by the integrator (bit 0 must be 1)
 
 The macro table is a constant written by ``scripts/gmb_table.py`` from a macro list.
+Its package gives ``NUM_MACROS``, ``MACRO_CFG``, ``BUDGET_RESET`` and ``NUM_CTRLS``, the
+highest ``ctrl`` of its entries plus one. The block builds controllers 0 to
+``NUM_CTRLS`` - 1, each with its program store, fail log and, in the safety build, online
+engine. A controller below ``NUM_CTRLS`` that serves no macro is still built, so a table
+with macros on controllers 0, 1, 3 and 5 builds six controllers. A controller at or above
+``NUM_CTRLS`` is absent (see Registers). Elaboration fails when ``NUM_CTRLS`` is outside
+1 to 8 or not above every ``ctrl`` of the table.
+
 Every entry holds the fields below.
 
 .. list-table::
@@ -107,7 +118,7 @@ on inputs and driven 0 on outputs.
      - test logic reset, active low
    * - ``func_rst_n``
      - in
-     - 8
+     - ``NUM_CTRLS``
      - reset of the functional logic that owns controller c's macros
    * - ``tck``, ``tms``, ``tdi``, ``trst_n``
      - in
@@ -135,7 +146,7 @@ on inputs and driven 0 on outputs.
      - eFuse program acknowledge
    * - ``ctrl_done``, ``ctrl_pass``
      - out
-     - 8 each
+     - ``NUM_CTRLS`` each
      - per-controller run done and pass
    * - ``func_ce``, ``func_we``
      - in
@@ -176,7 +187,7 @@ on inputs and driven 0 on outputs.
 
 The safety top adds the APB4 slave (``PSEL``, ``PENABLE``, ``PWRITE``, ``PADDR`` 12 bits,
 ``PWDATA`` and ``PRDATA`` 32 bits, ``PSTRB``, ``PPROT``, ``PREADY``, ``PSLVERR``),
-``safety_error`` per controller, and ``win_req`` and ``win_gnt`` per macro.
+``safety_error`` per controller (``NUM_CTRLS`` bits), and ``win_req`` and ``win_gnt`` per macro.
 
 Macro pins
 ----------
@@ -482,7 +493,7 @@ whole register, and reserved bits read 0.
      - ``CONFIG``
      - RO
      - build
-     - [7:0] number of macros, [11:8] number of controllers, [12] safety build, [23:16] ``LOG_DEPTH``, [27:24] ``LINK_STAGES``
+     - [7:0] number of macros, [11:8] ``NUM_CTRLS``, [12] safety build, [23:16] ``LOG_DEPTH``, [27:24] ``LINK_STAGES``
    * - 0x010
      - ``RUN_CTRL``
      - WO
@@ -537,7 +548,7 @@ whole register, and reserved bits read 0.
      - ``PROG_SEL``
      - RW
      - 0
-     - [3:0] ``INDEX`` (0 to 7 element, 8 element count), [6:4] ``CTRL``
+     - [3:0] ``INDEX`` (0 to 7 element, 8 element count), [6:4] ``CTRL`` (below ``NUM_CTRLS``)
    * - 0x064
      - ``PROG_DATA``
      - RW
@@ -547,7 +558,7 @@ whole register, and reserved bits read 0.
      - ``LOG_SEL``
      - RW
      - 0
-     - [2:0] ``CTRL``
+     - [2:0] ``CTRL`` (below ``NUM_CTRLS``)
    * - 0x074
      - ``LOG_STATUS``
      - RO
@@ -567,7 +578,7 @@ whole register, and reserved bits read 0.
      - ``CTRL_STATUS0`` to ``7``
      - RO
      - 0
-     - [0] ``BUSY``, [1] ``DONE``, [2] ``PASS``, [15:8] ``LOG_LEVEL``
+     - controller c in ``CTRL_STATUS`` c: [0] ``BUSY``, [1] ``DONE``, [2] ``PASS``, [15:8] ``LOG_LEVEL``, unmapped for an absent controller
    * - 0x0C0
      - ``REPAIR_SEL``
      - RW
@@ -622,7 +633,7 @@ whole register, and reserved bits read 0.
      - ``FAULT_SEL``
      - RW
      - 0
-     - safety build: [2:0] ``CTRL`` whose fault record the next two registers show
+     - safety build: [2:0] ``CTRL`` (below ``NUM_CTRLS``) whose fault record the next two registers show
    * - 0x10C
      - ``FAULT_INFO``
      - RO
@@ -637,7 +648,7 @@ whole register, and reserved bits read 0.
      - ``ONLINE_CTRL``
      - RW
      - 0
-     - safety build: [7:0] ``ENABLE`` per controller
+     - safety build: [7:0] ``ENABLE`` per controller, bits of absent controllers are ignored and read 0
    * - 0x124
      - ``ONLINE_WORDS``
      - RW
@@ -662,7 +673,7 @@ whole register, and reserved bits read 0.
      - ``ONLINE_SEL``
      - RW
      - 0
-     - safety build: [2:0] ``CTRL`` whose engine the next two registers show
+     - safety build: [2:0] ``CTRL`` (below ``NUM_CTRLS``) whose engine the next two registers show
    * - 0x144
      - ``ONLINE_COUNT``
      - RO
@@ -679,6 +690,16 @@ reset value of "store" reads the selected program word, March C- after reset. "l
 registers show state that ``rst_n`` does not reset (``LOADED`` and the macro's spare counts)
 or that the load after reset sets at once (``FUSE_STATUS`` and ``FUSE_COUNT``).
 ``LOG_HEAD`` words read all zeros when the selected log is empty.
+
+A table with fewer than eight controllers keeps the register layout of eight. The bits
+of an absent controller (at or above ``NUM_CTRLS``) read 0 in ``RUN_STATUS``
+(``CTRL_DONE``, ``CTRL_PASS`` and ``CTRL_BUSY``), the STATUS test data register,
+``SAFETY_STATUS`` and ``ONLINE_CTRL``, and are ignored in writes of ``SAFETY_CLEAR`` and
+``ONLINE_CTRL``. Its ``CTRL_STATUS`` register is unmapped, so an access to it fails with
+``UNMAPPED`` and a read returns 0. A write of ``PROG_SEL``, ``LOG_SEL``, ``FAULT_SEL`` or
+``ONLINE_SEL`` whose ``CTRL`` field names an absent controller fails with ``BAD_VALUE``
+and the register keeps its value (both fields of ``PROG_SEL``). These registers therefore
+always select a built controller, and their reset value 0 is one.
 
 .. list-table::
    :header-rows: 1
@@ -722,6 +743,8 @@ the safety build), sets its ``ERR`` bit and changes nothing else.
    * - a ``FUSE_CMD`` write while a run is active, ``START`` while a power-up run is due
      - ``RUN_ACTIVE``
    * - a ``FUSE_CMD`` value other than 1 to 4, an ``ONLINE_WORDS`` value of 0 or above 64, an APB write with ``PSTRB`` other than 4'b1111
+     - ``BAD_VALUE``
+   * - a ``PROG_SEL``, ``LOG_SEL``, ``FAULT_SEL`` or ``ONLINE_SEL`` write whose ``CTRL`` is ``NUM_CTRLS`` or above
      - ``BAD_VALUE``
    * - a ``RUN_CFG`` write with ``ALGO`` 3 or ``BG`` 6 or 7, a ``PROG_DATA`` element with ``op_count`` 0 or 7 in a non-pause element, an element count of 0 or over 8, ``START`` with ``ROW_FIRST`` above ``ROW_LAST``
      - ``BAD_VALUE``
@@ -921,7 +944,8 @@ Update-DR selects the shifted controller. It pops when ``POP`` is 1, the same sc
 captured ``VALID`` = 1 and the shifted controller is the selected one. A scan that pops
 or changes the controller queues one log transfer, and the log status is BUSY until it
 has completed. Any other LOG scan starts no transfer. The selected controller is 0
-after ``trst_n`` and Test-Logic-Reset.
+after ``trst_n`` and Test-Logic-Reset. An absent controller (at or above ``NUM_CTRLS``)
+can be shifted in. Its log reads as empty, so ``VALID`` is 0 and no scan pops it.
 
 Bridge
 ~~~~~~
@@ -1598,8 +1622,9 @@ parameters.
      - 1
 
 The ports of ``gmb_top_layout`` are those of the safety top without the memory side,
-which stays inside. The functional buses are narrowed to the table, and the lines of
-controllers 1 to 7, which have no macro, keep their widths.
+which stays inside. The functional buses are narrowed to the table. The table has
+``NUM_CTRLS`` = 1, so controllers 1 to 7 do not exist and the per-controller lines are
+one bit wide.
 
 .. list-table::
    :header-rows: 1
@@ -1616,6 +1641,9 @@ controllers 1 to 7, which have no macro, keep their widths.
    * - ``func_ce``, ``func_we``, ``func_stall``, ``win_req``, ``win_gnt``
      - 4
      - one bit per macro
+   * - ``func_rst_n``, ``ctrl_done``, ``ctrl_pass``, ``safety_error``
+     - 1
+     - controller 0
 
 The platform macros have one port (``clk``, ``ce_in``, ``we_in``, ``addr_in``, ``wd_in``
 and ``rd_out``), no write mask and no spares. A read sampled on a rising edge of ``clk``

@@ -50,6 +50,8 @@
 #define GMB_RUN_SEL_COUNT     4u
 #define GMB_MACRO_WORD_COUNT  4u
 #define GMB_LOG_HEAD_COUNT    8u
+/* CTRL_STATUS of a controller at or above CONFIG.NUM_CTRL is unmapped, and a select
+   register write naming such a controller fails with BAD_VALUE */
 #define GMB_CTRL_COUNT        8u
 
 /* reset values */
