@@ -71,9 +71,14 @@ module gmb_regs
   localparam logic [PROG_IDX_W-1:0] PROG_IDX_COUNT = 4'd8;
   localparam logic [REG_DATA_W-1:0] REG_RUN_RANGE_RESET = 32'h3FFF_0000;
   localparam logic [MACRO_MAX-1:0] MACRO_MASK = MACRO_MAX'((MACRO_MAX + 1)'(1) << NUM_MACROS) - 1'b1;
+  localparam logic [CTRL_MAX-1:0] CTRL_MASK = CTRL_MAX'((CTRL_MAX + 1)'(1) << NUM_CTRLS) - 1'b1;
   localparam logic [REG_DATA_W-1:0] CONFIG_VALUE = {
     4'd0, 4'(LINK_STAGES), 8'(LOG_DEPTH), 3'd0, SAFETY_BUILD, 4'(NUM_CTRLS), 8'(NUM_MACROS)
   };
+
+  function automatic logic ctrl_absent(logic [CTRL_IDX_W-1:0] ctrl);
+    return int'(ctrl) >= NUM_CTRLS;
+  endfunction
 
   typedef struct packed {
     logic either_down;
@@ -364,7 +369,13 @@ module gmb_regs
         end
         REG_PROG_SEL: begin
           read_data = REG_DATA_W'({prog_sel_ctrl_q, prog_sel_index_q});
-          write_prog_sel = exec_write_q;
+          if (exec_write_q) begin
+            if (ctrl_absent(exec_wdata_q[PROG_IDX_W+:CTRL_IDX_W])) begin
+              fail[ERR_BAD_VALUE] = 1'b1;
+            end else begin
+              write_prog_sel = 1'b1;
+            end
+          end
         end
         REG_PROG_DATA: begin
           if (prog_sel_index_q == PROG_IDX_COUNT) begin
@@ -394,7 +405,13 @@ module gmb_regs
         end
         REG_LOG_SEL: begin
           read_data = REG_DATA_W'(log_sel_q);
-          write_log_sel = exec_write_q;
+          if (exec_write_q) begin
+            if (ctrl_absent(exec_wdata_q[CTRL_IDX_W-1:0])) begin
+              fail[ERR_BAD_VALUE] = 1'b1;
+            end else begin
+              write_log_sel = 1'b1;
+            end
+          end
         end
         REG_LOG_STATUS: begin
           read_data = REG_DATA_W'({sel_head.level == LOG_LEVEL_W'(LOG_DEPTH), sel_head.level});
@@ -435,15 +452,19 @@ module gmb_regs
         {
           REG_CTRL_STATUS0[REG_ADDR_W-1:5], 5'b???00
         } : begin
-          read_data = {
-            16'd0,
-            ctrl_regs_log_head[word3].level,
-            5'd0,
-            sched_regs_status.ctrl_pass[word3],
-            sched_regs_status.ctrl_done[word3],
-            sched_regs_status.ctrl_busy[word3]
-          };
-          fail[ERR_READ_ONLY] = exec_write_q;
+          if (ctrl_absent(word3)) begin
+            fail[ERR_UNMAPPED] = 1'b1;
+          end else begin
+            read_data = {
+              16'd0,
+              ctrl_regs_log_head[word3].level,
+              5'd0,
+              sched_regs_status.ctrl_pass[word3],
+              sched_regs_status.ctrl_done[word3],
+              sched_regs_status.ctrl_busy[word3]
+            };
+            fail[ERR_READ_ONLY] = exec_write_q;
+          end
         end
         REG_REPAIR_SEL: begin
           read_data = REG_DATA_W'(repair_sel_q);
@@ -530,11 +551,17 @@ module gmb_regs
                 fail[ERR_READ_ONLY] = exec_write_q;
               end
               REG_SAFETY_CLEAR: begin
-                do_safety_clear = exec_write_q && (exec_wdata_q[CTRL_MAX-1:0] != '0);
+                do_safety_clear = exec_write_q && ((exec_wdata_q[CTRL_MAX-1:0] & CTRL_MASK) != '0);
               end
               REG_FAULT_SEL: begin
                 read_data = REG_DATA_W'(fault_sel_q);
-                write_fault_sel = exec_write_q;
+                if (exec_write_q) begin
+                  if (ctrl_absent(exec_wdata_q[CTRL_IDX_W-1:0])) begin
+                    fail[ERR_BAD_VALUE] = 1'b1;
+                  end else begin
+                    write_fault_sel = 1'b1;
+                  end
+                end
               end
               REG_FAULT_INFO: begin
                 read_data = {
@@ -584,7 +611,13 @@ module gmb_regs
               end
               REG_ONLINE_SEL: begin
                 read_data = REG_DATA_W'(online_sel_q);
-                write_online_sel = exec_write_q;
+                if (exec_write_q) begin
+                  if (ctrl_absent(exec_wdata_q[CTRL_IDX_W-1:0])) begin
+                    fail[ERR_BAD_VALUE] = 1'b1;
+                  end else begin
+                    write_online_sel = 1'b1;
+                  end
+                end
               end
               REG_ONLINE_COUNT: begin
                 read_data = {hub_regs_online.timeouts, hub_regs_online.windows};
@@ -701,7 +734,7 @@ module gmb_regs
         online_sel_q <= exec_wdata_q[CTRL_IDX_W-1:0];
       end
       if (write_online_ctrl) begin
-        online_cfg_q.enable <= exec_wdata_q[CTRL_MAX-1:0];
+        online_cfg_q.enable <= exec_wdata_q[CTRL_MAX-1:0] & CTRL_MASK;
       end
       if (write_online_words) begin
         online_cfg_q.words <= exec_wdata_q[WINDOW_W-1:0];
@@ -742,7 +775,7 @@ module gmb_regs
       prog_wr_valid_q <= exec_valid_q && do_prog_write;
       log_pop_q <= (exec_valid_q && do_log_pop) ? (CTRL_MAX'(1) << pop_ctrl) : '0;
       fuse_cmd_q <= (exec_valid_q && do_fuse_cmd) ? gmb_fuse_cmd_e'(exec_wdata_q[2:0]) : FUSE_CMD_NONE;
-      safety_clear_q <= (exec_valid_q && do_safety_clear) ? exec_wdata_q[CTRL_MAX-1:0] : '0;
+      safety_clear_q <= (exec_valid_q && do_safety_clear) ? (exec_wdata_q[CTRL_MAX-1:0] & CTRL_MASK) : '0;
     end
   end
 

@@ -1,6 +1,7 @@
 module gmb_regs_chk
   import gmb_pkg::*;
 #(
+    parameter int unsigned NUM_CTRLS = CTRL_MAX,
     parameter int unsigned HOSTS = 1,
     parameter int unsigned ERR_W = 7
 ) (
@@ -19,7 +20,15 @@ module gmb_regs_chk
     input logic abort_q,
     input logic prog_wr_valid_q,
     input logic [CTRL_MAX-1:0] log_pop_q,
-    input gmb_log_head_t [CTRL_MAX-1:0] ctrl_regs_log_head
+    input gmb_log_head_t [CTRL_MAX-1:0] ctrl_regs_log_head,
+    input logic [CTRL_IDX_W-1:0] prog_sel_ctrl_q,
+    input logic [CTRL_IDX_W-1:0] log_sel_q,
+    input logic [CTRL_IDX_W-1:0] fault_sel_q,
+    input logic [CTRL_IDX_W-1:0] online_sel_q,
+    input logic [CTRL_MAX-1:0] safety_clear_q,
+    input logic [CTRL_MAX-1:0] online_enable_q,
+    input gmb_run_status_t sched_regs_status,
+    input gmb_safety_status_t hub_regs_safety
 );
 
   logic effect;
@@ -45,6 +54,25 @@ module gmb_regs_chk
     ));
   end
 
+  // selects name built controllers only, and absent controllers show no bit
+  assert property (@(posedge clk) disable iff (!rst_n) int'(prog_sel_ctrl_q) < NUM_CTRLS);
+  assert property (@(posedge clk) disable iff (!rst_n) int'(log_sel_q) < NUM_CTRLS);
+  assert property (@(posedge clk) disable iff (!rst_n) int'(fault_sel_q) < NUM_CTRLS);
+  assert property (@(posedge clk) disable iff (!rst_n) int'(online_sel_q) < NUM_CTRLS);
+  if (NUM_CTRLS < CTRL_MAX) begin : g_absent
+    assert property (@(posedge clk) disable iff (!rst_n) log_pop_q[CTRL_MAX-1:NUM_CTRLS] == '0);
+    assert property (@(posedge clk) disable iff (!rst_n) safety_clear_q[CTRL_MAX-1:NUM_CTRLS] == '0);
+    assert property (@(posedge clk) disable iff (!rst_n) online_enable_q[CTRL_MAX-1:NUM_CTRLS] == '0);
+    assert property (@(posedge clk) disable iff (!rst_n) ({
+        sched_regs_status.ctrl_busy[CTRL_MAX-1:NUM_CTRLS],
+        sched_regs_status.ctrl_done[CTRL_MAX-1:NUM_CTRLS],
+        sched_regs_status.ctrl_pass[CTRL_MAX-1:NUM_CTRLS],
+        hub_regs_safety.safety_error[CTRL_MAX-1:NUM_CTRLS],
+        hub_regs_safety.powerup_done[CTRL_MAX-1:NUM_CTRLS],
+        hub_regs_safety.powerup_pass[CTRL_MAX-1:NUM_CTRLS]
+    } == '0));
+  end
+
   // one grant per cycle and one response per accepted access, two cycles later
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(regs_host_ready & host_regs_valid));
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(regs_host_rsp_valid));
@@ -59,6 +87,7 @@ module gmb_regs_chk
 endmodule
 
 bind gmb_regs gmb_regs_chk #(
+    .NUM_CTRLS(NUM_CTRLS),
     .HOSTS(HOSTS),
     .ERR_W(ERR_W)
 ) u_regs_chk (
@@ -77,5 +106,13 @@ bind gmb_regs gmb_regs_chk #(
     .abort_q(abort_q),
     .prog_wr_valid_q(prog_wr_valid_q),
     .log_pop_q(log_pop_q),
-    .ctrl_regs_log_head(ctrl_regs_log_head)
+    .ctrl_regs_log_head(ctrl_regs_log_head),
+    .prog_sel_ctrl_q(prog_sel_ctrl_q),
+    .log_sel_q(log_sel_q),
+    .fault_sel_q(fault_sel_q),
+    .online_sel_q(online_sel_q),
+    .safety_clear_q(safety_clear_q),
+    .online_enable_q(online_cfg_q.enable),
+    .sched_regs_status(sched_regs_status),
+    .hub_regs_safety(hub_regs_safety)
 );

@@ -46,7 +46,6 @@ READ_ONLY = (
     + [f"MACRO_FAIL{i}" for i in range(4)]
     + [f"UNREPAIRABLE{i}" for i in range(4)]
     + [f"LOG_HEAD{i}" for i in range(8)]
-    + [f"CTRL_STATUS{i}" for i in range(8)]
 )
 UNMAPPED = (0x001, 0x002, 0x003, 0x008, 0x00C, 0x03C, 0x06A, 0x068, 0x06C, 0x07C, 0x0BF, 0x0EC, 0x0F0, 0x0FC,
             0x114, 0x118, 0x11C, 0x14A, 0x14C, 0x150, 0x400, 0x800, 0xFFC)
@@ -60,6 +59,21 @@ def address(name):
         if name.startswith(base) and name[len(base):].isdigit():
             return REG[base + "0"] + 4 * int(name[len(base):])
     raise KeyError(name)
+
+
+def read_only(bench):
+    """READ_ONLY and the CTRL_STATUS registers of the built controllers."""
+    return list(READ_ONLY) + [f"CTRL_STATUS{i}" for i in range(bench.num_ctrls)]
+
+
+def legal_select(bench, name, value):
+    """value with the CTRL field of a select register set to a built controller."""
+    shift = 4 if name == "PROG_SEL" else 0
+    ctrl = bench.rng.randrange(bench.num_ctrls)
+    return value & ~(0x7 << shift) | (ctrl << shift)
+
+
+SELECTS = ("PROG_SEL", "LOG_SEL", "FAULT_SEL", "ONLINE_SEL")
 
 
 def present_bits(bench, word_index):
@@ -103,6 +117,7 @@ def reset_values(bench):
             values[f"{base}{index}"] = 0
     for index in range(8):
         values[f"LOG_HEAD{index}"] = 0
+    for index in range(bench.num_ctrls):
         values[f"CTRL_STATUS{index}"] = 0
     return values
 
@@ -160,13 +175,15 @@ async def read_write_registers(dut):
         "ONLINE_INTERVAL": 0xFFFFFF,
         "ONLINE_TIMEOUT": 0xFFFF,
         "ONLINE_SEL": 0x7,
-        "ONLINE_CTRL": 0xFF,
+        "ONLINE_CTRL": bench.all_ctrls,
     }
     for index in range(4):
         fields[f"RUN_SEL{index}"] = present_bits(bench, index)
         fields[f"ONLINE_MACRO{index}"] = present_bits(bench, index)
     for name, mask in fields.items():
         for value in (0xFFFF_FFFF, 0, bench.rng.getrandbits(32), 0xA5A5_5A5A):
+            if name in SELECTS:
+                value = legal_select(bench, name, value)
             await bench.write(address(name), value)
             bench.scoreboard.check_equal(f"{name} after writing {value:#010x}", await bench.read(address(name)),
                                          value & mask)
@@ -214,7 +231,7 @@ async def read_only_and_write_only(dut):
     """A write to a read-only register fails with READ_ONLY and changes nothing; a read of a
     write-only register returns 0 without an error."""
     bench = await bring_up(dut)
-    for name in READ_ONLY:
+    for name in read_only(bench):
         before = await bench.read(address(name))
         await bench.expect_error(ERR_READ_ONLY, address(name), write=True, data=0x5A5A_5A5A)
         bench.scoreboard.check_equal(f"{name} after a refused write", await bench.read(address(name)), before)
@@ -335,6 +352,8 @@ async def back_to_back_and_wait_states(dut):
             kind = rng.random()
             if kind < 0.4:
                 value = rng.getrandbits(32)
+                if name in SELECTS:
+                    value = legal_select(bench, name, value)
                 transfers.append((True, address(name), value, 0xF, prot))
                 shadow[name] = value & registers[name]
                 expected.append((f"write {name}", False, None))
@@ -699,6 +718,8 @@ async def back_to_back_alternating(dut):
                     value = rng.getrandbits(24) << 8 | (rng.randint(1, 6) << 5) | rng.choice((0, 1, 2))
                 else:
                     value = rng.getrandbits(32)
+                if name in SELECTS:
+                    value = legal_select(bench, name, value)
                 read = (False, address(name), 0, 0xF, 0)
                 write = (True, address(name), value, 0xF, 0)
                 if read_first:

@@ -103,6 +103,7 @@ async def check_register_reset_values(bench):
         expected[Reg.MACRO_FAIL0 + 4 * index] = 0
     for index in range(8):
         expected[Reg.LOG_HEAD0 + 4 * index] = 0
+    for index in range(bench.num_ctrls):
         expected[Reg.CTRL_STATUS0 + 4 * index] = 0
     for address, value in sorted(expected.items()):
         bench.scoreboard.check_equal(f"reset value of 0x{address:03x}", await bench.reg.read(address), value)
