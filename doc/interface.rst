@@ -493,7 +493,7 @@ whole register, and reserved bits read 0.
      - ``CONFIG``
      - RO
      - build
-     - [7:0] number of macros, [11:8] ``NUM_CTRLS``, [12] safety build, [23:16] ``LOG_DEPTH``, [27:24] ``LINK_STAGES``
+     - [7:0] number of macros, [11:8] number of controllers (``NUM_CTRLS``), [12] safety build, [23:16] ``LOG_DEPTH``, [27:24] ``LINK_STAGES``
    * - 0x010
      - ``RUN_CTRL``
      - WO
