@@ -1,6 +1,9 @@
 module tb_regs
   import gmb_pkg::*;
-(
+#(
+    parameter int unsigned NUM_CTRLS = CTRL_MAX,
+    parameter bit SAFETY_BUILD = 1'b0
+) (
     input logic clk,
     input logic rst_n,
     input logic [1:0] valid,
@@ -29,7 +32,8 @@ module tb_regs
 
   gmb_regs #(
       .NUM_MACROS(128),
-      .NUM_CTRLS(CTRL_MAX),
+      .NUM_CTRLS(NUM_CTRLS),
+      .SAFETY_BUILD(SAFETY_BUILD),
       .HOSTS(2)
   ) u_regs (
       .clk(clk),

@@ -41,13 +41,14 @@ RATIOS = {
 REGS_SOURCES = [SOURCES[0], SOURCES[8], RTL / "gmb_regs_chk.sv", HERE / "tb_regs.sv"]
 
 
-def build(toplevel, sources, build_dir):
+def build(toplevel, sources, build_dir, parameters=None):
     sim = get_runner("verilator")
     sim.build(
         sources=sources,
         hdl_toplevel=toplevel,
         build_dir=build_dir,
         build_args=BUILD_ARGS,
+        parameters=parameters or {},
         timescale=("1ps", "1ps"),
         always=True,
     )
@@ -83,6 +84,21 @@ def test_regs_two_requesters():
         test_dir=HERE,
         build_dir=BUILD / "regs",
         results_xml=BUILD / "regs" / "results.xml",
+    )
+    total, failed = get_results(results)
+    assert total > 0
+    assert failed == 0, f"{failed} of {total} tests failed"
+
+
+def test_regs_three_controllers():
+    build_dir = BUILD / "regs_ctrl3"
+    sim = build("tb_regs", REGS_SOURCES, build_dir, {"NUM_CTRLS": 3, "SAFETY_BUILD": 1})
+    results = sim.test(
+        hdl_toplevel="tb_regs",
+        test_module="test_regs_ctrls",
+        test_dir=HERE,
+        build_dir=build_dir,
+        results_xml=build_dir / "results.xml",
     )
     total, failed = get_results(results)
     assert total > 0
