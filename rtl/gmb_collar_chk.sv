@@ -78,6 +78,15 @@ module gmb_collar_chk
   assert property (@(posedge clk) disable iff (!win_rst_n) win_held_q && win_req |-> func_stall)
   else $error("owner not stalled while a window holds the macro");
 
+  // Sampled at the falling edge, because a testbench that drives the functional pins at the
+  // rising edge would otherwise be compared before the pass-through has settled. Checked
+  // through rst_n alone as well, when an online window outlives the collar's reset.
+  assert property (@(negedge clk) disable iff (!rst_n && !win_rst_n)
+      !func_stall |-> mem_ce === func_ce && mem_we === func_we &&
+      mem_addr === (func_addr & ADDR_MASK) && mem_wdata === (func_wdata & WIDTH_MASK) &&
+      mem_mask === (func_mask & WIDTH_MASK))
+  else $error("functional pins do not pass to the macro");
+
   assert property (@(posedge clk) func_rdata === (mem_rdata & WIDTH_MASK))
   else $error("functional read data does not follow the macro");
 
