@@ -2,6 +2,9 @@ import cocotb
 from cocotb.triggers import ClockCycles, FallingEdge, Timer
 from cocotb.utils import get_sim_time
 
+from .clocks import restart_clock, stop_clock
+from .regs import RegStatus
+
 CTRL_NUM = 8
 ALL_CTRL = (1 << CTRL_NUM) - 1
 
@@ -58,3 +61,43 @@ class Resets:
         await ClockCycles(self.dut.tck, tck_cycles)
         await Timer(offset_ps, unit="ps")
         self.dut.trst_n.value = 1
+
+
+async def cut_register_write(bench, address, value, offset, park_tck=False, hold=4, limit=2000, before_reset=None):
+    """A register write through the TAP whose own request is high when rst_n is asserted,
+    offset clk cycles after the tck side raised it (not queued behind a refresh). With
+    park_tck, tck stops before the assertion and restarts 40 clk cycles after the release.
+    before_reset is called one clk cycle before the assertion. Returns whether the request
+    was still in flight at the assertion and the status of the first polling scan that does
+    not capture BUSY."""
+    dut = bench.dut
+    await bench.reg.poll()
+    status, _ = await bench.reg.scan(address, True, value, go=True)
+    if status == RegStatus.BUSY:
+        raise RuntimeError("GO scan captured BUSY, the write was dropped")
+    for _ in range(limit):
+        await FallingEdge(dut.clk)
+        if int(dut.tb_reg_in_flight.value):
+            break
+    else:
+        raise RuntimeError(f"register request not raised within {limit} clk cycles")
+    if offset:
+        await ClockCycles(dut.clk, offset, rising=False)
+    if park_tck:
+        await FallingEdge(dut.tck)
+        stop_clock(dut, "tck")
+        await FallingEdge(dut.clk)
+    if before_reset is not None:
+        before_reset()
+        await FallingEdge(dut.clk)
+    await Timer(700, unit="ps")
+    in_flight = bool(int(dut.tb_reg_in_flight.value))
+    dut.rst_n.value = 0
+    await ClockCycles(dut.clk, hold)
+    await Timer(700, unit="ps")
+    dut.rst_n.value = 1
+    if park_tck:
+        await ClockCycles(dut.clk, 40)
+        restart_clock(dut, "tck")
+    status, _ = await bench.reg.poll()
+    return in_flight, status

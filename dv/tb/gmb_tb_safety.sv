@@ -150,6 +150,13 @@ module gmb_tb_safety
 
   always @(posedge tck) tb_tdo_sample <= {tdo_en, tdo};
 
+  // The reset tests cut a register access while its own request is high, which no port
+  // shows: the bridge is busy with the access and no longer holds it queued.
+  logic tb_reg_in_flight;
+
+  assign tb_reg_in_flight = u_dut.u_core.u_hub.u_access.u_bridge.bridge_tdr_reg_busy &&
+      !u_dut.u_core.u_hub.u_access.u_bridge.tck_reg_pending_q;
+
   gmb_top_safety #(
       .NUM_MACROS(NUM_MACROS),
       .MACRO_CFG(MACRO_CFG),

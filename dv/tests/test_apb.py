@@ -9,7 +9,7 @@ from cocotb.triggers import FallingEdge, RisingEdge, Timer  # noqa: E402
 from env import RegStatus  # noqa: E402
 from env.apb import ApbPins, ApbTrace  # noqa: E402
 from env.faults import Fault, FaultKind  # noqa: E402
-from env.resets import ALL_CTRL  # noqa: E402
+from env.resets import ALL_CTRL, cut_register_write  # noqa: E402
 from env.safety import (  # noqa: E402
     ERR_BAD_VALUE,
     ERR_FUSE_BUSY,
@@ -512,6 +512,45 @@ async def access_around_reset(dut):
     watcher.cancel()
     bench.scoreboard.check_equal("clk cycles with PREADY high in rst_n", ready_in_reset, [])
     bench.forget_settings()
+    bench.finish()
+
+
+@cocotb.test()
+async def tap_request_across_rst_n(dut):
+    """rst_n asserted 1 to 31 clk cycles after the tck side raised the request of a TAP
+    register write, with an APB write in its setup phase at the assertion: every TAP write
+    whose request was still high ends ABORTED at the REG_ACCESS capture and is not performed
+    after the reset, the APB write waits and is performed after it, and the next TAP access
+    completes."""
+    bench = await bring_up(dut)
+    budget_reset = reset_values(bench)["BUDGET"]
+    cut = 0
+    points = [(offset, False) for offset in range(0, 31, 2)] + [(offset, True) for offset in (0, 5)]
+    for offset, park in points:
+        value = 0x4000 + (offset << 1) + int(park)
+        timeout = 0x100 + offset
+
+        def apb_write(timeout=timeout):
+            bench.apb.queue(True, address("ONLINE_TIMEOUT"), timeout)
+
+        in_flight, status = await cut_register_write(bench, address("BUDGET"), value, offset, park_tck=park,
+                                                     before_reset=apb_write)
+        ((_, error),) = await bench.apb.wait_all()
+        bench.forget_settings()
+        parked = " with tck parked" if park else ""
+        what = f"TAP write of {value:#x}, rst_n {offset + 1} clk cycles after its request{parked}"
+        bench.log.info("%s: %s, %s", what, "in flight" if in_flight else "completed", status.name)
+        if in_flight:
+            cut += 1
+            bench.scoreboard.check_equal(f"{what}: status", status, RegStatus.ABORTED)
+        else:
+            bench.scoreboard.check_equal(f"{what}: status", status, RegStatus.READY)
+        bench.scoreboard.check_equal(f"{what}: BUDGET", await bench.reg.read(address("BUDGET")), budget_reset)
+        bench.scoreboard.check_equal(f"{what}: next access", bench.reg.last_status, RegStatus.READY)
+        bench.scoreboard.check_equal(f"{what}: PSLVERR of the APB write across rst_n", error, False)
+        bench.scoreboard.check_equal(f"{what}: ONLINE_TIMEOUT", await bench.read(address("ONLINE_TIMEOUT")), timeout)
+    if cut < 6:
+        bench.scoreboard.error(f"only {cut} requests were high at rst_n")
     bench.finish()
 
 

@@ -9,6 +9,7 @@ from cocotb.triggers import FallingEdge, RisingEdge, Timer  # noqa: E402
 from env import Bench, Reg, RegStatus  # noqa: E402
 from env.faults import Fault, FaultKind  # noqa: E402
 from env.regs import IR_IDCODE  # noqa: E402
+from env.resets import cut_register_write  # noqa: E402
 from model import RunSettings  # noqa: E402
 
 TABLE = "small"
@@ -71,9 +72,9 @@ async def rst_n_in_a_run(dut):
 
 @cocotb.test()
 async def rst_n_in_a_transfer(dut):
-    """rst_n while a register write is in flight ends it with ERROR or ABORTED, or it has
-    completed; it never hangs and the register holds its reset value afterwards. A GO scan
-    while the system side is in reset is not performed."""
+    """rst_n while a register write is queued or in flight ends it ABORTED; it never hangs
+    and the register holds its reset value afterwards. A GO scan while the system side is in
+    reset is not performed."""
     bench = await bring_up(dut)
     for delay_ps in (0, 2353, 9000, 30000):
         await bench.reg.poll()
@@ -84,8 +85,7 @@ async def rst_n_in_a_transfer(dut):
         dut.rst_n.value = 1
         status, _ = await bench.reg.poll()
         bench.log.info("rst_n %d ps after Update-DR: %s", delay_ps, status.name)
-        if status not in (RegStatus.READY, RegStatus.ERROR, RegStatus.ABORTED):
-            bench.scoreboard.error(f"status after rst_n in a transfer: {status.name}")
+        bench.scoreboard.check_equal(f"status after rst_n {delay_ps} ps after Update-DR", status, RegStatus.ABORTED)
         bench.scoreboard.check_equal("BUDGET after rst_n", await bench.reg.read(Reg.BUDGET), 0xFFFF)
 
     # system side held in reset over a whole scan with GO
@@ -98,6 +98,34 @@ async def rst_n_in_a_transfer(dut):
     dut.rst_n.value = 1
     await bench.reg.poll()
     bench.scoreboard.check_equal("BUDGET after a GO during rst_n", await bench.reg.read(Reg.BUDGET), 0xFFFF)
+    bench.finish()
+
+
+@cocotb.test()
+async def rst_n_across_a_register_request(dut):
+    """rst_n asserted 0 to 40 clk cycles after the tck side raised the request of a register
+    write, with tck running and with tck parked over the reset: every write whose request was
+    still high at the assertion ends ABORTED at the REG_ACCESS capture and is not performed
+    after the reset, and the next access completes."""
+    bench = await bring_up(dut)
+    cut = 0
+    points = [(offset, False) for offset in range(0, 41, 2)] + [(offset, True) for offset in (0, 3, 6, 9)]
+    for offset, park in points:
+        value = 0x4000 + (offset << 1) + int(park)
+        in_flight, status = await cut_register_write(bench, Reg.BUDGET, value, offset, park_tck=park)
+        bench.forget_settings()
+        parked = " with tck parked" if park else ""
+        what = f"write of {value:#x}, rst_n {offset} clk cycles after its request{parked}"
+        bench.log.info("%s: %s, %s", what, "in flight" if in_flight else "completed", status.name)
+        if in_flight:
+            cut += 1
+            bench.scoreboard.check_equal(f"{what}: status", status, RegStatus.ABORTED)
+        else:
+            bench.scoreboard.check_equal(f"{what}: status", status, RegStatus.READY)
+        bench.scoreboard.check_equal(f"{what}: BUDGET", await bench.reg.read(Reg.BUDGET), 0xFFFF)
+        bench.scoreboard.check_equal(f"{what}: next access", bench.reg.last_status, RegStatus.READY)
+    if cut < 8:
+        bench.scoreboard.error(f"only {cut} requests were high at rst_n")
     bench.finish()
 
 
