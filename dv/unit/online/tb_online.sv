@@ -369,6 +369,7 @@ module tb_online
   int unsigned completed = 0;
   int unsigned timeouts = 0;
   int unsigned restored = 0;
+  int unsigned restored_inside = 0;
   int unsigned dropped = 0;
   int unsigned withdrawn = 0;
   int unsigned faults_seen = 0;
@@ -459,6 +460,7 @@ module tb_online
       end
       win_active = 1'b0;
       granted = 1'b0;
+      snapshot_due = 1'b0;
       prev_macro = -1;
       for (int unsigned macro = 0; macro < NUM_MACROS; macro++) next_pos[macro] = 0;
     end else begin
@@ -520,6 +522,7 @@ module tb_online
           end
           if (restore_seen) begin
             restored++;
+            if (win_base != 0) restored_inside++;
             if (fault_valid) fail("fault reported for a restored window");
             if (fault[win_macro].kind == CELL_NONE) begin
               for (int unsigned addr = 0; addr < MACRO_CFG[win_macro].depth; addr++) begin
@@ -750,15 +753,31 @@ module tb_online
              elem_seen[3], elem_seen[4]);
   endtask
 
-  // rst_n alone, func_rst_n alone and both, at every point of a window
+  // every word of every macro as its owner last wrote it
+  task automatic check_contents(string when);
+    for (int unsigned macro = 0; macro < NUM_MACROS; macro++) begin
+      for (int unsigned addr = 0; addr < MACRO_CFG[macro].depth; addr++) begin
+        if ((store[0][macro][addr] & width_mask(macro)) !== shadow[macro][addr]) begin
+          fail($sformatf("%s: macro %0d word %0d differs from the owner's", when, macro, addr));
+          break;
+        end
+      end
+    end
+  endtask
+
+  // rst_n alone, func_rst_n alone and both, at every point of a window. One or two windows
+  // of the macro complete first, so that the window cut by the reset starts past position 0.
   task automatic test_resets();
+    int unsigned macros[5] = '{0, 2, 3, 4, 5};
     traffic_pct = 30;
     for (int unsigned round = 0; round < 60; round++) begin
       int unsigned words = (round % 3 == 0) ? 1 : (round % 3 == 1) ? 16 : 64;
       int unsigned mode = round % 4;
       int unsigned hold = 1 + $urandom_range(12);
+      int unsigned macro = macros[$urandom_range(4)];
       int unsigned delay;
-      configure(1'b1, words, $urandom_range(10), 256, CTRL_MACROS);
+      configure(1'b1, words, $urandom_range(10), 256, NUM_MACROS'(1) << macro);
+      wait_completed(completed + 1 + $urandom_range(1));
       wait_grant();
       delay = $urandom_range(expected_offline(win_macro, win_count) + 4);
       repeat (delay) @(negedge clk);
@@ -780,8 +799,11 @@ module tb_online
       wait_idle();
       stop_engine();
       repeat (2) @(negedge clk);
+      check_contents($sformatf("reset mode %0d, round %0d", mode, round));
     end
     if (restored < 20) fail($sformatf("only %0d windows restored", restored));
+    if (restored_inside < 10)
+      fail($sformatf("only %0d windows restored past position 0", restored_inside));
     if (dropped < 5) fail($sformatf("only %0d windows dropped", dropped));
   endtask
 
@@ -1037,9 +1059,9 @@ module tb_online
       end
     end
     $display(
-        "test %s link %0d: %0d windows, %0d timeouts, %0d withdrawn, %0d restored, %0d dropped, %0d faults, %0d functional accesses",
-        test_name, LINK_STAGES, completed, timeouts, withdrawn, restored, dropped, faults_seen,
-        performed_count);
+        "test %s link %0d: %0d windows, %0d timeouts, %0d withdrawn, %0d restored (%0d past position 0), %0d dropped, %0d faults, %0d functional accesses",
+        test_name, LINK_STAGES, completed, timeouts, withdrawn, restored, restored_inside, dropped,
+        faults_seen, performed_count);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
