@@ -767,23 +767,32 @@ module tb_online
 
   // rst_n alone, func_rst_n alone and both, at every point of a window. One or two windows
   // of the macro complete first, so that the window cut by the reset starts past position 0.
+  // Every sixth round cuts a request that waits for its grant instead.
   task automatic test_resets();
     int unsigned macros[5] = '{0, 2, 3, 4, 5};
     traffic_pct = 30;
-    for (int unsigned round = 0; round < 60; round++) begin
+    for (int unsigned round = 0; round < 72; round++) begin
+      logic waiting = (round % 6 == 5);
       int unsigned words = (round % 3 == 0) ? 1 : (round % 3 == 1) ? 16 : 64;
-      int unsigned mode = round % 4;
+      int unsigned mode = waiting ? (round / 6) % 4 : round % 4;
       int unsigned hold = 1 + $urandom_range(12);
       int unsigned macro = macros[$urandom_range(4)];
       int unsigned delay;
       configure(1'b1, words, $urandom_range(10), 256, NUM_MACROS'(1) << macro);
       wait_completed(completed + 1 + $urandom_range(1));
-      wait_grant();
-      delay = $urandom_range(expected_offline(win_macro, win_count) + 4);
+      if (waiting) begin
+        gnt_mode = GNT_NEVER;
+        while (!(win_active && !granted)) @(negedge clk);
+        delay = $urandom_range(6);
+      end else begin
+        wait_grant();
+        delay = $urandom_range(expected_offline(win_macro, win_count) + 4);
+      end
       repeat (delay) @(negedge clk);
       if ($test$plusargs("verbose")) begin
-        $display("[%0d] reset mode %0d macro %0d base %0d count %0d delay %0d hold %0d", cycle,
-                 mode, win_macro, win_base, win_count, delay, hold);
+        $display("[%0d] reset mode %0d macro %0d base %0d count %0d delay %0d hold %0d%s", cycle,
+                 mode, win_macro, win_base, win_count, delay, hold,
+                 waiting ? " before the grant" : "");
       end
       if (mode == 0 || mode == 3) rst_n = 1'b0;
       if (mode == 1 || mode == 3) func_rst_n = 1'b0;
@@ -795,6 +804,7 @@ module tb_online
       repeat (hold) @(negedge clk);
       rst_n = 1'b1;
       func_rst_n = 1'b1;
+      gnt_mode = GNT_NORMAL;
       repeat (4) @(negedge clk);
       wait_idle();
       stop_engine();
@@ -805,6 +815,7 @@ module tb_online
     if (restored_inside < 10)
       fail($sformatf("only %0d windows restored past position 0", restored_inside));
     if (dropped < 5) fail($sformatf("only %0d windows dropped", dropped));
+    if (withdrawn < 5) fail($sformatf("only %0d requests withdrawn", withdrawn));
   endtask
 
   // grant never, late, dropped and always high
