@@ -203,7 +203,7 @@ hold it until the stall falls. ``func_rdata`` always carries ``mem_rdata``.
 ``func_stall`` of a macro is high:
 
 * while the macro is in test mode, that is from the second ``clk`` cycle after the START
-  of a run that selects it (at the latest ``LINK_STAGES`` + 2 cycles after START is
+  of a run that selects it (at the latest ``LINK_STAGES`` + 3 cycles after START is
   accepted, and always before its first test operation) until its lane finishes. In the
   safety build the online engines can hold a START (see Online transparent test), and the
   times then count from the end of the hold;
@@ -360,7 +360,7 @@ for ``LINK_STAGES``.
    * - the lane finishes
      - F = e + RL + 6, where e is the run cycle of its last operation or last pause cycle, or s + 1 for a lane with nothing to issue
    * - its weight returns to the free budget
-     - F + 2L + 2
+     - F + 2L + 3
    * - the run ends
      - E = the largest return cycle of the run's lanes, or 0 when the run selects no macro
 
@@ -454,7 +454,7 @@ logged a fail. ``RUN_STATUS.ACTIVE`` falls once every controller is done.
 entries not yet in a log are dropped, every macro leaves test mode, every ``ctrl_done``
 rises, ``ctrl_pass`` stays low for every controller that had a selected macro that was not
 yet done, and ``RUN_STATUS.ABORTED`` reads 1 until the next START. ``RUN_STATUS.ACTIVE``
-stays 1 for 2L + 4 ``clk`` cycles after the abort, while fail entries of the aborted run
+stays 1 for 2L + 5 ``clk`` cycles after the abort, while fail entries of the aborted run
 that are still on the links are dropped, so a START in that time is refused with
 ``RUN_ACTIVE``. Entries that reached a log before the abort stay in it.
 
@@ -1111,7 +1111,18 @@ Hub to wrapper link
 
 The link is internal to the shipped tops. Its words are ``gmb_link_down_t`` and
 ``gmb_link_up_t`` of ``gmb_pkg``, delayed by ``LINK_STAGES`` flops in each direction.
-The hub's run clock enable reaches every wrapper with the same delay.
+Every wrapper registers the whole down word once more at its input, and its units read
+their own copies of the run clock enable, clear and abort from that stage. A down word
+therefore reaches the wrapper's logic L + 1 ``clk`` cycles after the hub sends it, an up
+word reaches the hub L cycles after the wrapper sends it, and the round trip is 2L + 1
+cycles. Every field of the down word takes the same delay, so the run clock enable, the
+start, the program load and the fail credits keep their relative timing.
+
+Every figure of this specification that is derived from L counts that stage where it
+crosses the link downward. A lane's fail FIFO keeps 2L + 2 entries free once it reports
+low, one for each cycle in which a push can still happen before the stopped run clock
+enable reaches it. The window bus of the safety build (``gmb_win_down_t`` and
+``gmb_win_up_t``) has no such stage and keeps L in each direction.
 
 Redundancy analysis
 -------------------
@@ -1234,7 +1245,7 @@ change, and a controller held in functional reset does not keep the fuse control
 busy.
 
 The hub passes each segment's serial output on to the next segment, so the chain
-shifts one bit every 2 x ``LINK_STAGES`` + 2 ``clk`` cycles, the round trip of the link.
+shifts one bit every 2 x ``LINK_STAGES`` + 3 ``clk`` cycles, the round trip of the link.
 A segment holds 15 bits per spare row and 9 per spare column (3,039 bits for the full
 table). A load that does not find the marker shifts nothing when no shift has happened
 since ``rst_n`` or since the last such load, because every shift stage then holds 0
@@ -1346,7 +1357,7 @@ run releases every macro it held. A ``func_rst_n[c]`` asserted during a power-up
 that includes controller c holds its macros again and keeps the controller due after
 the run, and the run releases none of them after it. ``rst_n`` during a power-up run
 ends it without clearing any due flag or hold, so the run starts again after the
-reset. A wrapper ignores a power-up release that reaches it within ``LINK_STAGES`` + 3
+reset. A wrapper ignores a power-up release that reaches it within ``LINK_STAGES`` + 4
 ``clk`` cycles after its synchronized ``func_rst_n[c]`` ends, so a release that was
 already on the link when ``func_rst_n[c]`` was asserted cannot open a macro that the
 reset has held again. A software run started while ``func_rst_n[c]`` is held tests
@@ -1486,7 +1497,7 @@ The open window holds the macro in the collar, so a macro whose run is cleared w
 window is granted enters test mode only at the release, and ``func_stall[m]`` stays high
 from the window into test mode. A START held for a window of a macro that it selects does
 not clear the run during the window. ``func_stall[m]`` then falls with ``win_req[m]`` at
-the release and rises again ``LINK_STAGES`` + 2 cycles later, when the macro enters test
+the release and rises again ``LINK_STAGES`` + 3 cycles later, when the macro enters test
 mode, and a functional request in between is performed.
 
 .. list-table::
