@@ -184,7 +184,7 @@ module gmb_core
         .rst_n(hub_rst_n),
         .func_rst_n(hub_func_rst_n[CTRL]),
         .win_rst_n(hub_win_rst_n[CTRL]),
-        .hub_wrap_link(link_down_wrap),
+        .pipe_wrap_link(link_down_wrap),
         .wrap_hub_link(link_up_wrap),
         .hub_wrap_win(win_down_wrap),
         .wrap_hub_win(win_up_wrap),

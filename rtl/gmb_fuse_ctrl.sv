@@ -37,11 +37,12 @@ module gmb_fuse_ctrl
   localparam int unsigned RESERVED_LSB = ROW_SLOT_W;
   localparam int unsigned PARITY_BIT = FUSE_DATA_W - 1;
 
-  // One shift every STEP cycles: the strobe travels down the link, the segment's serial
-  // output comes back up and is registered as the next segment's serial input.
-  localparam int unsigned STEP = 2 * LINK_STAGES + 2;
-  // an update reaches the loaded flags of the status 2 x LINK_STAGES + 4 cycles later
-  localparam int unsigned SETTLE = 2 * LINK_STAGES + 5;
+  // One shift every STEP cycles: the strobe travels down the link and the wrapper's down
+  // stage, the segment's serial output comes back up and is registered as the next
+  // segment's serial input.
+  localparam int unsigned STEP = 2 * LINK_STAGES + 3;
+  // an update reaches the loaded flags of the status 2 x LINK_STAGES + 5 cycles later
+  localparam int unsigned SETTLE = 2 * LINK_STAGES + 6;
   localparam int unsigned WAIT_W = $clog2(SETTLE + 1);
   // a controller counts as not loaded until its released reset has crossed the up link
   localparam int unsigned FUNC_SETTLE_STAGES = LINK_STAGES + 3;

@@ -23,7 +23,7 @@ module gmb_fuse_ctrl_chk
     input logic [NUM_MACROS-1:0] fuse_wrap_update_all
 );
 
-  localparam int unsigned STEP = 2 * LINK_STAGES + 2;
+  localparam int unsigned STEP = 2 * LINK_STAGES + 3;
   localparam int unsigned GAP_W = $clog2(STEP + 1);
 
   function automatic logic [NUM_MACROS-1:0] segment_mask();

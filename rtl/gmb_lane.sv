@@ -7,10 +7,10 @@ module gmb_lane
     input logic clk,
     input logic rst_n,
 
-    input logic wrap_lane_run_en,
-    input logic wrap_lane_run_clear,
+    input gmb_run_ctl_t wrap_lane_issue_run,
     input logic wrap_lane_start,
-    input logic wrap_lane_abort,
+    input gmb_run_ctl_t wrap_lane_compare_run,
+    input gmb_run_ctl_t wrap_lane_fifo_run,
     input gmb_prog_t wrap_lane_prog,
     input gmb_settings_t wrap_lane_settings,
     input logic [STAMP_W-1:0] wrap_lane_run_count,
@@ -32,21 +32,26 @@ module gmb_lane
 );
 
   // The stop margin covers every push that can still happen once fifo_low is set: one
-  // clk to leave the wrapper, the link up, the scheduler's register and the link down.
-  // One more entry lets a single fail wait for its credit without stopping the run.
-  localparam int unsigned FIFO_MARGIN = 2 * LINK_STAGES + 1;
+  // clk to leave the wrapper, the link up, the scheduler's register, the link down and
+  // the wrapper's down stage. One more entry lets a single fail wait for its credit
+  // without stopping the run.
+  localparam int unsigned FIFO_MARGIN = 2 * LINK_STAGES + 2;
   localparam int unsigned FIFO_DEPTH = FIFO_MARGIN + 2;
 
   gmb_issue_t issue_lane_op;
   logic issue_lane_busy;
   logic issue_lane_last;
   logic [DATA_W-1:0] write_data;
+  logic wrap_lane_run_en;
   logic lane_flush;
+  logic compare_flush;
   logic compare_fifo_push;
   gmb_fail_t compare_fifo_entry;
   logic busy_unused;
 
-  assign lane_flush = wrap_lane_run_clear | wrap_lane_abort;
+  assign wrap_lane_run_en = wrap_lane_fifo_run.run_en;
+  assign lane_flush = wrap_lane_fifo_run.run_clear | wrap_lane_fifo_run.run_abort;
+  assign compare_flush = wrap_lane_compare_run.run_clear | wrap_lane_compare_run.run_abort;
 
   // issue
   gmb_issue #(
@@ -54,10 +59,10 @@ module gmb_lane
   ) u_issue (
       .clk(clk),
       .rst_n(rst_n),
-      .run_en(wrap_lane_run_en),
-      .run_clear(wrap_lane_run_clear),
+      .run_en(wrap_lane_issue_run.run_en),
+      .run_clear(wrap_lane_issue_run.run_clear),
       .lane_start(wrap_lane_start),
-      .lane_abort(wrap_lane_abort),
+      .lane_abort(wrap_lane_issue_run.run_abort),
       .prog(wrap_lane_prog),
       .settings(wrap_lane_settings),
       .issue_lane_op(issue_lane_op),
@@ -80,7 +85,8 @@ module gmb_lane
       .data_word(write_data)
   );
 
-  assign lane_collar_ce = wrap_lane_run_en & issue_lane_op.valid & !wrap_lane_abort;
+  assign lane_collar_ce = wrap_lane_issue_run.run_en & issue_lane_op.valid &
+      !wrap_lane_issue_run.run_abort;
   assign lane_collar_we = issue_lane_op.write;
   assign lane_collar_addr = issue_lane_op.addr;
   assign lane_collar_wdata = write_data;
@@ -91,8 +97,8 @@ module gmb_lane
   ) u_compare (
       .clk(clk),
       .rst_n(rst_n),
-      .wrap_compare_run_en(wrap_lane_run_en),
-      .wrap_compare_flush(lane_flush),
+      .wrap_compare_run_en(wrap_lane_compare_run.run_en),
+      .wrap_compare_flush(compare_flush),
       .wrap_compare_run_count(wrap_lane_run_count),
       .issue_compare_op(issue_lane_op),
       .compare_collar_pop(lane_collar_pop),

@@ -11,7 +11,7 @@ module gmb_mem_wrap
     input logic func_rst_n,
     input logic win_rst_n,
 
-    input  gmb_link_down_t hub_wrap_link,
+    input  gmb_link_down_t pipe_wrap_link,
     output gmb_link_up_t   wrap_hub_link,
     input  gmb_win_down_t  hub_wrap_win,
     output gmb_win_up_t    wrap_hub_win,
@@ -43,6 +43,16 @@ module gmb_mem_wrap
   localparam bit HAS_SPARES = (CFG.spare_rows != '0) || (CFG.spare_cols != '0);
   localparam bit POWERUP_HOLD = SAFETY && CFG.powerup;
 
+  // units with their own copy of the run controls
+  localparam int unsigned UNIT_WRAP = 0;
+  localparam int unsigned UNIT_ISSUE = 1;
+  localparam int unsigned UNIT_COMPARE = 2;
+  localparam int unsigned UNIT_FIFO = 3;
+  localparam int unsigned UNIT_ANALYZER = 4;
+  localparam int unsigned UNIT_COLLAR = 5;
+  localparam int unsigned UNITS = 6;
+  localparam int unsigned START_UNITS = 2;
+
   // load word layouts
   typedef struct packed {
     logic [7:0] reserved_hi;
@@ -61,6 +71,13 @@ module gmb_mem_wrap
     logic [ROW_W-1:0] row_first;
   } load_range_t;
 
+  gmb_link_down_t hub_wrap_link;
+  gmb_run_ctl_t run_next;
+  logic start_next;
+  (* keep *) gmb_run_ctl_t [UNITS-1:0] run_q;
+  (* keep *) logic [START_UNITS-1:0] start_q;
+  (* keep *) logic count_en_q;
+  (* keep *) logic count_clear_q;
   logic run_en;
   logic run_clear;
   logic run_abort;
@@ -109,18 +126,47 @@ module gmb_mem_wrap
 
   logic link_unused;
 
-  assign run_en = hub_wrap_link.run_en;
-  assign run_clear = hub_wrap_link.run_clear;
-  assign run_abort = hub_wrap_link.run_abort;
-  assign lane_start = hub_wrap_link.run_en & hub_wrap_link.lane_start;
+  // Down stage. The whole word takes this stage, so that the run controls keep their
+  // timing against the start, the program load and the credits. Each unit reads its own
+  // copy of the run controls; the copies are kept, or synthesis would join them again.
+  always_comb begin
+    run_next.run_en = pipe_wrap_link.run_en;
+    run_next.run_clear = pipe_wrap_link.run_clear;
+    run_next.run_abort = pipe_wrap_link.run_abort;
+  end
+
+  assign start_next = pipe_wrap_link.run_en & pipe_wrap_link.lane_start;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hub_wrap_link <= '0;
+      run_q <= '0;
+      start_q <= '0;
+      count_en_q <= 1'b0;
+      count_clear_q <= 1'b0;
+    end else begin
+      hub_wrap_link <= pipe_wrap_link;
+      for (int unsigned unit = 0; unit < UNITS; unit++) begin
+        run_q[unit] <= run_next;
+      end
+      start_q <= {START_UNITS{start_next}};
+      count_en_q <= pipe_wrap_link.run_en;
+      count_clear_q <= pipe_wrap_link.run_clear;
+    end
+  end
+
+  assign run_en = run_q[UNIT_WRAP].run_en;
+  assign run_clear = run_q[UNIT_WRAP].run_clear;
+  assign run_abort = run_q[UNIT_WRAP].run_abort;
+  assign lane_start = start_q[UNIT_WRAP];
 
   // run count W
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       run_count_q <= '0;
-    end else if (run_clear) begin
+    end else if (count_clear_q) begin
       run_count_q <= '0;
-    end else if (run_en) begin
+    end else if (count_en_q) begin
       run_count_q <= run_count_q + 1'b1;
     end
   end
@@ -169,10 +215,10 @@ module gmb_mem_wrap
   ) u_lane (
       .clk(clk),
       .rst_n(rst_n),
-      .wrap_lane_run_en(run_en),
-      .wrap_lane_run_clear(run_clear),
-      .wrap_lane_start(lane_start),
-      .wrap_lane_abort(run_abort),
+      .wrap_lane_issue_run(run_q[UNIT_ISSUE]),
+      .wrap_lane_start(start_q[UNIT_ISSUE]),
+      .wrap_lane_compare_run(run_q[UNIT_COMPARE]),
+      .wrap_lane_fifo_run(run_q[UNIT_FIFO]),
       .wrap_lane_prog(prog_q),
       .wrap_lane_settings(settings_q),
       .wrap_lane_run_count(run_count_q),
@@ -275,9 +321,9 @@ module gmb_mem_wrap
     ) u_bira (
         .clk(clk),
         .rst_n(rst_n),
-        .wrap_bira_run_en(run_en),
-        .wrap_bira_run_clear(run_clear),
-        .wrap_bira_abort(run_abort),
+        .wrap_bira_run_en(run_q[UNIT_ANALYZER].run_en),
+        .wrap_bira_run_clear(run_q[UNIT_ANALYZER].run_clear),
+        .wrap_bira_abort(run_q[UNIT_ANALYZER].run_abort),
         .wrap_bira_finish(finish_now),
         .lane_bira_fail_valid(lane_wrap_push),
         .lane_bira_fail(lane_wrap_push_entry),
@@ -309,7 +355,7 @@ module gmb_mem_wrap
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         bira_done_q <= 1'b0;
-      end else if (run_clear || run_abort) begin
+      end else if (run_q[UNIT_ANALYZER].run_clear || run_q[UNIT_ANALYZER].run_abort) begin
         bira_done_q <= 1'b0;
       end else if (finish_now) begin
         bira_done_q <= 1'b1;
@@ -326,6 +372,7 @@ module gmb_mem_wrap
     assign seg_wrap_loaded = 1'b1;
     assign mem_repair = '0;
     assign repair_unused = ^{
+        run_q[UNIT_ANALYZER].run_en,
         hub_wrap_link.repair_shift,
         hub_wrap_link.repair_capture,
         hub_wrap_link.repair_update,
@@ -337,7 +384,7 @@ module gmb_mem_wrap
 
   // power-up hold, set by the owner's reset until the macro's power-up test has finished
   if (POWERUP_HOLD) begin : g_powerup_hold
-    localparam int unsigned HOLD_GUARD = LINK_STAGES + 3;
+    localparam int unsigned HOLD_GUARD = LINK_STAGES + 4;
     localparam int unsigned HOLD_GUARD_W = $clog2(HOLD_GUARD + 1);
 
     logic [HOLD_GUARD_W-1:0] hold_guard_q;
@@ -378,9 +425,9 @@ module gmb_mem_wrap
       .win_gnt(win_gnt),
       .win_collar(hub_wrap_win),
       .collar_win(wrap_hub_win),
-      .wrap_collar_run_en(run_en),
-      .wrap_collar_run_clear(run_clear),
-      .wrap_collar_abort(run_abort),
+      .wrap_collar_run_en(run_q[UNIT_COLLAR].run_en),
+      .wrap_collar_run_clear(run_q[UNIT_COLLAR].run_clear),
+      .wrap_collar_abort(run_q[UNIT_COLLAR].run_abort),
       .wrap_collar_finish(finish_now),
       .collar_wrap_test_mode(collar_wrap_test_mode),
       .lane_collar_ce(lane_collar_ce),
@@ -424,6 +471,10 @@ module gmb_mem_wrap
 
   assign link_unused = ^{
       func_rst_n,
+      hub_wrap_link.run_en,
+      hub_wrap_link.run_clear,
+      hub_wrap_link.run_abort,
+      hub_wrap_link.lane_start,
       hub_wrap_link.powerup_release,
       load_settings.reserved_hi,
       load_settings.reserved_lo,

@@ -229,6 +229,13 @@ package gmb_pkg;
     logic powerup_release;
   } gmb_link_down_t;
 
+  // run controls of one unit of a wrapper, a copy from the wrapper's down stage
+  typedef struct packed {
+    logic run_en;
+    logic run_clear;
+    logic run_abort;
+  } gmb_run_ctl_t;
+
   // wrapper to hub link word
   typedef struct packed {
     logic fail_valid;

@@ -14,8 +14,9 @@ module gmb_powerup_chk
     input logic [NUM_MACROS-1:0] func_stall
 );
 
-  // a release leaves the hub up to one cycle after the run ends and crosses the link
-  localparam int unsigned RELEASE_LATE = LINK_STAGES + 3;
+  // a release leaves the hub up to one cycle after the run ends and crosses the link and
+  // the wrapper's down stage
+  localparam int unsigned RELEASE_LATE = LINK_STAGES + 4;
 
   logic [RELEASE_LATE-1:0] run_seen_q;
   logic run_recent;

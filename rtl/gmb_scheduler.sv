@@ -35,12 +35,12 @@ module gmb_scheduler
     output logic [CTRL_NUM-1:0] sched_hub_ctrl_pass
 );
 
-  localparam int unsigned RETURN_DELAY = 2 * LINK_STAGES + 2;
+  localparam int unsigned RETURN_DELAY = 2 * LINK_STAGES + 3;
 
   // An abort holds the run active and the controllers clearing their slots until every
   // fail word sent before the wrappers saw it has arrived, so that neither an entry nor a
   // credit of the aborted run reaches the next one.
-  localparam int unsigned ABORT_WAIT = 2 * LINK_STAGES + 4;
+  localparam int unsigned ABORT_WAIT = 2 * LINK_STAGES + 5;
   localparam int unsigned ABORT_WAIT_W = $clog2(ABORT_WAIT + 1);
   localparam int unsigned RETURN_W = 4;
   localparam int unsigned AGE_READY = 2;
@@ -270,8 +270,8 @@ module gmb_scheduler
   end
 
   // weight returns: a lane's weight comes back RETURN_DELAY run cycles after its finish
-  // cycle F. The hub sees lane_finish at most 2 x LINK_STAGES run cycles after F, so at
-  // least two run cycles remain, and return_wait counts them down.
+  // cycle F. The hub sees lane_finish at most 2 x LINK_STAGES + 1 run cycles after F, so
+  // at least two run cycles remain, and return_wait counts them down.
   always_comb begin
     for (int unsigned macro = 0; macro < NUM_MACROS; macro++) begin
       return_due[macro] = charged_q[macro] && finished_q[macro] && (return_wait_q[macro] == '0);

@@ -95,7 +95,7 @@ module gmb_scheduler_chk
     finish_in_time :
     assert property (@(posedge clk) disable iff (!rst_n)
         (finish_seen[macro] && charged[macro] && !finished[macro]) |->
-        ((run_cycle_low - finish_low[macro]) <= STAMP_LOW_W'(2 * LINK_STAGES)));
+        ((run_cycle_low - finish_low[macro]) <= STAMP_LOW_W'(2 * LINK_STAGES + 1)));
   end
 
   // a power-up run starts the head of the start order as soon as it fits, and nothing else

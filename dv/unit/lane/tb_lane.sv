@@ -77,7 +77,7 @@ module tb_lane;
       .clk(clk),
       .rst_n(rst_n),
       .func_rst_n(rst_n),
-      .hub_wrap_link(wrap_down),
+      .pipe_wrap_link(wrap_down),
       .wrap_hub_link(wrap_up),
       .func_ce(func_ce),
       .func_we(func_we),
