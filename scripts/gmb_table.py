@@ -20,10 +20,10 @@ BUDGET_MAX = 0xFFFF
 BUDGET_DEFAULT = 0xFFFF
 LINK_STAGES_DEFAULT = 1
 
-# a March C- lane returns its weight 10N + RL + 2L + 9 run cycles after its start:
-# first operation at s + 2, finish RL + 6 after the last one, return 2L + 2 after that
+# a March C- lane returns its weight 10N + RL + 2L + 10 run cycles after its start:
+# first operation at s + 2, finish RL + 6 after the last one, return 2L + 3 after that
 MARCH_CM_OPS = 10
-LANE_FIXED = 9
+LANE_FIXED = 10
 POWERUP_SLACK = 1.10
 
 # tables up to this size are always refined by single moves
