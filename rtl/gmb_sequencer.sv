@@ -114,6 +114,11 @@ module gmb_sequencer
 
   // start stage, run cycle s
   logic prepare_q;
+  (* keep *) logic prepare_addr_q;
+  logic first_addr_load_q;
+  logic first_down_q;
+  logic [ELEM_IDX_W-1:0] start_index;
+  gmb_elem_t start_elem;
   logic either_down_q;
   logic [WALK_W-1:0] pass_last_q;
   logic [PROG_ELEMS-1:0] active_q;
@@ -154,10 +159,29 @@ module gmb_sequencer
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       prepare_q <= 1'b0;
+      prepare_addr_q <= 1'b0;
     end else if (issue_seq_clear) begin
       prepare_q <= 1'b0;
+      prepare_addr_q <= 1'b0;
     end else if (run_en) begin
       prepare_q <= issue_seq_start;
+      prepare_addr_q <= issue_seq_start;
+    end
+  end
+
+  // The first element's load and direction for the address generator are taken in the
+  // start cycle, because the preparation stage's select is too late for them.
+  assign start_index = lowest_set(active_next);
+  assign start_elem  = issue_seq_prog.elems[start_index];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_addr_load_q <= 1'b0;
+      first_down_q <= 1'b0;
+    end else if (run_en && issue_seq_start) begin
+      first_addr_load_q <= (|active_next) && (start_elem.dir != DIR_PAUSE);
+      first_down_q <= (start_elem.dir == DIR_DOWN) ||
+          ((start_elem.dir == DIR_EITHER) && issue_seq_either_down);
     end
   end
 
@@ -287,8 +311,9 @@ module gmb_sequencer
     end
   end
 
-  assign seq_addr_load = elem_load && !elem_source.state.pause;
-  assign seq_addr_load_down = elem_source.down;
+  assign seq_addr_load = prepare_addr_q ? first_addr_load_q
+      : run_q && elem_done && !elem_q.final_elem && !next_elem_q.state.pause;
+  assign seq_addr_load_down = prepare_addr_q ? first_down_q : next_elem_q.down;
   assign seq_addr_step = run_q && !elem_q.pause && op_is_last_q && !addr_seq_elem_end;
 
   assign seq_issue_valid = run_q && !elem_q.pause;
