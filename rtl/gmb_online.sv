@@ -260,10 +260,12 @@ module gmb_online
   logic sig_ctrl_mismatch;
   logic [ELEM_IDX_W-1:0] sig_ctrl_elem;
 
-  // next enabled slot after the previous window's, in index order
+  // Next enabled slot after the previous window's, in index order. It is chosen from the
+  // free slots as they are taken, a cycle ahead of the window's size.
   logic [SLOTS-1:0] slot_en;
   logic [SLOTS-1:0] slot_after;
-  logic [SLOT_W-1:0] cand_slot;
+  logic [SLOT_W-1:0] cand_slot_q;
+  logic [SLOT_W-1:0] cand_slot_next;
   logic [SLOT_W-1:0] cand_after;
   logic [SLOT_W-1:0] cand_first;
 
@@ -273,15 +275,15 @@ module gmb_online
     cand_after = '0;
     cand_first = '0;
     for (int slot = int'(SLOTS) - 1; slot >= 0; slot--) begin
-      slot_after[slot] = slot_en[slot] && (SLOT_W'(slot) > prev_slot_q);
+      slot_after[slot] = slot_free[slot] && (SLOT_W'(slot) > prev_slot_q);
       if (slot_after[slot]) begin
         cand_after = SLOT_W'(slot);
       end
-      if (slot_en[slot]) begin
+      if (slot_free[slot]) begin
         cand_first = SLOT_W'(slot);
       end
     end
-    cand_slot = (|slot_after) ? cand_after : cand_first;
+    cand_slot_next = (|slot_after) ? cand_after : cand_first;
   end
 
   // the window's size: the last window of a macro ends at its last word
@@ -295,7 +297,7 @@ module gmb_online
     cand_pos = next_pos_q[0];
     remain   = WIN_POS_W'(SLOT_CFG[0].depth);
     for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-      if (cand_slot == SLOT_W'(slot)) begin
+      if (cand_slot_q == SLOT_W'(slot)) begin
         cand_pos = next_pos_q[slot];
         remain   = WIN_POS_W'(SLOT_CFG[slot].depth);
       end
@@ -345,6 +347,7 @@ module gmb_online
       close_q <= '0;
       next_pos_q <= '0;
       prev_slot_q <= SLOT_W'(SLOTS - 1);
+      cand_slot_q <= '0;
     end else begin
       case (state_q)
         WIN_IDLE: begin
@@ -359,6 +362,7 @@ module gmb_online
             settings_q.interval <= access_online_cfg.interval;
             settings_q.timeout <= access_online_cfg.timeout;
             settings_q.slot_en <= slot_free;
+            cand_slot_q <= cand_slot_next;
           end
         end
         WIN_SIZE: begin
@@ -366,16 +370,16 @@ module gmb_online
             state_q <= WIN_IDLE;
           end else begin
             state_q <= WIN_REQ;
-            slot_q <= cand_slot;
-            macro_q <= MACRO_IDX_W'(SLOT_MACRO[cand_slot]);
+            slot_q <= cand_slot_q;
+            macro_q <= MACRO_IDX_W'(SLOT_MACRO[cand_slot_q]);
             base_q <= cand_pos;
             count_q <= count_d;
             timeout_last_q <= (settings_q.timeout == '0) ? '0 :
                 settings_q.timeout - ONLINE_TIMEOUT_W'(1);
-            next_pos_q[cand_slot] <= next_pos_d;
-            prev_slot_q <= cand_slot;
+            next_pos_q[cand_slot_q] <= next_pos_d;
+            prev_slot_q <= cand_slot_q;
             req_age_q <= '0;
-            req_slot_q[cand_slot] <= 1'b1;
+            req_slot_q[cand_slot_q] <= 1'b1;
           end
         end
         WIN_REQ: begin
