@@ -3,10 +3,11 @@ module gmb_fail_fifo_fv
 #(
     parameter int unsigned LINK_STAGES = 1,
     // the lane's sizes for this link depth
-    parameter int unsigned DEPTH = 2 * LINK_STAGES + 3,
-    parameter int unsigned LOW_MARGIN = 2 * LINK_STAGES + 1,
-    // clk cycles from fifo_low to the lane's run clock enable: the link up and the link down
-    parameter int unsigned STOP_LATENCY = 2 * LINK_STAGES
+    parameter int unsigned DEPTH = 2 * LINK_STAGES + 4,
+    parameter int unsigned LOW_MARGIN = 2 * LINK_STAGES + 2,
+    // clk cycles from fifo_low to the lane's run clock enable: the link up, the link down
+    // and the wrapper's down stage
+    parameter int unsigned STOP_LATENCY = 2 * LINK_STAGES + 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -70,7 +71,10 @@ module gmb_fail_fifo_fv
       if (!rst_n) begin
         low_q <= '0;
       end else begin
-        low_q <= {low_q[STOP_LATENCY-2:0], low};
+        low_q[0] <= low;
+        for (int unsigned stage = 1; stage < STOP_LATENCY; stage++) begin
+          low_q[stage] <= low_q[stage-1];
+        end
       end
     end
 

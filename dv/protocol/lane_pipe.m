@@ -1,24 +1,25 @@
 -- one lane and the run clock, clk by clk: issue, the read in the macro, the compare
 -- pipeline, the fail FIFO with its stop margin, the credit link to the hub slots, and
--- fifo_low and run_en crossing the link pipes
+-- fifo_low and run_en crossing the link pipes and the wrapper's down stage
 
 const
   LINK_STAGES: 1;
+  DOWN_STAGES: LINK_STAGES + 1;
   READ_LATENCY: 2;
   COMPARE_LAT: 5;
   LANE_ISSUE_LAT: 2;
   FINISH_LAT: 6;
   OPS: 8;
   LANE_START: 6;
-  FIFO_DEPTH: 2 * LINK_STAGES + 2;
-  STOP_MARGIN: 2 * LINK_STAGES;
+  FIFO_DEPTH: 2 * LINK_STAGES + 3;
+  STOP_MARGIN: 2 * LINK_STAGES + 1;
   FAIL_CREDITS: 2;
   STAMP_LOW: 16;
   AGE_MAX: READ_LATENCY + COMPARE_LAT;
   FIRST_ISSUE: LANE_START + LANE_ISSUE_LAT;
   LAST_ISSUE: FIRST_ISSUE + OPS - 1;
   FINISH: LAST_ISSUE + READ_LATENCY + FINISH_LAT;
-  RUN_END: FINISH + 2 * LINK_STAGES + 2;
+  RUN_END: FINISH + 2 * LINK_STAGES + 3;
   CYCLE_MAX: RUN_END + 1;
 
 type
@@ -61,7 +62,7 @@ var
   hub_mark_inf: boolean;
   slot_count: credit_t;
   received: op_count_t;
-  down_pipe: array [1..LINK_STAGES] of down_t;
+  down_pipe: array [1..DOWN_STAGES] of down_t;
   up_pipe: array [1..LINK_STAGES] of up_t;
   -- wrapper
   wrap_cycle: cycle_t;
@@ -94,10 +95,12 @@ begin
   hub_mark_inf := false;
   slot_count := 0;
   received := 0;
-  for stage: 1..LINK_STAGES do
+  for stage: 1..DOWN_STAGES do
     down_pipe[stage].run_en := false;
     down_pipe[stage].lane_start := false;
     down_pipe[stage].fail_credit := false;
+  endfor;
+  for stage: 1..LINK_STAGES do
     up_pipe[stage].fifo_low := false;
     up_pipe[stage].fail_valid := false;
     undefine up_pipe[stage].stamp;
@@ -125,7 +128,7 @@ end;
 
 function run_over(): boolean;
 begin
-  return hub_finish_seen & hub_cycle >= hub_finish + 2 * LINK_STAGES + 2;
+  return hub_finish_seen & hub_cycle >= hub_finish + 2 * LINK_STAGES + 3;
 end;
 
 function compare_busy(): boolean;
@@ -147,7 +150,7 @@ endstartstate;
 ruleset fail: boolean; drain: boolean; hold: boolean do
   rule "clk"
     !run_complete()
-    & (!fail | (down_pipe[LINK_STAGES].run_en & compare_busy()))
+    & (!fail | (down_pipe[DOWN_STAGES].run_en & compare_busy()))
     & (!drain | slot_count > 0)
   ==>
   var hub_run_en: boolean;
@@ -171,7 +174,7 @@ ruleset fail: boolean; drain: boolean; hold: boolean do
     hub_out.fail_credit := drain;
 
     -- wrapper outputs
-    wrap_in := down_pipe[LINK_STAGES];
+    wrap_in := down_pipe[DOWN_STAGES];
     wrap_out.fifo_low := FIFO_DEPTH - fifo_count <= STOP_MARGIN;
     send := fifo_count > 0 & credits > 0;
     wrap_out.fail_valid := send;
@@ -296,7 +299,7 @@ ruleset fail: boolean; drain: boolean; hold: boolean do
     endif;
     hub_mark_inf := hub_in.mark_inf;
     if hub_in.lane_finish then
-      assert hub_cycle >= FINISH & hub_cycle - FINISH <= 2 * LINK_STAGES "lane_finish seen too late to rebuild F";
+      assert hub_cycle >= FINISH & hub_cycle - FINISH <= 2 * LINK_STAGES + 1 "lane_finish seen too late to rebuild F";
       low := (hub_cycle - hub_in.finish_low + STAMP_LOW) % STAMP_LOW;
       rebuilt := hub_cycle - low;
       assert rebuilt = FINISH "F rebuilt wrongly";
@@ -311,9 +314,13 @@ ruleset fail: boolean; drain: boolean; hold: boolean do
     endif;
 
     -- link pipes
+    for stage: 1..DOWN_STAGES do
+      if stage < DOWN_STAGES then
+        down_pipe[DOWN_STAGES + 1 - stage] := down_pipe[DOWN_STAGES - stage];
+      endif;
+    endfor;
     for stage: 1..LINK_STAGES do
       if stage < LINK_STAGES then
-        down_pipe[LINK_STAGES + 1 - stage] := down_pipe[LINK_STAGES - stage];
         up_pipe[LINK_STAGES + 1 - stage] := up_pipe[LINK_STAGES - stage];
       endif;
     endfor;
@@ -330,7 +337,7 @@ begin
 end;
 
 invariant "the weight returns after the finish is seen"
-  hub_cycle > FINISH + 2 * LINK_STAGES + 1 -> hub_finish_seen;
+  hub_cycle > FINISH + 2 * LINK_STAGES + 2 -> hub_finish_seen;
 
 invariant "nothing lost at the end of the run"
   run_complete() -> received = failed & issue_count = OPS;
