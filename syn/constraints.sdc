@@ -5,6 +5,11 @@ set tck_period 20000
 create_clock -name clk -period $clk_period [get_ports clk]
 create_clock -name tck -period $tck_period [get_ports tck]
 
+# Synthesis keeps no room of its own for the wires of the layout, and without this it
+# spends every spare ps of clk on area.
+set clk_wire_margin 100
+set_clock_uncertainty -setup $clk_wire_margin [get_clocks clk]
+
 # The clocks are asynchronous. -allow_paths keeps the paths between them timed, because
 # a clock group would also drop the maximum delay on the bridge buses below. Every other
 # crossing is cut where it enters a synchronizer.
