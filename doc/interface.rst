@@ -439,6 +439,23 @@ the same run cycles and gives the same log, entry by entry, the same stamps and 
 ``RUN_CYCLES`` as a run with an unbounded log. Only ``clk`` time differs, so a retention
 fault, which depends on time, can show differently in a stopped run.
 
+The lane's fail buffer is the fail FIFO of its wrapper. It raises ``fifo_low`` when it
+holds two or more entries after a ``clk`` cycle, and the run clock enable of every lane
+is then low from 2L ``clk`` cycles after the rise of ``fifo_low`` (L for
+``LINK_STAGES``) until 2L cycles after its fall. The FIFO holds 2L + 3 entries, so
+every entry pushed before the stop reaches the lane finds room. A controller's
+full log stops the run through the same path, because the merge then pops nothing, no
+credit returns (see Fail credits) and the FIFO of a failing lane fills.
+
+A lane that holds its controller's credit pool sends one fail entry in every ``clk``
+cycle, so one macro per controller that fails on every read never stops the run clock
+before its controller's log is full. The run clock can still stop in these cases:
+
+- several macros of one controller fail in the same cycles, because the log takes one
+  entry per ``clk`` cycle;
+- a lane without the pool fails in more than two run cycles within a credit round trip;
+- the log is full.
+
 Run results
 -----------
 
@@ -1112,6 +1129,67 @@ Hub to wrapper link
 The link is internal to the shipped tops. Its words are ``gmb_link_down_t`` and
 ``gmb_link_up_t`` of ``gmb_pkg``, delayed by ``LINK_STAGES`` flops in each direction.
 The hub's run clock enable reaches every wrapper with the same delay.
+
+Fail credits
+~~~~~~~~~~~~
+
+A wrapper sends a fail entry to its controller only against a credit, and every credit
+stands for one slot at the controller, so no entry is ever refused. The controller
+returns the credit (``fail_credit``, one per ``clk`` cycle) when the merge pops the
+entry into the log. A credit spent in ``clk`` cycle t can be spent again in cycle
+t + R at the earliest, where R = 2L + 6 is the credit round trip of
+``gmb_pkg::fail_round_trip``. The figure keeps one cycle for a register at the
+wrapper's input of the down word.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Credits
+     - Count
+     - Slots at the controller
+   * - own credits of each lane (``FAIL_CREDITS``)
+     - 2
+     - the lane's head and next slots, whose keys the merge compares
+   * - pool of each controller (``fail_pool_credits``)
+     - R - 2, that is 4, 6, 8 and 10 at L = 0 to 3
+     - a FIFO of the pool holder's later entries
+
+A lane's own two credits are never lent. The pool is held by at most one lane of a
+controller at a time, and a lane that holds it has R credits, enough for one entry in
+every ``clk`` cycle. When no lane holds the pool, the controller grants it
+(``pool_grant``, which adds R - 2 to the wrapper's count) to the lowest lane of the
+controller whose ``lane_busy`` it sees. The holder gives it back (``pool_release``) once
+its lane has finished, its fail FIFO is empty and all R credits are back, and the pool
+can then go to another busy lane.
+
+The own credits keep the merge from a deadlock. Without them a lane that fails on every
+read would hold every credit of the controller, another lane's single fail would wait
+for a credit, that lane's mark would hold the merge, nothing would be popped and no
+credit would return, while the log was not full.
+
+At START (``run_clear``) every wrapper sets its count to its own two credits and drops
+the pool, and the controller takes the pool back. Credits and grants that meet the log
+clear of START or of ABORT are dropped, and a release is taken only from the lane that
+holds the pool. ``rst_n`` clears both sides.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Field
+     - Meaning
+   * - ``gmb_link_down_t``
+     - ``fail_credit``
+     - one credit returned
+   * - ``gmb_link_down_t``
+     - ``pool_grant``
+     - the controller's pool granted to this lane
+   * - ``gmb_link_up_t``
+     - ``pool_release``
+     - the pool given back, with all of its credits
+   * - ``gmb_link_up_t``
+     - ``lane_busy``
+     - the lane has started and not finished, so it can take the pool
 
 Redundancy analysis
 -------------------
