@@ -4,7 +4,8 @@ module gmb_controller
     parameter int unsigned CTRL_INDEX = 0,
     parameter int unsigned NUM_MACROS = 1,
     parameter gmb_macro_cfg_t [NUM_MACROS-1:0] MACRO_CFG = '0,
-    parameter int unsigned LOG_DEPTH = 64
+    parameter int unsigned LOG_DEPTH = 64,
+    parameter int unsigned LINK_STAGES = 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -18,6 +19,7 @@ module gmb_controller
     output logic [LOAD_IDX_W-1:0] ctrl_wrap_load_index,
     output logic [LOAD_DATA_W-1:0] ctrl_wrap_load_data,
     output logic [NUM_MACROS-1:0] ctrl_wrap_fail_credit,
+    output logic [NUM_MACROS-1:0] ctrl_wrap_pool_grant,
     // every macro's word arrives here, but only the fail path fields of this
     // controller's own macros are read
     /* verilator lint_off UNUSEDSIGNAL */
@@ -102,6 +104,9 @@ module gmb_controller
   gmb_fail_t [LANES_PER_CTRL-1:0] wrap_log_fail;
   logic [LANES_PER_CTRL-1:0][STAMP_W-1:0] wrap_log_mark;
   logic [LANES_PER_CTRL-1:0] wrap_log_mark_inf;
+  logic [LANES_PER_CTRL-1:0] wrap_log_busy;
+  logic [LANES_PER_CTRL-1:0] wrap_log_release;
+  logic [LANES_PER_CTRL-1:0] log_wrap_pool_grant;
   logic [LANES_PER_CTRL-1:0] log_wrap_fail_credit;
 
   // program store
@@ -200,7 +205,11 @@ module gmb_controller
     wrap_log_fail = '0;
     wrap_log_mark = '0;
     wrap_log_mark_inf = '1;
+    wrap_log_busy = '0;
+    wrap_log_release = '0;
     for (int lane = 0; lane < int'(LANE_COUNT); lane++) begin
+      wrap_log_busy[lane] = wrap_ctrl_link[LANE_MACRO[lane]].lane_busy;
+      wrap_log_release[lane] = wrap_ctrl_link[LANE_MACRO[lane]].pool_release;
       wrap_log_fail_valid[lane] = wrap_ctrl_link[LANE_MACRO[lane]].fail_valid;
       wrap_log_fail[lane] = wrap_ctrl_link[LANE_MACRO[lane]].fail;
       wrap_log_mark[lane] = wrap_ctrl_link[LANE_MACRO[lane]].mark;
@@ -213,21 +222,24 @@ module gmb_controller
             macro
         ) < LANES_PER_CTRL)) begin : g_own
       assign ctrl_wrap_fail_credit[macro] = log_wrap_fail_credit[macro_lane(macro)];
+      assign ctrl_wrap_pool_grant[macro]  = log_wrap_pool_grant[macro_lane(macro)];
     end else begin : g_other
       assign ctrl_wrap_fail_credit[macro] = 1'b0;
+      assign ctrl_wrap_pool_grant[macro]  = 1'b0;
     end
   end
 
   // credits of lanes that no macro of the table uses
   logic unused_credit;
 
-  assign unused_credit = ^log_wrap_fail_credit;
+  assign unused_credit = ^{log_wrap_fail_credit, log_wrap_pool_grant};
 
   // fail merge and log
   gmb_diag_log #(
-      .LANE_USED (LANE_USED),
-      .LANE_MACRO(LANE_MACRO),
-      .LOG_DEPTH (LOG_DEPTH)
+      .LANE_USED  (LANE_USED),
+      .LANE_MACRO (LANE_MACRO),
+      .LOG_DEPTH  (LOG_DEPTH),
+      .LINK_STAGES(LINK_STAGES)
   ) u_log (
       .clk(clk),
       .rst_n(rst_n),
@@ -237,7 +249,10 @@ module gmb_controller
       .wrap_log_fail(wrap_log_fail),
       .wrap_log_mark(wrap_log_mark),
       .wrap_log_mark_inf(wrap_log_mark_inf),
+      .wrap_log_busy(wrap_log_busy),
+      .wrap_log_release(wrap_log_release),
       .log_wrap_fail_credit(log_wrap_fail_credit),
+      .log_wrap_pool_grant(log_wrap_pool_grant),
       .log_sched_drained(ctrl_sched_drained),
       .access_log_pop(access_ctrl_log_pop),
       .log_access_head(ctrl_access_log_head),

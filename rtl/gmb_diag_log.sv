@@ -3,7 +3,8 @@ module gmb_diag_log
 #(
     parameter logic [LANES_PER_CTRL-1:0] LANE_USED = '0,
     parameter logic [LANES_PER_CTRL-1:0][MACRO_IDX_W-1:0] LANE_MACRO = '0,
-    parameter int unsigned LOG_DEPTH = 64
+    parameter int unsigned LOG_DEPTH = 64,
+    parameter int unsigned LINK_STAGES = 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -16,7 +17,10 @@ module gmb_diag_log
     input logic [LANES_PER_CTRL-1:0][STAMP_W-1:0] wrap_log_mark,
     input logic [LANES_PER_CTRL-1:0] wrap_log_mark_inf,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic [LANES_PER_CTRL-1:0] wrap_log_busy,
+    input logic [LANES_PER_CTRL-1:0] wrap_log_release,
     output logic [LANES_PER_CTRL-1:0] log_wrap_fail_credit,
+    output logic [LANES_PER_CTRL-1:0] log_wrap_pool_grant,
     output logic log_sched_drained,
     input logic access_log_pop,
     output gmb_log_head_t log_access_head,
@@ -36,8 +40,18 @@ module gmb_diag_log
     return higher_inf || (lower_stamp <= higher_stamp);
   endfunction
 
+  localparam int unsigned POOL_DEPTH = fail_pool_credits(LINK_STAGES);
+
   logic [LANES_PER_CTRL-1:0] merge_slot_pop;
   gmb_fail_t [LANES_PER_CTRL-1:0] slot_head;
+  // a controller without macros leaves the pool's outputs unread
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [LANES_PER_CTRL-1:0] pool_slots_held;
+  logic [LANES_PER_CTRL-1:0] pool_slots_filled;
+  gmb_fail_t pool_slots_head;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [LANES_PER_CTRL-1:0] slots_pool_push;
+  logic [LANES_PER_CTRL-1:0] slots_pool_pop;
   logic [LANES_PER_CTRL-1:0] slot_drained;
 
   // merge keys per lane, as stands and after a pop
@@ -78,6 +92,11 @@ module gmb_diag_log
           .wrap_slots_mark(wrap_log_mark[lane]),
           .wrap_slots_mark_inf(wrap_log_mark_inf[lane]),
           .merge_slots_pop(merge_slot_pop[lane]),
+          .pool_slots_held(pool_slots_held[lane]),
+          .pool_slots_filled(pool_slots_filled[lane]),
+          .pool_slots_head(pool_slots_head),
+          .slots_pool_push(slots_pool_push[lane]),
+          .slots_pool_pop(slots_pool_pop[lane]),
           .slots_merge_head(slot_head[lane]),
           .slots_merge_key_entry(slot_key_entry[lane]),
           .slots_merge_key_inf(slot_key_inf[lane]),
@@ -96,8 +115,30 @@ module gmb_diag_log
       assign slot_next_inf[lane] = 1'b1;
       assign slot_next_stamp[lane] = '0;
       assign slot_drained[lane] = 1'b1;
+      assign slots_pool_push[lane] = 1'b0;
+      assign slots_pool_pop[lane] = 1'b0;
     end
   end
+
+  // credit pool, lent to one lane at a time
+  gmb_fail_pool #(
+      .LANE_USED(LANE_USED),
+      .DEPTH(POOL_DEPTH)
+  ) u_pool (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sched_pool_clear(sched_log_clear),
+      .sched_pool_clear_next(sched_log_clear_next),
+      .wrap_pool_busy(wrap_log_busy),
+      .wrap_pool_release(wrap_log_release),
+      .wrap_pool_fail(wrap_log_fail),
+      .slots_pool_push(slots_pool_push),
+      .slots_pool_pop(slots_pool_pop),
+      .pool_slots_held(pool_slots_held),
+      .pool_slots_filled(pool_slots_filled),
+      .pool_slots_head(pool_slots_head),
+      .pool_wrap_grant(log_wrap_pool_grant)
+  );
 
   // first merge stage, one minimum per group of lanes
   for (genvar group = 0; group < GROUPS; group++) begin : g_group

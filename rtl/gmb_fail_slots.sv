@@ -9,6 +9,11 @@ module gmb_fail_slots
     input logic [STAMP_W-1:0] wrap_slots_mark,
     input logic wrap_slots_mark_inf,
     input logic merge_slots_pop,
+    input logic pool_slots_held,
+    input logic pool_slots_filled,
+    input gmb_fail_t pool_slots_head,
+    output logic slots_pool_push,
+    output logic slots_pool_pop,
     output gmb_fail_t slots_merge_head,
     output logic slots_merge_key_entry,
     output logic slots_merge_key_inf,
@@ -24,7 +29,11 @@ module gmb_fail_slots
   localparam int unsigned SLOTS = 2;
 
   logic clear_q;
+  logic link_push;
+  logic kept_push;
+  logic popped_push;
   logic push;
+  gmb_fail_t push_entry;
   logic [COUNT_W-1:0] count_q;
   logic [COUNT_W-1:0] kept_count;
   logic [COUNT_W-1:0] popped_count;
@@ -52,12 +61,34 @@ module gmb_fail_slots
     end
   end
 
-  assign push = wrap_slots_push && !clear_q;
+  assign link_push = wrap_slots_push && !clear_q;
+
+  // While the pool holds entries of this lane both slots are full, the link's entries go
+  // behind them into the pool, and every pop of the head is refilled from the pool.
+  // Without pool entries an entry that finds both slots full and no pop goes to the pool,
+  // which only the holder can do, because its own two credits cover only the slots.
+  always_comb begin
+    if (pool_slots_filled) begin
+      kept_push = 1'b0;
+      popped_push = !clear_q;
+      slots_pool_push = link_push;
+      slots_pool_pop = merge_slots_pop && !clear_q;
+      push_entry = pool_slots_head;
+    end else begin
+      kept_push = link_push && (count_q != COUNT_FULL);
+      popped_push = link_push;
+      slots_pool_push = link_push && (count_q == COUNT_FULL) && !merge_slots_pop && pool_slots_held;
+      slots_pool_pop = 1'b0;
+      push_entry = wrap_slots_fail;
+    end
+  end
+
+  assign push = merge_slots_pop ? popped_push : kept_push;
 
   // Every state is formed once for a pop of the head and once without, and the pop only
   // picks one of the two at the flops, because it arrives late from the merge.
-  assign kept_count = clear_q ? '0 : count_q + COUNT_W'(push);
-  assign popped_count = clear_q ? '0 : count_q - COUNT_W'(1) + COUNT_W'(push);
+  assign kept_count = clear_q ? '0 : count_q + COUNT_W'(kept_push);
+  assign popped_count = clear_q ? '0 : count_q - COUNT_W'(1) + COUNT_W'(popped_push);
 
   // count with its empty and full flags
   always_ff @(posedge clk or negedge rst_n) begin
@@ -98,7 +129,7 @@ module gmb_fail_slots
   always_ff @(posedge clk) begin
     for (int slot = 0; slot < SLOTS; slot++) begin
       if (push && (write_slot_q == 1'(slot))) begin
-        slot_q[slot] <= wrap_slots_fail;
+        slot_q[slot] <= push_entry;
       end
     end
   end
@@ -110,20 +141,20 @@ module gmb_fail_slots
   always_comb begin
     kept_key_stamp = wrap_slots_mark;
     if (kept_count != '0) begin
-      kept_key_stamp = (count_q == '0) ? wrap_slots_fail.stamp : read_stamp;
+      kept_key_stamp = (count_q == '0) ? push_entry.stamp : read_stamp;
     end
     kept_next_stamp = wrap_slots_mark;
     if (kept_count == COUNT_FULL) begin
-      kept_next_stamp = push ? wrap_slots_fail.stamp : other_stamp;
+      kept_next_stamp = kept_push ? push_entry.stamp : other_stamp;
     end
 
     popped_key_stamp = wrap_slots_mark;
     if (popped_count != '0) begin
-      popped_key_stamp = (count_q == COUNT_W'(1)) ? wrap_slots_fail.stamp : other_stamp;
+      popped_key_stamp = (count_q == COUNT_W'(1)) ? push_entry.stamp : other_stamp;
     end
     popped_next_stamp = wrap_slots_mark;
     if (popped_count == COUNT_FULL) begin
-      popped_next_stamp = wrap_slots_fail.stamp;
+      popped_next_stamp = push_entry.stamp;
     end
   end
 

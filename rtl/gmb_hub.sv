@@ -222,15 +222,17 @@ module gmb_hub
   logic [CTRL_NUM-1:0][LOAD_IDX_W-1:0] ctrl_wrap_load_index;
   logic [CTRL_NUM-1:0][LOAD_DATA_W-1:0] ctrl_wrap_load_data;
   logic [CTRL_NUM-1:0][NUM_MACROS-1:0] ctrl_wrap_fail_credit;
+  logic [CTRL_NUM-1:0][NUM_MACROS-1:0] ctrl_wrap_pool_grant;
   logic [CTRL_NUM-1:0] ctrl_hub_log_write;
   gmb_log_t [CTRL_NUM-1:0] ctrl_hub_log_entry;
 
   for (genvar ctrl = 0; ctrl < CTRL_NUM; ctrl++) begin : g_ctrl
     gmb_controller #(
-        .CTRL_INDEX(ctrl),
-        .NUM_MACROS(NUM_MACROS),
-        .MACRO_CFG (MACRO_CFG),
-        .LOG_DEPTH (LOG_DEPTH)
+        .CTRL_INDEX (ctrl),
+        .NUM_MACROS (NUM_MACROS),
+        .MACRO_CFG  (MACRO_CFG),
+        .LOG_DEPTH  (LOG_DEPTH),
+        .LINK_STAGES(LINK_STAGES)
     ) u_controller (
         .clk(clk),
         .rst_n(hub_rst_n),
@@ -244,6 +246,7 @@ module gmb_hub
         .ctrl_wrap_load_index(ctrl_wrap_load_index[ctrl]),
         .ctrl_wrap_load_data(ctrl_wrap_load_data[ctrl]),
         .ctrl_wrap_fail_credit(ctrl_wrap_fail_credit[ctrl]),
+        .ctrl_wrap_pool_grant(ctrl_wrap_pool_grant[ctrl]),
         .wrap_ctrl_link(wrap_hub_link),
         .ctrl_sched_drained(ctrl_sched_drained[ctrl]),
         .access_ctrl_prog_wr(access_ctrl_prog_wr),
@@ -445,6 +448,7 @@ module gmb_hub
       hub_wrap_link[macro].load_index = ctrl_wrap_load_index[CTRL];
       hub_wrap_link[macro].load_data = ctrl_wrap_load_data[CTRL];
       hub_wrap_link[macro].fail_credit = ctrl_wrap_fail_credit[CTRL][macro];
+      hub_wrap_link[macro].pool_grant = ctrl_wrap_pool_grant[CTRL][macro];
       hub_wrap_link[macro].repair_shift = fuse_wrap_shift[macro];
       hub_wrap_link[macro].repair_capture = fuse_wrap_capture[macro];
       hub_wrap_link[macro].repair_update = fuse_wrap_update[macro];

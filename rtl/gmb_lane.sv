@@ -31,10 +31,10 @@ module gmb_lane
     output logic lane_wrap_fifo_low
 );
 
-  // The stop margin covers every push that can still happen once fifo_low is set: one
-  // clk to leave the wrapper, the link up, the scheduler's register and the link down.
-  // One more entry lets a single fail wait for its credit without stopping the run.
-  localparam int unsigned FIFO_MARGIN = 2 * LINK_STAGES + 1;
+  // The stop margin covers every push that can still happen once fifo_low is set, up to
+  // the cycle in which the run clock of the lane stops. One more entry lets a single fail
+  // wait for its credit without stopping the run.
+  localparam int unsigned FIFO_MARGIN = fail_stop_latency(LINK_STAGES) + 1;
   localparam int unsigned FIFO_DEPTH = FIFO_MARGIN + 2;
 
   gmb_issue_t issue_lane_op;

@@ -29,6 +29,7 @@ module gmb_lane_chk
   logic [PUSH_LAT-1:0][STAMP_W-1:0] read_count_q;
   logic pushed_q;
   logic [STAMP_W-1:0] last_stamp_q;
+  logic stop_due;
 
   // issue run count of every read, carried to its push
   always_ff @(posedge clk or negedge rst_n) begin
@@ -54,6 +55,30 @@ module gmb_lane_chk
       last_stamp_q <= compare_fifo_entry.stamp;
     end
   end
+
+  // fifo_low as it reaches the lane's run clock enable
+  localparam int unsigned STOP_LATENCY = fail_stop_latency(LINK_STAGES);
+
+  if (STOP_LATENCY == 0) begin : g_stop_now
+    assign stop_due = lane_wrap_fifo_low;
+  end else begin : g_stop_delay
+    logic [STOP_LATENCY-1:0] low_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        low_q <= '0;
+      end else begin
+        low_q <= STOP_LATENCY'({low_q, lane_wrap_fifo_low});
+      end
+    end
+
+    assign stop_due = low_q[STOP_LATENCY-1];
+  end
+
+  // the fail FIFO proof assumes this stop latency
+  lane_stops_after_fifo_low :
+  assert property (@(posedge clk) disable iff (!rst_n) stop_due |-> !wrap_lane_run_en)
+  else $error("run clock enable of the lane still high %0d clk after fifo_low", STOP_LATENCY);
 
   assert property (@(posedge clk) disable iff (!rst_n) lane_collar_ce |-> wrap_lane_run_en)
   else $error("test operation outside a run cycle");

@@ -39,7 +39,9 @@ module gmb_mem_wrap
   // the finish pulse leaves when W reaches e + RL + 6
   localparam int unsigned FINISH_WAIT = READ_LAT + 5;
   localparam int unsigned FINISH_WAIT_W = $clog2(FINISH_WAIT + 1);
-  localparam int unsigned CREDIT_W = $clog2(FAIL_CREDITS + 1);
+  localparam int unsigned ROUND_TRIP = fail_round_trip(LINK_STAGES);
+  localparam int unsigned POOL_CREDITS = fail_pool_credits(LINK_STAGES);
+  localparam int unsigned CREDIT_W = $clog2(ROUND_TRIP + 1);
   localparam bit HAS_SPARES = (CFG.spare_rows != '0) || (CFG.spare_cols != '0);
   localparam bit POWERUP_HOLD = SAFETY && CFG.powerup;
 
@@ -95,6 +97,11 @@ module gmb_mem_wrap
   logic lane_fail_q;
 
   logic [CREDIT_W-1:0] credit_q;
+  logic [CREDIT_W-1:0] credit_gain;
+  logic [CREDIT_W-1:0] credit_loss;
+  logic pool_held_q;
+  logic pool_release;
+  logic pool_release_q;
   logic fail_send;
   logic fail_valid_q;
   gmb_fail_t fail_q;
@@ -231,13 +238,46 @@ module gmb_mem_wrap
   // credits and the fail word
   assign fail_send = !lane_wrap_fifo_empty && (credit_q != '0) && !run_clear && !run_abort;
 
+  // The pool goes back once the lane has finished and every credit is home, so no entry
+  // of the holder can still be in the controller's pool slots.
+  assign pool_release = pool_held_q && !lane_busy_q && lane_wrap_fifo_empty &&
+      (credit_q == CREDIT_W'(ROUND_TRIP)) && !run_clear && !run_abort;
+
+  always_comb begin
+    credit_gain = CREDIT_W'(hub_wrap_link.fail_credit);
+    if (hub_wrap_link.pool_grant) begin
+      credit_gain = credit_gain + CREDIT_W'(POOL_CREDITS);
+    end
+    credit_loss = CREDIT_W'(fail_send);
+    if (pool_release) begin
+      credit_loss = credit_loss + CREDIT_W'(POOL_CREDITS);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       credit_q <= '0;
+      pool_held_q <= 1'b0;
     end else if (run_clear) begin
       credit_q <= CREDIT_W'(FAIL_CREDITS);
-    end else if (fail_send != hub_wrap_link.fail_credit) begin
-      credit_q <= fail_send ? credit_q - 1'b1 : credit_q + 1'b1;
+      pool_held_q <= 1'b0;
+    end else begin
+      if (credit_gain != credit_loss) begin
+        credit_q <= credit_q + credit_gain - credit_loss;
+      end
+      if (hub_wrap_link.pool_grant) begin
+        pool_held_q <= 1'b1;
+      end else if (pool_release) begin
+        pool_held_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pool_release_q <= 1'b0;
+    end else begin
+      pool_release_q <= pool_release;
     end
   end
 
@@ -413,6 +453,7 @@ module gmb_mem_wrap
     wrap_hub_link.mark_inf = mark_inf_q;
     wrap_hub_link.fifo_low = lane_wrap_fifo_low;
     wrap_hub_link.lane_busy = lane_busy_q;
+    wrap_hub_link.pool_release = pool_release_q;
     wrap_hub_link.lane_finish = lane_finish_q;
     wrap_hub_link.finish_low = lane_finish_q ? run_count_q[STAMP_LOW_W-1:0] : '0;
     wrap_hub_link.lane_fail = lane_fail_q;

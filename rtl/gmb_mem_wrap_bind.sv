@@ -1,9 +1,12 @@
-bind gmb_mem_wrap gmb_mem_wrap_chk u_mem_wrap_chk (
+bind gmb_mem_wrap gmb_mem_wrap_chk #(
+    .LINK_STAGES(LINK_STAGES)
+) u_mem_wrap_chk (
     .clk(clk),
     .rst_n(rst_n),
     .hub_wrap_link(hub_wrap_link),
     .wrap_hub_link(wrap_hub_link),
-    .credit_q(2'(credit_q))
+    .credit_q(8'(credit_q)),
+    .pool_held_q(pool_held_q)
 );
 
 bind gmb_lane gmb_lane_chk #(

@@ -1,6 +1,8 @@
 module gmb_mem_wrap_chk
   import gmb_pkg::*;
-(
+#(
+    parameter int unsigned LINK_STAGES = 3
+) (
     // verilator lint_off UNUSEDSIGNAL
     input logic clk,
     // verilator lint_off SYNCASYNCNET
@@ -8,9 +10,13 @@ module gmb_mem_wrap_chk
     // verilator lint_on SYNCASYNCNET
     input gmb_link_down_t hub_wrap_link,
     input gmb_link_up_t wrap_hub_link,
-    input logic [1:0] credit_q
+    input logic [7:0] credit_q,
+    input logic pool_held_q
     // verilator lint_on UNUSEDSIGNAL
 );
+
+  localparam logic [7:0] OWN_CREDITS = 8'(FAIL_CREDITS);
+  localparam logic [7:0] HOLDER_CREDITS = 8'(fail_round_trip(LINK_STAGES));
 
   logic sent_q;
   logic [STAMP_W-1:0] last_sent_q;
@@ -27,8 +33,21 @@ module gmb_mem_wrap_chk
     end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) credit_q <= 2'(FAIL_CREDITS))
+  credit_within_slots :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      credit_q <= (pool_held_q ? HOLDER_CREDITS : OWN_CREDITS))
   else $error("fail credits above the hub's slots");
+
+  pool_grant_when_free :
+  assert property (@(posedge clk) disable iff (!rst_n) hub_wrap_link.pool_grant |-> !pool_held_q)
+  else $error("pool granted to a lane that holds it");
+
+  pool_release_with_all_credits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wrap_hub_link.pool_release |-> !pool_held_q && $past(
+      credit_q
+  ) == HOLDER_CREDITS)
+  else $error("pool released without all of its credits");
 
   assert property (@(posedge clk) disable iff (!rst_n) wrap_hub_link.fail_valid |-> $past(
       credit_q

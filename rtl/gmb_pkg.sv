@@ -221,6 +221,7 @@ package gmb_pkg;
     logic [LOAD_IDX_W-1:0] load_index;
     logic [LOAD_DATA_W-1:0] load_data;
     logic fail_credit;
+    logic pool_grant;
     logic repair_shift;
     logic repair_capture;
     logic repair_update;
@@ -237,6 +238,7 @@ package gmb_pkg;
     logic mark_inf;
     logic fifo_low;
     logic lane_busy;
+    logic pool_release;
     logic lane_finish;
     logic [STAMP_LOW_W-1:0] finish_low;
     logic lane_fail;
@@ -509,6 +511,22 @@ package gmb_pkg;
 
   function automatic int unsigned clog2_min1(int unsigned value);
     return (value <= 2) ? 1 : $clog2(value);
+  endfunction
+
+  // clk cycles from a lane's fifo_low to its run clock enable, the link up and down
+  function automatic int unsigned fail_stop_latency(int unsigned link_stages);
+    return 2 * link_stages;
+  endfunction
+
+  // fail credits
+  // The round trip keeps one clk for a register at the wrapper's input of the down word,
+  // so that adding that register changes no credit count.
+  function automatic int unsigned fail_round_trip(int unsigned link_stages);
+    return 2 * link_stages + 6;
+  endfunction
+
+  function automatic int unsigned fail_pool_credits(int unsigned link_stages);
+    return fail_round_trip(link_stages) - FAIL_CREDITS;
   endfunction
 
 endpackage

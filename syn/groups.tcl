@@ -17,6 +17,7 @@ set report_groups {
   {repair_segment     {*.u_repair_seg.*} 0}
   {wrapper            {*.u_wrap.*} 0}
   {fail_slots         {*.u_slots.*} 0}
+  {fail_pool          {*.u_log.u_pool.*} 0}
   {diag_group         {*.u_group.*} 0}
   {log_fifo           {*.u_log.u_fifo.*} 0}
   {diag_log           {*.u_log.*} 0}

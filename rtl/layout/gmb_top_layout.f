@@ -15,6 +15,7 @@ rtl/gmb_apb.sv
 rtl/gmb_access.sv
 rtl/gmb_algo_store.sv
 rtl/gmb_fail_slots.sv
+rtl/gmb_fail_pool.sv
 rtl/gmb_diag_group.sv
 rtl/gmb_log_fifo.sv
 rtl/gmb_diag_log.sv

@@ -15,11 +15,13 @@ RTL := $(RTL_ROOT)/gmb_pkg.sv \
 	$(RTL_ROOT)/gmb_ram_2p.sv \
 	$(RTL_ROOT)/gmb_log_fifo.sv \
 	$(RTL_ROOT)/gmb_fail_slots.sv \
+	$(RTL_ROOT)/gmb_fail_pool.sv \
 	$(RTL_ROOT)/gmb_diag_group.sv \
 	$(RTL_ROOT)/gmb_diag_log.sv \
 	$(RTL_ROOT)/gmb_algo_store.sv \
 	$(RTL_ROOT)/gmb_controller.sv \
 	$(RTL_ROOT)/gmb_fail_slots_chk.sv \
+	$(RTL_ROOT)/gmb_fail_pool_chk.sv \
 	$(RTL_ROOT)/gmb_log_fifo_chk.sv \
 	$(RTL_ROOT)/gmb_diag_log_chk.sv
 TB := $(CURDIR)/tb_gmb_controller.sv

@@ -10,6 +10,8 @@ module tb_gmb_controller;
   localparam int unsigned LANES = 4;
   localparam int unsigned MAX_FAILS = 40;
   localparam int unsigned KEY_W = STAMP_W + MACRO_IDX_W;
+  localparam int unsigned ROUND_TRIP = fail_round_trip(LINK_STAGES);
+  localparam int unsigned POOL_CREDITS = fail_pool_credits(LINK_STAGES);
 
   // Macros 3 and 11 belong to controller 1, so controller 0 has all sixteen lanes. The
   // modelled lanes sit at lane positions 1, 2, 9 and 15, two in one merge group and two
@@ -41,6 +43,7 @@ module tb_gmb_controller;
   logic [LOAD_IDX_W-1:0] ctrl_wrap_load_index;
   logic [LOAD_DATA_W-1:0] ctrl_wrap_load_data;
   logic [NUM_MACROS-1:0] ctrl_wrap_fail_credit;
+  logic [NUM_MACROS-1:0] ctrl_wrap_pool_grant;
   gmb_link_up_t [NUM_MACROS-1:0] wrap_ctrl_link;
   logic ctrl_sched_drained;
   gmb_prog_wr_t access_ctrl_prog_wr = '0;
@@ -64,10 +67,11 @@ module tb_gmb_controller;
   assign sched_ctrl_log_clear_next = run_clear_next || abort_next;
 
   gmb_controller #(
-      .CTRL_INDEX(0),
-      .NUM_MACROS(NUM_MACROS),
-      .MACRO_CFG (macro_cfg()),
-      .LOG_DEPTH (LOG_DEPTH)
+      .CTRL_INDEX (0),
+      .NUM_MACROS (NUM_MACROS),
+      .MACRO_CFG  (macro_cfg()),
+      .LOG_DEPTH  (LOG_DEPTH),
+      .LINK_STAGES(LINK_STAGES)
   ) u_dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -81,6 +85,7 @@ module tb_gmb_controller;
       .ctrl_wrap_load_index(ctrl_wrap_load_index),
       .ctrl_wrap_load_data(ctrl_wrap_load_data),
       .ctrl_wrap_fail_credit(ctrl_wrap_fail_credit),
+      .ctrl_wrap_pool_grant(ctrl_wrap_pool_grant),
       .wrap_ctrl_link(wrap_ctrl_link),
       .ctrl_sched_drained(ctrl_sched_drained),
       .access_ctrl_prog_wr(access_ctrl_prog_wr),
@@ -94,10 +99,12 @@ module tb_gmb_controller;
   gmb_link_up_t [NUM_MACROS-1:0] wrap_word_q;
   gmb_link_up_t [LINK_STAGES:0][NUM_MACROS-1:0] up_pipe;
   logic [LINK_STAGES:0][NUM_MACROS-1:0] credit_pipe;
+  logic [LINK_STAGES:0][NUM_MACROS-1:0] grant_pipe;
   logic [LINK_STAGES:0] clear_pipe;
 
   assign up_pipe[0] = wrap_word_q;
   assign credit_pipe[0] = ctrl_wrap_fail_credit;
+  assign grant_pipe[0] = ctrl_wrap_pool_grant;
   assign clear_pipe[0] = sched_ctrl_run_clear;
   assign wrap_ctrl_link = up_pipe[LINK_STAGES];
 
@@ -105,6 +112,7 @@ module tb_gmb_controller;
     always_ff @(posedge clk) begin
       up_pipe[stage] <= up_pipe[stage-1];
       credit_pipe[stage] <= credit_pipe[stage-1];
+      grant_pipe[stage] <= grant_pipe[stage-1];
       clear_pipe[stage] <= clear_pipe[stage-1];
     end
   end
@@ -120,6 +128,9 @@ module tb_gmb_controller;
 
   int sent_count[LANES];
   int credits[LANES];
+  bit pool_held[LANES];
+  int stream_lane;
+  int grants_seen;
   bit lane_active[LANES];
   bit lane_idle[LANES];
   int idle_wait[LANES];
@@ -166,17 +177,30 @@ module tb_gmb_controller;
       automatic int macro = LANE_MACRO[lane];
       automatic int sent = sent_count[lane];
       automatic int credit = credits[lane] + int'(credit_pipe[LINK_STAGES][macro]);
+      automatic bit held = pool_held[lane];
       automatic gmb_link_up_t word = '0;
       automatic int unsigned next_stamp;
       automatic int unsigned mark;
 
-      if (clear_pipe[LINK_STAGES]) begin
-        credit = FAIL_CREDITS;
+      if (grant_pipe[LINK_STAGES][macro]) begin
+        if (held) begin
+          $display("error: lane %0d granted the pool twice", lane);
+          errors++;
+        end
+        credit += POOL_CREDITS;
+        held = 1'b1;
+        grants_seen++;
       end
 
-      if (lane_active[lane] && (sent < fail_count[lane]) && (credit > 0) && ($urandom_range(
+      if (clear_pipe[LINK_STAGES]) begin
+        credit = FAIL_CREDITS;
+        held   = 1'b0;
+      end
+
+      if (lane_active[lane] && (sent < fail_count[lane]) && (credit > 0) &&
+          ((lane == stream_lane) || ($urandom_range(
               99, 0
-          ) < send_percent)) begin
+          ) < send_percent))) begin
         automatic gmb_log_t entry;
         word.fail_valid = 1'b1;
         word.fail = make_fail(lane, sent);
@@ -211,11 +235,21 @@ module tb_gmb_controller;
       end
 
       word.lane_busy = lane_active[lane] && !lane_idle[lane];
+
+      // the pool goes back once the lane is idle and every credit is home
+      if (held && !word.lane_busy && (sent >= fail_count[lane]) && (credit == ROUND_TRIP) &&
+          !clear_pipe[LINK_STAGES]) begin
+        word.pool_release = 1'b1;
+        credit -= POOL_CREDITS;
+        held = 1'b0;
+      end
+
       wrap_word_q[macro] <= word;
       sent_count[lane] <= sent;
       credits[lane] <= credit;
+      pool_held[lane] <= held;
 
-      if (credit > FAIL_CREDITS) begin
+      if (credit > (held ? ROUND_TRIP : FAIL_CREDITS)) begin
         $display("error: lane %0d holds %0d credits", lane, credit);
         errors++;
       end
@@ -354,6 +388,23 @@ module tb_gmb_controller;
         stamp += 1 + $urandom_range(3, 0);
       end
     end
+
+    // In one run of four a lane fails in every cycle and sends whenever it has a credit,
+    // while another lane fails once, so the single fail needs its own credits.
+    stream_lane = -1;
+    if ($urandom_range(3, 0) == 0) begin
+      automatic int single = 0;
+      stream_lane = $urandom_range(LANES - 1, 0);
+      single = (stream_lane + 1 + $urandom_range(LANES - 2, 0)) % LANES;
+      lane_selected[stream_lane] = 1'b1;
+      lane_selected[single] = 1'b1;
+      fail_count[stream_lane] = MAX_FAILS;
+      for (int index = 0; index < MAX_FAILS; index++) begin
+        fail_stamp[stream_lane][index] = 2 + index;
+      end
+      fail_count[single] = 1;
+      fail_stamp[single][0] = $urandom_range(MAX_FAILS, 2);
+    end
   endtask
 
   // every sent entry exactly once, in (stamp, macro) order
@@ -435,12 +486,15 @@ module tb_gmb_controller;
     for (int lane = 0; lane < LANES; lane++) begin
       sent_count[lane] = 0;
       credits[lane] = FAIL_CREDITS;
+      pool_held[lane] = 1'b0;
       lane_active[lane] = 1'b0;
       lane_idle[lane] = 1'b1;
       idle_wait[lane] = 0;
       last_mark[lane] = 0;
     end
     junk_stamp = 0;
+    stream_lane = -1;
+    grants_seen = 0;
     send_percent = 50;
     mark_slack = 0;
     pop_percent = 50;
@@ -487,16 +541,20 @@ module tb_gmb_controller;
           lane_active[lane] = 1'b0;
           lane_idle[lane]   = 1'b1;
         end
-        @(posedge clk);
+        // the scheduler holds the abort for 2L + 4 cycles, while words of the aborted run
+        // are still on the links
+        repeat (2 * LINK_STAGES + 4) @(posedge clk);
         abort_next <= 1'b0;
       end
 
       wait_drained(run);
-      repeat (4) @(posedge clk);
+      // the last credits and the release are still on the link
+      repeat (2 * LINK_STAGES + 6) @(posedge clk);
       check_log(run, !abort_run);
       for (int lane = 0; lane < LANES; lane++) begin
-        if (!abort_run && (credits[lane] != FAIL_CREDITS)) begin
-          $display("error: run %0d: lane %0d ends with %0d credits", run, lane, credits[lane]);
+        if (!abort_run && ((credits[lane] != FAIL_CREDITS) || pool_held[lane])) begin
+          $display("error: run %0d: lane %0d ends with %0d credits, pool held %0b", run, lane,
+                   credits[lane], pool_held[lane]);
           errors++;
         end
       end
@@ -504,8 +562,12 @@ module tb_gmb_controller;
       junk_stamp += 1000;
     end
 
-    $display("runs %0d, entries %0d, log depth %0d, link stages %0d", RUNS, total_entries,
-             LOG_DEPTH, LINK_STAGES);
+    $display("runs %0d, entries %0d, pool grants %0d, log depth %0d, link stages %0d", RUNS,
+             total_entries, grants_seen, LOG_DEPTH, LINK_STAGES);
+    if (grants_seen == 0) begin
+      $display("error: the pool was never granted");
+      errors++;
+    end
     if (errors == 0) begin
       $display("1 passed, 0 failed");
     end else begin

@@ -27,6 +27,7 @@ module tb_lane;
   logic rst_n = 1'b0;
 
   gmb_link_down_t hub_down_q;
+  gmb_link_down_t hub_down;
   gmb_link_down_t wrap_down;
   gmb_link_up_t wrap_up;
   gmb_link_up_t hub_up;
@@ -55,7 +56,7 @@ module tb_lane;
   ) u_down_pipe (
       .clk(clk),
       .rst_n(rst_n),
-      .pipe_in(hub_down_q),
+      .pipe_in(hub_down),
       .pipe_out(wrap_down)
   );
 
@@ -160,6 +161,12 @@ module tb_lane;
   int unsigned abort_at;
   logic aborted;
   int unsigned credit_due[$];
+  logic run_pick_q;
+  logic hub_run;
+  logic abort_now;
+  logic pool_out_q;
+  int unsigned grant_wait_q;
+  int unsigned grants;
   gmb_prog_t prog;
   gmb_settings_t settings;
 
@@ -181,19 +188,58 @@ module tb_lane;
     return word;
   endfunction
 
+  // The run clock enable leaves the hub in the cycle in which fifo_low arrives, as the
+  // scheduler's does, so the lane's run clock stops fail_stop_latency clk after fifo_low.
+  assign abort_now = (phase == PHASE_RUN) && (abort_at != 0) && (hub_count == abort_at);
+  assign hub_run   = (phase == PHASE_RUN) && run_pick_q && !hub_up.fifo_low && !abort_now;
+
+  always_comb begin
+    hub_down = hub_down_q;
+    hub_down.run_en = hub_run;
+    hub_down.lane_start = hub_run && !lane_started && (hub_count == start_cycle);
+    hub_down.run_abort = abort_now;
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hub_down_q <= '0;
-      clk_count  <= 0;
+      clk_count <= 0;
+      run_pick_q <= 1'b0;
+      pool_out_q <= 1'b0;
+      grant_wait_q <= 0;
     end else begin
       clk_count  <= clk_count + 1;
       hub_down_q <= '0;
+      run_pick_q <= ($urandom_range(1, 100) <= run_pct);
       if (hub_up.fail_valid) begin
         credit_due.push_back(clk_count + $urandom_range(0, credit_delay_max));
       end
       if (credit_due.size() != 0 && credit_due[0] <= clk_count) begin
         void'(credit_due.pop_front());
         hub_down_q.fail_credit <= 1'b1;
+      end
+
+      // the controller's pool, granted to the busy lane after a random wait
+      if (hub_up.pool_release) begin
+        if (!pool_out_q) begin
+          $error("pool released while not granted");
+          errors++;
+        end
+        pool_out_q <= 1'b0;
+      end else if (!pool_out_q && hub_up.lane_busy && phase == PHASE_RUN) begin
+        if (grant_wait_q == 0) begin
+          hub_down_q.pool_grant <= 1'b1;
+          pool_out_q <= 1'b1;
+          grants++;
+          grant_wait_q <= $urandom_range(0, 2 * credit_delay_max);
+        end else begin
+          grant_wait_q <= grant_wait_q - 1;
+        end
+      end
+
+      if (hub_run) begin
+        hub_count <= hub_count + 1;
+        if (hub_down.lane_start) lane_started <= 1'b1;
       end
       case (phase)
         PHASE_CLEAR: begin
@@ -211,21 +257,7 @@ module tb_lane;
           end
         end
         PHASE_RUN: begin
-          // the scheduler stops on fifo_low as seen at the hub
-          if (!hub_up.fifo_low && $urandom_range(1, 100) <= run_pct) begin
-            hub_down_q.run_en <= 1'b1;
-            hub_count <= hub_count + 1;
-            if (!lane_started && hub_count == start_cycle) begin
-              hub_down_q.lane_start <= 1'b1;
-              lane_started <= 1'b1;
-            end
-          end
-          if (abort_at != 0 && hub_count == abort_at) begin
-            hub_down_q.run_en <= 1'b0;
-            hub_down_q.lane_start <= 1'b0;
-            hub_down_q.run_abort <= 1'b1;
-            phase <= PHASE_DRAIN;
-          end
+          if (abort_now) phase <= PHASE_DRAIN;
           if (hub_up.lane_finish) finish_seen <= 1'b1;
           if (finish_seen && hub_up.mark_inf && !hub_up.lane_busy) phase <= PHASE_DRAIN;
         end
@@ -406,6 +438,10 @@ module tb_lane;
       $error("%s: %0d lane finish pulses", name, finish_count);
       errors++;
     end
+    if (run_abort_at == 0 && (pool_out_q || u_dut.pool_held_q)) begin
+      $error("%s: pool not released after the run", name);
+      errors++;
+    end
     if (func_stall || !wrap_up.mark_inf || wrap_up.lane_busy ||
         (run_abort_at == 0 && wrap_up.lane_fail != (entries != 0))) begin
       $error("%s: wrapper not idle after the run", name);
@@ -472,6 +508,10 @@ module tb_lane;
     run_test("march_cm_abort", PROG_MARCH_CM, run_settings, $urandom_range(60, 300));
     run_test("march_cm_after_abort", PROG_MARCH_CM, run_settings);
 
+    if (grants == 0) begin
+      $error("the pool was never granted");
+      errors++;
+    end
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
