@@ -3,10 +3,12 @@ module gmb_fail_fifo_fv
 #(
     parameter int unsigned LINK_STAGES = 1,
     // the lane's sizes for this link depth
-    parameter int unsigned DEPTH = 2 * LINK_STAGES + 3,
-    parameter int unsigned LOW_MARGIN = 2 * LINK_STAGES + 1,
-    // clk cycles from fifo_low to the lane's run clock enable: the link up and the link down
-    parameter int unsigned STOP_LATENCY = 2 * LINK_STAGES
+    parameter int unsigned DEPTH = fail_stop_latency(LINK_STAGES) + 3,
+    parameter int unsigned LOW_MARGIN = fail_stop_latency(LINK_STAGES) + 1,
+    // clk cycles from fifo_low to the lane's run clock enable, checked by gmb_lane_chk
+    parameter int unsigned STOP_LATENCY = fail_stop_latency(LINK_STAGES),
+    // a full log: the wrapper pops only against the credits it holds, and none returns
+    parameter bit FULL_LOG = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -77,6 +79,13 @@ module gmb_fail_fifo_fv
     assign stop = low_q[STOP_LATENCY-1];
   end
 
+  // credits of the pool holder, spent and never returned while the log is full
+  localparam int unsigned CREDIT_W = $clog2(fail_round_trip(LINK_STAGES) + 1);
+
+  logic [CREDIT_W-1:0] credit_q;
+  logic low_prev_q;
+  logic spent_prev_q;
+
   // environment: the compare pushes in-range entries in run cycles, the wrapper pops a
   // non-empty FIFO
   logic [COUNT_W-1:0] count_q;
@@ -91,6 +100,22 @@ module gmb_fail_fifo_fv
       assume (compare_entry.col < COL_W'(2) && compare_entry.walk < WALK_W'(8));
     end
     if (pop) assume (count_q != '0);
+    if (pop && FULL_LOG) assume (credit_q != '0);
+  end
+
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      credit_q <= CREDIT_W'(fail_round_trip(LINK_STAGES));
+      low_prev_q <= 1'b0;
+      spent_prev_q <= 1'b0;
+    end else begin
+      if (pop && !flush && credit_q != '0) begin
+        credit_q <= credit_q - 1'b1;
+      end
+      low_prev_q   <= low && !flush;
+      spent_prev_q <= credit_q == '0;
+    end
   end
 
   // entries held, from the ports alone
@@ -151,6 +176,8 @@ module gmb_fail_fifo_fv
       // the watched entry leaves in its turn, unchanged
       if (watching_q) assert (ahead_q < count_q);
       if (watch_out) assert (head == watch_entry_q);
+      // with a full log and every credit spent, fifo_low stays up and the run stays stopped
+      if (FULL_LOG && spent_prev_q && low_prev_q) assert (low);
     end
   end
 
