@@ -3,12 +3,16 @@
 
 const
   LANES: 2;
+  NO_LANE: LANES;
   RUN_LEN_MAX: 3;
   STAMP_MAX: RUN_LEN_MAX;
   FIFO_DEPTH: 2;
-  FAIL_CREDITS: 2;
+  -- OWN_CREDITS 0 is the pool without a reserve, which deadlocks
+  OWN_CREDITS: 1;
+  POOL_CREDITS: 2;
+  SLOTS: OWN_CREDITS + POOL_CREDITS;
   LOG_DEPTH: 2;
-  LINK_WORDS: FAIL_CREDITS + 1;
+  LINK_WORDS: SLOTS + 1;
 
 type
   lane_t: 0..LANES-1;
@@ -16,7 +20,9 @@ type
   cycle_t: 0..RUN_LEN_MAX;
   offset_t: 0..2;
   fifo_count_t: 0..FIFO_DEPTH;
-  credit_t: 0..FAIL_CREDITS;
+  credit_t: 0..SLOTS;
+  holder_t: 0..NO_LANE;
+  push_count_t: 0..RUN_LEN_MAX;
   link_count_t: 0..LINK_WORDS;
   log_count_t: 0..LOG_DEPTH;
 
@@ -41,12 +47,16 @@ type
     fifo: array [0..FIFO_DEPTH-1] of stamp_t;
     fifo_count: fifo_count_t;
     credits: credit_t;
+    pool_held: boolean;
+    pushes: push_count_t;
     -- link, both directions
     link: array [0..LINK_WORDS-1] of word_t;
     link_count: link_count_t;
     credits_back: credit_t;
+    grant_in_flight: boolean;
+    release_in_flight: boolean;
     -- hub
-    slots: array [0..FAIL_CREDITS-1] of stamp_t;
+    slots: array [0..SLOTS-1] of stamp_t;
     slot_count: credit_t;
     hub_mark: stamp_t;
     hub_mark_inf: boolean;
@@ -61,6 +71,7 @@ var
   log_count: log_count_t;
   has_written: boolean;
   last_written: entry_t;
+  holder: holder_t;
 
 -- lane 1 is one run cycle shorter, so the lanes finish apart
 function run_len(lane: lane_t): cycle_t;
@@ -121,18 +132,33 @@ begin
   return count;
 end;
 
+-- slots the hub keeps for a lane: its own and, while it holds it, the pool
+function slot_limit(lane: lane_t): credit_t;
+begin
+  if holder = lane then
+    return SLOTS;
+  else
+    return OWN_CREDITS;
+  endif;
+end;
+
 procedure clear_run();
 begin
+  holder := NO_LANE;
   for lane: lane_t do
     lanes[lane].cycle := 0;
     lanes[lane].has_pushed := false;
     undefine lanes[lane].last_pushed;
     undefine lanes[lane].fifo;
     lanes[lane].fifo_count := 0;
-    lanes[lane].credits := FAIL_CREDITS;
+    lanes[lane].credits := OWN_CREDITS;
+    lanes[lane].pool_held := false;
+    lanes[lane].pushes := 0;
     undefine lanes[lane].link;
     lanes[lane].link_count := 0;
     lanes[lane].credits_back := 0;
+    lanes[lane].grant_in_flight := false;
+    lanes[lane].release_in_flight := false;
     undefine lanes[lane].slots;
     lanes[lane].slot_count := 0;
     -- run_clear reaches the wrapper long before run cycle 0, so the hub has seen mark 0
@@ -180,6 +206,7 @@ ruleset offset0: offset_t; offset1: offset_t do
             lanes[lane].fifo_count := lanes[lane].fifo_count + 1;
             lanes[lane].has_pushed := true;
             lanes[lane].last_pushed := stamp;
+            lanes[lane].pushes := lanes[lane].pushes + 1;
             lanes[lane].generated[stamp] := true;
           endif;
         endif;
@@ -273,7 +300,7 @@ ruleset lane: lane_t do
     if word.has_entry then
       assert !lanes[lane].hub_mark_inf "entry after mark_inf";
       assert word.stamp >= lanes[lane].hub_mark "entry below the mark";
-      assert lanes[lane].slot_count < FAIL_CREDITS "entry without a free slot";
+      assert lanes[lane].slot_count < slot_limit(lane) "entry without a free slot";
       lanes[lane].slots[lanes[lane].slot_count] := word.stamp;
       lanes[lane].slot_count := lanes[lane].slot_count + 1;
     endif;
@@ -290,7 +317,8 @@ ruleset lane: lane_t do
     lanes[lane].credits_back > 0
   ==>
   begin
-    assert lanes[lane].credits < FAIL_CREDITS "credit that was never used";
+    assert lanes[lane].credits < OWN_CREDITS | (lanes[lane].pool_held & lanes[lane].credits < SLOTS)
+      "credit that was never used";
     lanes[lane].credits_back := lanes[lane].credits_back - 1;
     lanes[lane].credits := lanes[lane].credits + 1;
   end;
@@ -323,16 +351,57 @@ ruleset lane: lane_t do
     last_written := entry;
     log[log_count] := entry;
     log_count := log_count + 1;
-    for index: 0..FAIL_CREDITS-2 do
+    for index: 0..SLOTS-2 do
       if index + 1 < lanes[lane].slot_count then
         lanes[lane].slots[index] := lanes[lane].slots[index+1];
       else
         undefine lanes[lane].slots[index];
       endif;
     endfor;
-    undefine lanes[lane].slots[FAIL_CREDITS-1];
+    undefine lanes[lane].slots[SLOTS-1];
     lanes[lane].slot_count := lanes[lane].slot_count - 1;
     lanes[lane].credits_back := lanes[lane].credits_back + 1;
+  end;
+
+  -- The hub lends the free pool to a busy lane. It sees lane_busy late, so the model
+  -- lets it lend the pool to any lane at any time.
+  rule "grant pool"
+    holder = NO_LANE
+  ==>
+  begin
+    holder := lane;
+    lanes[lane].grant_in_flight := true;
+  end;
+
+  rule "receive grant"
+    lanes[lane].grant_in_flight
+  ==>
+  begin
+    assert !lanes[lane].pool_held "pool granted twice";
+    lanes[lane].grant_in_flight := false;
+    lanes[lane].pool_held := true;
+    lanes[lane].credits := lanes[lane].credits + POOL_CREDITS;
+  end;
+
+  -- the holder gives the pool back once it has finished and every credit is home
+  rule "release pool"
+    lanes[lane].pool_held & lane_done(lane) & lanes[lane].fifo_count = 0
+    & lanes[lane].credits = SLOTS
+  ==>
+  begin
+    lanes[lane].pool_held := false;
+    lanes[lane].credits := OWN_CREDITS;
+    lanes[lane].release_in_flight := true;
+  end;
+
+  rule "receive release"
+    lanes[lane].release_in_flight
+  ==>
+  begin
+    assert holder = lane "release from a lane without the pool";
+    assert lanes[lane].slot_count = 0 "pool released with entries in its slots";
+    lanes[lane].release_in_flight := false;
+    holder := NO_LANE;
   end;
 endruleset;
 
@@ -360,7 +429,11 @@ begin
          & lanes[lane].link_count = 0
          & lanes[lane].slot_count = 0
          & lanes[lane].hub_mark_inf
-       endforall);
+         & !lanes[lane].pool_held
+         & !lanes[lane].grant_in_flight
+         & !lanes[lane].release_in_flight
+       endforall)
+    & holder = NO_LANE;
 end;
 
 -- a finished run is followed by the next one, which keeps the state graph free of
@@ -380,11 +453,35 @@ invariant "nothing lost at the end of a run"
       endforall
     endforall;
 
+function pool_in_flight(lane: lane_t): credit_t;
+begin
+  if lanes[lane].grant_in_flight | lanes[lane].release_in_flight then
+    return POOL_CREDITS;
+  else
+    return 0;
+  endif;
+end;
+
 invariant "credits conserved"
   forall lane: lane_t do
     lanes[lane].credits + links_in_flight(lane) + lanes[lane].slot_count
-      + lanes[lane].credits_back = FAIL_CREDITS
+      + lanes[lane].credits_back + pool_in_flight(lane) = slot_limit(lane)
   endforall;
+
+invariant "own credits only without the pool"
+  forall lane: lane_t do
+    !lanes[lane].pool_held -> lanes[lane].credits <= OWN_CREDITS
+  endforall;
+
+invariant "one holder of the pool"
+  forall lane: lane_t do
+    (lanes[lane].pool_held | lanes[lane].grant_in_flight | lanes[lane].release_in_flight)
+      -> holder = lane
+  endforall;
+
+-- one lane fails on every read of its run while the other fails once
+cover "one lane failing on every read, the other once"
+  run_finished() & lanes[0].pushes = RUN_LEN_MAX & lanes[1].pushes = 1;
 
 liveness "run finishes"
   run_finished();
