@@ -34,7 +34,7 @@ module gmb_fail_pool
   logic push;
   logic pop;
   gmb_fail_t push_entry;
-  gmb_fail_t [DEPTH-1:0] entry_q;
+  gmb_fail_t [(2**PTR_W)-1:0] entry_q;
   logic [PTR_W-1:0] write_ptr_q;
   logic [PTR_W-1:0] read_ptr_q;
   logic [COUNT_W-1:0] count_q;
