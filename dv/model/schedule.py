@@ -16,7 +16,7 @@ class LaneTiming:
 
 
 def weight_return(finish, link_stages):
-    return finish + 2 * link_stages + 2
+    return finish + 2 * link_stages + 3
 
 
 def schedule(plans, budget, link_stages, strict=False):

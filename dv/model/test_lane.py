@@ -41,8 +41,8 @@ def test_march_cm_stuck_at_0(small_table):
     result = run_a1(small_table, [Fault(FaultKind.STUCK_AT, 5, 3, value=0)])
     assert result.logs[0] == [entry(210, 5, 2, 0, 0x08), entry(572, 5, 4, 0, 0x08)]
     lane = result.lanes[A1]
-    assert (lane.start, lane.first_issue, lane.last_issue, lane.finish, lane.weight_return) == (0, 2, 641, 648, 652)
-    assert result.run_cycles == 652
+    assert (lane.start, lane.first_issue, lane.last_issue, lane.finish, lane.weight_return) == (0, 2, 641, 648, 653)
+    assert result.run_cycles == 653
     assert result.macro_fail == {A1} and result.macro_done == {A1}
     assert result.ctrl_pass == (False,) + (True,) * 7
     assert result.memories[A1].words == [0] * 64
@@ -81,7 +81,7 @@ def test_retention_with_pause(small_table):
     assert result.logs[0] == [entry(1079, 7, 2, 0, 0x04)]
     assert result.lanes[A1].last_issue == 1129
     assert result.lanes[A1].finish == 1136
-    assert result.run_cycles == 1140
+    assert result.run_cycles == 1141
 
     held = Fault(FaultKind.RETENTION, 7, 2, value=0, cycles=1064)
     assert run_a1(small_table, [held], algo=ALGO_PROG, program=program).logs[0] == []

@@ -69,7 +69,7 @@ def test_fault_record_is_the_first_log_entry():
 def test_lower_bound():
     table = macros((0, 64, 10, 1), (0, 640, 1, 1))
     times = [march_time(table[i], 1) for i in range(2)]
-    assert times[0] == 640 + 2 - 1 + 1 + 6 + 4
+    assert times[0] == 640 + 2 - 1 + 1 + 6 + 5
     assert lower_bound(table, [0, 1], 0xFFFF) == max(times)
     assert lower_bound(table, [0, 1], 1) == times[0] + times[1]
     assert lower_bound(table, [0, 1], 10) == max(times[1], (times[0] * 10 + times[1]) / 10)
@@ -111,7 +111,7 @@ def strict_starts_by_cycle(table, lengths, budget, link_stages):
         if min(table[index].weight, budget) <= free:
             starts[index] = cycle
             finish = cycle + 1 + lengths[index] + table[index].read_latency + 6
-            returns[index] = finish + 2 * link_stages + 2
+            returns[index] = finish + 2 * link_stages + 3
             pending.pop(0)
         cycle += 1
     return starts

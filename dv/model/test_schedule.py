@@ -21,24 +21,24 @@ def test_three_macros_small_budget(small_table):
     # ranks the small table for its power-up run
     table = Table([dataclasses.replace(macro, rank=index) for index, macro in enumerate(small_table)])
     result = run(table, RunSettings(algo=ALGO_MARCH_X, budget=8, select=frozenset({0, 1, 2})))
-    assert timings(result) == {0: (0, 1289, 1293), 1: (1, 329, 333), 2: (1293, 8982, 8986)}
-    assert result.run_cycles == 8986
-    assert result.ctrl_done_cycle[0] == 1293 and result.ctrl_done_cycle[1] == 8986
+    assert timings(result) == {0: (0, 1289, 1294), 1: (1, 329, 334), 2: (1294, 8983, 8988)}
+    assert result.run_cycles == 8988
+    assert result.ctrl_done_cycle[0] == 1294 and result.ctrl_done_cycle[1] == 8988
 
 
 def test_heavy_macro_waits_and_later_rank_passes_it():
     table = small_macros(6, 8, 2)
     result = run(table, RunSettings(algo=ALGO_MARCH_X, budget=8, select=frozenset({0, 1, 2})))
-    assert timings(result) == {0: (0, 328, 332), 2: (1, 329, 333), 1: (333, 661, 665)}
-    assert result.run_cycles == 665
+    assert timings(result) == {0: (0, 328, 333), 2: (1, 329, 334), 1: (334, 662, 667)}
+    assert result.run_cycles == 667
 
 
 def test_link_stages_move_the_return():
     table = small_macros(6, 8, 2)
     result = run(table, RunSettings(algo=ALGO_MARCH_X, budget=8, select=frozenset({0, 1, 2})), link_stages=0)
-    assert timings(result) == {0: (0, 328, 330), 2: (1, 329, 331), 1: (331, 659, 661)}
+    assert timings(result) == {0: (0, 328, 331), 2: (1, 329, 332), 1: (332, 660, 663)}
     result = run(table, RunSettings(algo=ALGO_MARCH_X, budget=8, select=frozenset({0, 1, 2})), link_stages=3)
-    assert result.lanes[0].weight_return == 328 + 8
+    assert result.lanes[0].weight_return == 328 + 9
 
 
 def test_weight_above_budget_runs_alone():
@@ -76,8 +76,8 @@ def test_empty_range_lane():
     table = small_macros(1)
     result = run(table, RunSettings(row_first=100, row_last=200, select=frozenset({0})))
     lane = result.lanes[0]
-    assert (lane.start, lane.last_issue, lane.finish, lane.weight_return) == (0, 1, 8, 12)
-    assert result.run_cycles == 12 and result.ctrl_pass[0]
+    assert (lane.start, lane.last_issue, lane.finish, lane.weight_return) == (0, 1, 8, 13)
+    assert result.run_cycles == 13 and result.ctrl_pass[0]
 
 
 def test_no_selected_macro():
@@ -105,7 +105,7 @@ def brute_force_starts(table, lengths, budget, link_stages):
             if min(table[index].weight, budget) <= free:
                 starts[index] = cycle
                 finish = cycle + 1 + lengths[index] + table[index].read_latency + 6
-                returns[index] = finish + 2 * link_stages + 2
+                returns[index] = finish + 2 * link_stages + 3
                 pending.remove(index)
                 break
         cycle += 1
