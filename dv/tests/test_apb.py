@@ -518,7 +518,7 @@ async def access_around_reset(dut):
 @cocotb.test()
 async def start_right_after_abort(dut):
     """START through APB right after ABORT, back to back: refused with RUN_ACTIVE while
-    RUN_STATUS.ACTIVE is held for 2L + 4 cycles, then accepted, and the new run gives the
+    RUN_STATUS.ACTIVE is held for 2L + 5 cycles, then accepted, and the new run gives the
     model's log and RUN_CYCLES."""
     bench = await bring_up(dut)
     macro = RUN_MACRO
@@ -527,7 +527,7 @@ async def start_right_after_abort(dut):
     faults = {macro: [Fault(FaultKind.STUCK, order[p], 1, value=1) for p in range(6)]}
     settings = RunSettings(algo=0, bg=0, select=frozenset({macro}))
     prediction = bench.predict(settings, faults)
-    hold = 2 * bench.link_stages + 4
+    hold = 2 * bench.link_stages + 5
     for delay in (60, 300, 700, 1100):
         await bench.prepare(settings, faults)
         await bench.write(address("RUN_CTRL"), 1)

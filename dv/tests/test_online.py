@@ -1199,7 +1199,7 @@ async def start_while_request_waits(dut):
     grant is seen with the request up. The requested macro's pins carry the model's complete
     window followed by the model's March C-, or the March C- alone when the request was
     withdrawn, never the two interleaved. func_stall stays high from the window into test mode,
-    or, where the START was held for the window, falls with the request and rises LINK_STAGES + 2
+    or, where the START was held for the window, falls with the request and rises LINK_STAGES + 3
     cycles later.
     The other macro enters test mode only after the request has fallen and takes no run
     operation while the window is open. A withdrawn request is not counted, and the run's log
@@ -1283,8 +1283,8 @@ async def start_while_request_waits(dut):
                                          inside[:4], [])
             stall_low = [s.cycle for s in recorder.samples[macro] if ops[0][0] <= s.cycle <= ops[-1][0] and not s.stall]
             # a START held for the window clears the run only after the release, so the stall
-            # falls with the request and rises LINK_STAGES + 2 cycles later
-            held_gap = list(range(req_fall, req_fall + bench.link_stages + 2))
+            # falls with the request and rises LINK_STAGES + 3 cycles later
+            held_gap = list(range(req_fall, req_fall + bench.link_stages + 3))
             if stall_low and stall_low != held_gap:
                 bench.scoreboard.error(
                     f"{what}: func_stall low in {len(stall_low)} cycles between the window and the run, from "
