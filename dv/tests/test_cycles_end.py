@@ -44,3 +44,40 @@ async def march_cm_cycle_target_must_repair_at_end(dut):
     for depth, what, measured, limit, steps in figures:
         bench.log.info("N=%d %s: %d of %d clk, must-repair %s", depth, what, measured, limit, steps)
     bench.finish()
+
+
+# failing data bits of the last 16 reads of March C-: a bit failing in twelve rows takes a
+# spare column, and the four rows left share two bits among the other spares
+LAST_16_PATTERN = ((3,),) * 12 + ((5,), (5,), (9,), (9,))
+
+
+@cocotb.test()
+async def march_cm_cycle_target_last_16_reads_failing(dut):
+    """The last 16 reads of March C- fail back to back on the 64-word and the 1,024-word macro
+    with two spare rows and two spare columns at RL 2. The lane sends one fail entry in every
+    run cycle, so ctrl_done may come later than in the run whose last read fails only by the
+    cycles in which the analyzer keeps its head for an allocation, and within 10N + 32."""
+    bench = Bench(dut, TABLE, watchdog_cycles=800_000)
+    await bench.start()
+    repair = RepairBench(bench)
+    figures = []
+    for macro in (4, 5):
+        config = bench.mtable[macro]
+        baseline = await measure_with_fail(bench, repair, macro)
+        faults = {macro: last_read_faults(config, LAST_16_PATTERN)}
+        assert len(faults[macro]) <= 16, f"{len(faults[macro])} faults do not fit the fault table"
+        what = "the last 16 reads failing"
+        measured, result = await measure_spares(bench, repair, macro, faults, what, len(LAST_16_PATTERN))
+        bench.scoreboard.check_equal(f"N={config.depth} {what}: fails", len(result.fails[macro]),
+                                     len(LAST_16_PATTERN))
+        steps = must_repair_steps(result.fails[macro], config.spare_rows, config.spare_cols)
+        bench.scoreboard.check_equal(f"N={config.depth} {what}: allocations past the spares",
+                                     [s for s in steps if s[2] is None], [])
+        bench.scoreboard.check_equal(
+            f"N={config.depth} {what}: clk cycles after the run with one fail at most the spares",
+            measured - baseline <= config.spare_rows + config.spare_cols, True,
+        )
+        figures.append((config.depth, measured, baseline, 10 * config.depth + 32))
+    for depth, measured, baseline, limit in figures:
+        bench.log.info("N=%d last 16 reads failing: %d of %d clk, %d with one fail", depth, measured, limit, baseline)
+    bench.finish()

@@ -2,12 +2,14 @@ import sys
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 import cocotb  # noqa: E402
 
 from env import Bench  # noqa: E402
 from env.faults import Fault, FaultKind  # noqa: E402
 from model import RunSettings  # noqa: E402
+from test_fail_credit import credit_reserve  # noqa: E402
 
 TABLE = "logstop"
 
@@ -15,7 +17,7 @@ TABLE = "logstop"
 async def done_cycles(bench, settings, faults):
     """One March C- run compared with the model; returns RUN_CYCLES and the clk cycles from
     the fall of ctrl_done at START to its rise."""
-    macro = next(iter(settings.select))
+    macro = min(settings.select)
     ctrl = bench.table[macro]["ctrl"]
     marker = len(bench.done_events)
     _, seen = await bench.run_and_check(settings, faults)
@@ -26,16 +28,17 @@ async def done_cycles(bench, settings, faults):
     return seen["run_cycles"], rise - fall
 
 
-async def measure(bench, what, macro, row_last, faults):
+async def measure(bench, what, macros, row_last, faults):
     """The same run with and without the faults. The clk cycles that the failing run takes
-    beyond the passing one are the time its fail FIFO stopped the run."""
-    settings = RunSettings(algo=0, bg=0, row_last=row_last, select=frozenset({macro}))
+    beyond the passing one are the time its fail FIFOs stopped the run."""
+    settings = RunSettings(algo=0, bg=0, row_last=row_last, select=frozenset(macros))
     run_cycles, passing = await done_cycles(bench, settings, {})
-    failing_cycles, failing = await done_cycles(bench, settings, {macro: faults})
+    failing_cycles, failing = await done_cycles(bench, settings, faults)
     bench.scoreboard.check_equal(f"{what}: RUN_CYCLES with and without fails", failing_cycles, run_cycles)
     lost = failing - passing
-    read_latency = bench.table[macro]["read_latency"]
-    message = (f"fail margin, {what}, RL {read_latency}, L {bench.link_stages}: {len(faults)} faults, "
+    latencies = "/".join(str(bench.table[m]["read_latency"]) for m in sorted(macros))
+    count = sum(len(entries) for entries in faults.values())
+    message = (f"fail margin, {what}, RL {latencies}, L {bench.link_stages}: {count} faults, "
                f"{run_cycles} run cycles, {passing} clk passing, {failing} clk failing, {lost} clk lost "
                f"({100.0 * lost / run_cycles:.1f} % of the run cycles)")
     bench.log.info(message)
@@ -63,18 +66,42 @@ def bit_line_faults(bench, macro, rows, data_bit, column):
 @cocotb.test()
 async def fail_fifo_margin(dut):
     """March C- on a macro failing on every read and on a stuck bit line, at read latency 1
-    and 2. Each run is compared with the model entry by entry, and its RUN_CYCLES with those
-    of the same run without fails."""
+    and 2. A single failing macro must lose no clk cycle to fail FIFO stops, because its
+    lane holds enough fail credits for the round trip of the link. Four macros of one
+    controller failing on every read in the same cycles may stop the run, because the log
+    takes one entry per cycle, so their lost cycles are reported only. Each run is compared
+    with the model entry by entry, and its RUN_CYCLES with those of the same run without
+    fails."""
     bench = Bench(dut, TABLE, watchdog_cycles=2_000_000)
     await bench.start()
     assert bench.log_depth >= 48, f"LOG_DEPTH {bench.log_depth}: the log must not stop these runs"
-    cases = [
+    single = [
         ("every read failing", 0, 4, every_read_faults(bench, 0, 4)),
         ("every read failing", 1, 8, every_read_faults(bench, 1, 8)),
         ("stuck bit line", 3, 16, bit_line_faults(bench, 3, 16, 5, 1)),
         ("stuck bit line", 2, 16, bit_line_faults(bench, 2, 16, 3, 2)),
     ]
-    for what, macro, rows, faults in cases:
+    for what, macro, rows, faults in single:
         assert 0 < len(faults) <= 16, f"{what}: {len(faults)} faults"
-        await measure(bench, what, macro, rows - 1, faults)
+        lost, _ = await measure(bench, what, {macro}, rows - 1, {macro: faults})
+        bench.scoreboard.check_equal(f"{what}, macro {macro}, L {bench.link_stages}: clk cycles lost", lost, 0)
+
+    # one row of each keeps the 45 fails inside the log
+    together = sorted(bench.table.ctrl_macros(0))
+    faults = {macro: every_read_faults(bench, macro, 1) for macro in together}
+    fails = sum(len(entries) for entries in bench.predict(
+        RunSettings(algo=0, bg=0, row_last=0, select=frozenset(together)), faults).logs[0])
+    assert fails <= bench.log_depth, f"{fails} fails do not fit LOG_DEPTH {bench.log_depth}"
+    await measure(bench, f"macros {together} failing on every read", together, 0, faults)
+    bench.finish()
+
+
+@cocotb.test()
+async def one_lane_failing_on_every_read(dut):
+    """One lane failing on every read and another of controller 0 failing once among its
+    fails, as in suite fail_credit, at this suite's LINK_STAGES."""
+    bench = Bench(dut, TABLE, watchdog_cycles=400_000)
+    await bench.start()
+    for greedy, once, row_last in ((1, 3, 15), (0, 2, 7)):
+        await credit_reserve(bench, greedy, once, row_last)
     bench.finish()
