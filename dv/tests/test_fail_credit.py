@@ -11,23 +11,28 @@ from model import RunSettings  # noqa: E402
 
 TABLE = "geom"
 
-# (lane failing on every read, lane failing once, last row of the run) on controller 0; the
-# pool goes to one of the two lanes, so one pair fails on every read with the pool and the
-# other with its own two credits only
-PAIRS = ((0, 1, 7), (1, 0, 3))
+# (failing lane, lane failing once, last row of the run, every read or every r0 read) on
+# controller 0. The pool goes to one of the two lanes, so each kind runs once with the pool
+# on the failing lane and once without it. Every read fails on 8 words, and every r0 read on
+# 16 words, whose final element fails back to back for longer than the credit round trip.
+CASES = ((0, 1, 3, "every read"), (1, 0, 1, "every read"), (0, 1, 7, "every r0 read"), (1, 0, 3, "every r0 read"))
 
 COUPLING_KINDS = (FaultKind.CFIN_RISE, FaultKind.CFIN_FALL, FaultKind.CFID_RISE, FaultKind.CFID_FALL)
 
 
-def greedy_faults(bench, macro, row_last, limit=16):
-    """One cell stuck at 1 in each of the first words of the range, so that every r0 read of
-    a solid background fails, up to the 16 entries of the fault table."""
+def greedy_faults(bench, macro, row_last, kind, limit=16):
+    """Faults in the first words of the range, up to the 16 entries of the fault table: two
+    cells of each word stuck at opposite values, so that every read of a solid background
+    fails, or one cell stuck at 1, so that every r0 read fails."""
     width = bench.table[macro]["width"]
-    addresses = bench.addresses(macro, 0, row_last)[:limit]
-    return [Fault(FaultKind.STUCK, address, index % width, value=1) for index, address in enumerate(addresses)]
+    addresses = bench.addresses(macro, 0, row_last)
+    if kind == "every read":
+        return [Fault(FaultKind.STUCK, address, bit, value=bit)
+                for address in addresses[:limit // 2] for bit in (0, 1)]
+    return [Fault(FaultKind.STUCK, address, index % width, value=1) for index, address in enumerate(addresses[:limit])]
 
 
-def single_fail_fault(bench, settings, greedy, once, faults, tries=3000):
+def single_fail_fault(bench, settings, greedy, once, faults, tries=800):
     """A coupling fault on the lane failing once whose only fail follows as many fails of the
     other lane within one round trip of the link as can be found. Returns the fault, its stamp
     and that count."""
@@ -53,21 +58,21 @@ def single_fail_fault(bench, settings, greedy, once, faults, tries=3000):
     return best
 
 
-async def credit_reserve(bench, greedy, once, row_last, max_cycles=50_000):
-    """One lane fails on every read while another lane of the same controller fails once,
-    among the first lane's fails. The second lane's fail must still reach the log:
-    the run finishes, and its log and RUN_CYCLES equal the model's."""
+async def credit_reserve(bench, greedy, once, row_last, kind, max_cycles=50_000):
+    """One lane fails on every read (or every r0 read) while another lane of the same
+    controller fails once, among the first lane's fails. The second lane's fail must still
+    reach the log: the run finishes, and its log and RUN_CYCLES equal the model's."""
     ctrl = bench.table[greedy]["ctrl"]
     assert bench.table[once]["ctrl"] == ctrl, f"macros {greedy} and {once} are on different controllers"
     settings = RunSettings(algo=0, bg=0, row_last=row_last, select=frozenset({greedy, once}))
-    faults = {greedy: greedy_faults(bench, greedy, row_last)}
+    faults = {greedy: greedy_faults(bench, greedy, row_last, kind)}
     fault, stamp, ahead = single_fail_fault(bench, settings, greedy, once, faults)
     faults[once] = [fault]
     prediction = bench.predict(settings, faults)
     assert len(prediction.logs[ctrl]) <= bench.log_depth, "the log must not fill in this run"
     bench.log.info(
-        "macro %d: %d fails, %d of them in the round trip before the one fail of macro %d in run cycle %d (%s)",
-        greedy, len(prediction.fails[greedy]), ahead, once, stamp, fault,
+        "macro %d failing on %s: %d fails, %d of them in the round trip before the one fail of macro %d in "
+        "run cycle %d (%s)", greedy, kind, len(prediction.fails[greedy]), ahead, once, stamp, fault,
     )
     await bench.run_and_check(settings, faults, max_cycles=max_cycles)
 
@@ -76,6 +81,6 @@ async def credit_reserve(bench, greedy, once, row_last, max_cycles=50_000):
 async def one_lane_failing_on_every_read(dut):
     bench = Bench(dut, TABLE, watchdog_cycles=400_000)
     await bench.start()
-    for greedy, once, row_last in PAIRS:
-        await credit_reserve(bench, greedy, once, row_last)
+    for case in CASES:
+        await credit_reserve(bench, *case)
     bench.finish()

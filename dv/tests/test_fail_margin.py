@@ -102,6 +102,7 @@ async def one_lane_failing_on_every_read(dut):
     fails, as in suite fail_credit, at this suite's LINK_STAGES."""
     bench = Bench(dut, TABLE, watchdog_cycles=400_000)
     await bench.start()
-    for greedy, once, row_last in ((1, 3, 15), (0, 2, 7)):
-        await credit_reserve(bench, greedy, once, row_last)
+    for case in ((1, 3, 7, "every read"), (0, 2, 3, "every read"), (1, 3, 15, "every r0 read"),
+                 (0, 2, 7, "every r0 read")):
+        await credit_reserve(bench, *case)
     bench.finish()
