@@ -42,6 +42,9 @@ class Bench:
         self.log.setLevel(logging.INFO)
         self.tck_period_ps = tck_period_ps
         self.link_stages = _param(dut, "LINK_STAGES", 1)
+        # the per-controller ports are as wide as the table's controllers
+        self.num_ctrls = len(dut.ctrl_done)
+        self.all_ctrl = (1 << self.num_ctrls) - 1
         self.log_depth = _param(dut, "LOG_DEPTH", 64)
         self.watchdog = Watchdog(dut, watchdog_cycles)
         self.resets = Resets(dut)
@@ -61,8 +64,7 @@ class Bench:
     # bring-up
     async def start(self):
         width = len(self.dut.func_ce)
-        if width != len(self.table):
-            raise RuntimeError(f"testbench has {width} macros, table {self.table.name} has {len(self.table)}")
+        self.check_widths()
         self.log.info(
             "table %s, LINK_STAGES %d, LOG_DEPTH %d, seed %d", self.table.name, self.link_stages, self.log_depth,
             self.seed,
@@ -77,6 +79,16 @@ class Bench:
         await self.clear_all_faults()
         await self.reset_tap()
         self.log.info("out of reset at clk cycle %d", self.cycle())
+
+    def check_widths(self):
+        width = len(self.dut.func_ce)
+        if width != len(self.table):
+            raise RuntimeError(f"testbench has {width} macros, table {self.table.name} has {len(self.table)}")
+        expected = self.mtable.num_ctrls
+        for name in ("ctrl_done", "ctrl_pass", "func_rst_n"):
+            width = len(getattr(self.dut, name))
+            if width != expected:
+                raise RuntimeError(f"{name} has {width} bits, table {self.table.name} has {expected} controllers")
 
     async def reset_tap(self):
         await self.tap.reset()
@@ -161,7 +173,9 @@ class Bench:
         await self.reg.write(Reg.RUN_CTRL, 1, expect=expect)
         return self.cycle()
 
-    async def wait_done(self, ctrl_mask=0xFF, max_cycles=None):
+    async def wait_done(self, ctrl_mask=None, max_cycles=None):
+        if ctrl_mask is None:
+            ctrl_mask = self.all_ctrl
         waited = 0
         step = 64
         while True:
@@ -259,7 +273,7 @@ class Bench:
         start = await self.start_run()
         while True:
             value = self.dut.ctrl_done.value
-            if value.is_resolvable and int(value) == 0xFF:
+            if value.is_resolvable and int(value) == self.all_ctrl:
                 break
             if max_cycles is not None and self.cycle() - start > max_cycles:
                 raise TimeoutError(f"run not done {max_cycles} clk after START")

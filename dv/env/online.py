@@ -170,11 +170,11 @@ class ResetAtGrant:
         if self.kind in ("rst_n", "both"):
             dut.rst_n.value = 0
         if self.kind in ("func_rst_n", "both"):
-            dut.func_rst_n.value = self.released & ~(1 << self.ctrl)
+            dut.func_rst_n.value = self.released & ~(1 << self.ctrl) & self.bench.resets.all_ctrl
         await ClockCycles(dut.clk, self.hold)
         await Timer(700, unit="ps")
         dut.rst_n.value = 1
-        dut.func_rst_n.value = self.released
+        dut.func_rst_n.value = self.released & self.bench.resets.all_ctrl
 
     @property
     def done(self):

@@ -326,7 +326,7 @@ class RepairBench:
         stopped_seen = 0
         while True:
             value = self.dut.ctrl_done.value
-            if value.is_resolvable and int(value) == 0xFF:
+            if value.is_resolvable and int(value) == bench.all_ctrl:
                 break
             if bench.cycle() - begin > max_cycles:
                 raise TimeoutError(f"run not done {max_cycles} clk after START, ctrl_done {value}")
@@ -423,7 +423,8 @@ def _rebuild_logs(mtable, result):
     selected = sorted(result.plans)
     result.macro_fail = frozenset(index for index in selected if result.fails[index])
     result.ctrl_pass = tuple(
-        not any(index in result.macro_fail for index in selected if mtable[index].ctrl == ctrl)
+        ctrl < mtable.num_ctrls
+        and not any(index in result.macro_fail for index in selected if mtable[index].ctrl == ctrl)
         for ctrl in range(CTRL_NUM)
     )
 

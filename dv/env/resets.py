@@ -9,6 +9,8 @@ ALL_CTRL = (1 << CTRL_NUM) - 1
 class Resets:
     def __init__(self, dut):
         self.dut = dut
+        # func_rst_n is as wide as the table's controllers
+        self.all_ctrl = (1 << len(dut.func_rst_n)) - 1
 
     def hold_all(self):
         level = 0
@@ -18,7 +20,7 @@ class Resets:
             level = 1
             cocotb.start_soon(self._fall())
         self.dut.rst_n.value = level
-        self.dut.func_rst_n.value = ALL_CTRL * level
+        self.dut.func_rst_n.value = self.all_ctrl * level
         self.dut.trst_n.value = level
 
     async def _fall(self):
@@ -29,7 +31,7 @@ class Resets:
         await ClockCycles(self.dut.clk, cycles)
         await Timer(400, unit="ps")
         self.dut.rst_n.value = 1
-        self.dut.func_rst_n.value = ALL_CTRL
+        self.dut.func_rst_n.value = self.all_ctrl
         self.dut.trst_n.value = 1
 
     async def pulse_rst(self, cycles=4, offset_ps=700):
@@ -46,10 +48,10 @@ class Resets:
         await FallingEdge(self.dut.clk)
         await Timer(offset_ps, unit="ps")
         before = int(self.dut.func_rst_n.value)
-        self.dut.func_rst_n.value = before & ~ctrl_mask
+        self.dut.func_rst_n.value = before & ~ctrl_mask & self.all_ctrl
         await ClockCycles(self.dut.clk, cycles)
         await Timer(offset_ps, unit="ps")
-        self.dut.func_rst_n.value = before | ctrl_mask
+        self.dut.func_rst_n.value = (before | ctrl_mask) & self.all_ctrl
 
     async def pulse_trst(self, tck_cycles=2, offset_ps=3100):
         await FallingEdge(self.dut.tck)

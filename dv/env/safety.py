@@ -124,9 +124,8 @@ class SafetyBench(Bench):
         func_rst_n bits of release. The fault tables are emptied while the reset is held, so
         that no power-up run sees a fault of an earlier test."""
         dut = self.dut
-        width = len(dut.func_ce)
-        if width != len(self.table):
-            raise RuntimeError(f"testbench has {width} macros, table {self.table.name} has {len(self.table)}")
+        self.check_widths()
+        release &= self.resets.all_ctrl
         self.log.info("table %s, LINK_STAGES %d, LOG_DEPTH %d, seed %d", self.table.name, self.link_stages,
                       self.log_depth, self.seed)
         dut.tb_check_en.value = 0

@@ -16,9 +16,11 @@ def table_path(name):
 
 
 def load_table(default):
-    name = os.environ.get("GMB_TABLE", default)
-    if name != default:
-        raise RuntimeError(f"test expects table {default}, suite gives {name}")
+    """The suite's table, which must be default or, for a tuple, one of its names."""
+    allowed = tuple(default) if isinstance(default, (tuple, list)) else (default,)
+    name = os.environ.get("GMB_TABLE", allowed[0])
+    if name not in allowed:
+        raise RuntimeError(f"test expects table {' or '.join(allowed)}, suite gives {name}")
     path = table_path(name)
     return Table(name, json.loads(path.read_text()), path)
 

@@ -151,7 +151,7 @@ def run_powerup(table, due, budget, link_stages=1, setups=None, clk_offset=0):
     ctrl_done_cycle = {}
     for ctrl in range(CTRL_NUM):
         own = [index for index in selected if table[index].ctrl == ctrl]
-        ctrl_pass.append(not any(index in macro_fail for index in own))
+        ctrl_pass.append(ctrl < table.num_ctrls and not any(index in macro_fail for index in own))
         ctrl_done_cycle[ctrl] = max((lanes[index].weight_return for index in own), default=None)
 
     result = RunResult(
@@ -164,7 +164,7 @@ def run_powerup(table, due, budget, link_stages=1, setups=None, clk_offset=0):
         run_cycles=run_end(lanes),
         macro_done=frozenset(selected),
         macro_fail=macro_fail,
-        ctrl_done=(True,) * CTRL_NUM,
+        ctrl_done=tuple(ctrl < table.num_ctrls for ctrl in range(CTRL_NUM)),
         ctrl_pass=tuple(ctrl_pass),
         ctrl_done_cycle=ctrl_done_cycle,
         fails=fails,

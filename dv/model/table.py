@@ -130,20 +130,23 @@ class MacroConfig:
 
 
 class Table:
-    def __init__(self, macros, name="table"):
+    def __init__(self, macros, name="table", num_ctrls=CTRL_NUM):
         self.name = name
         self.macros = tuple(macros)
+        self.num_ctrls = num_ctrls
         if not 1 <= len(self.macros) <= MACRO_MAX:
             raise ValueError("a table holds 1 to 128 macros")
+        if not 1 <= num_ctrls <= CTRL_NUM or any(macro.ctrl >= num_ctrls for macro in self.macros):
+            raise ValueError(f"{num_ctrls} controllers do not hold every macro of the table")
 
     @classmethod
     def load(cls, path):
         data = json.loads(Path(path).read_text())
         macros = [MacroConfig.from_json(i, entry) for i, entry in enumerate(data["macros"])]
-        return cls(macros, data.get("name", Path(path).stem))
+        return cls(macros, data.get("name", Path(path).stem), int(data.get("num_ctrls", CTRL_NUM)))
 
     @classmethod
-    def from_entries(cls, entries, name="table"):
+    def from_entries(cls, entries, name="table", num_ctrls=CTRL_NUM):
         """Table from macro-list style dicts, ranks in list order as the generator gives them."""
         macros = []
         for index, entry in enumerate(entries):
@@ -168,7 +171,7 @@ class Table:
                 "col_inv": int(scramble.get("col_inv", 0)),
             }
             macros.append(MacroConfig.from_json(index, entry))
-        return cls(macros, name)
+        return cls(macros, name, num_ctrls)
 
     def __len__(self):
         return len(self.macros)

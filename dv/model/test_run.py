@@ -1,5 +1,7 @@
 import time
 
+import pytest
+
 from model import (
     ALGO_PROG,
     LOG_BITS,
@@ -27,6 +29,28 @@ def test_same_stamp_in_macro_order():
     result = run(table, RunSettings(select=frozenset({0, 1})), setups={0: stuck, 1: stuck})
     assert [(e.stamp, e.macro) for e in result.logs[0]] == [(211, 0), (211, 1), (573, 0), (573, 1)]
 
+
+
+def test_absent_controllers_read_0():
+    table = Table.from_entries(
+        [
+            {"ctrl": 1, "depth": 64, "width": 8},
+            {"ctrl": 0, "depth": 64, "width": 8},
+            {"ctrl": 2, "depth": 64, "width": 8},
+        ],
+        num_ctrls=3,
+    )
+    stuck = MacroSetup(faults=[Fault(FaultKind.STUCK_AT, 5, 3, value=0)])
+    result = run(table, RunSettings(select=frozenset({0})), setups={0: stuck})
+    assert result.ctrl_done_bits() == 0b111
+    assert result.ctrl_pass_bits() == 0b101
+    result = run(table, RunSettings())
+    assert result.ctrl_done_bits() == 0b111 and result.ctrl_pass_bits() == 0b111
+
+
+def test_controllers_hold_every_macro():
+    with pytest.raises(ValueError):
+        Table.from_entries([{"ctrl": 2, "depth": 64, "width": 8}], num_ctrls=2)
 
 def test_logs_split_by_controller(small_table):
     stuck = [Fault(FaultKind.STUCK_AT, 0, 0, value=1)]

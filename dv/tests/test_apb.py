@@ -44,8 +44,9 @@ READ_ONLY = (
     + [f"MACRO_FAIL{i}" for i in range(4)]
     + [f"UNREPAIRABLE{i}" for i in range(4)]
     + [f"LOG_HEAD{i}" for i in range(8)]
-    + [f"CTRL_STATUS{i}" for i in range(8)]
 )
+# controller field of each controller select: its lowest bit
+SELECT_FIELDS = {"PROG_SEL": 4, "LOG_SEL": 0, "FAULT_SEL": 0, "ONLINE_SEL": 0}
 UNMAPPED = (0x001, 0x002, 0x003, 0x008, 0x00C, 0x03C, 0x06A, 0x068, 0x06C, 0x07C, 0x0BF, 0x0EC, 0x0F0, 0x0FC,
             0x114, 0x118, 0x11C, 0x14A, 0x14C, 0x150, 0x400, 0x800, 0xFFC)
 
@@ -60,6 +61,20 @@ def address(name):
     raise KeyError(name)
 
 
+def read_only(bench):
+    return READ_ONLY + [f"CTRL_STATUS{ctrl}" for ctrl in range(bench.num_ctrls)]
+
+
+def legal(bench, name, value):
+    """value with the controller field of a select register moved onto a controller of the
+    table, because a select naming an absent controller is refused."""
+    shift = SELECT_FIELDS.get(name)
+    if shift is None:
+        return value
+    field = (value >> shift) & 7
+    return value & ~(7 << shift) | ((field % bench.num_ctrls) << shift)
+
+
 def present_bits(bench, word_index):
     count = len(bench.table)
     return ((1 << count) - 1) >> (32 * word_index) & 0xFFFF_FFFF
@@ -68,7 +83,7 @@ def present_bits(bench, word_index):
 def reset_values(bench):
     values = {
         "ID": REG_ID_VALUE,
-        "CONFIG": len(bench.table) | (8 << 8) | (1 << 12) | (bench.log_depth << 16) | (bench.link_stages << 24),
+        "CONFIG": len(bench.table) | (bench.num_ctrls << 8) | (1 << 12) | (bench.log_depth << 16) | (bench.link_stages << 24),
         "RUN_CFG": 0,
         "RUN_RANGE": 0x3FFF0000,
         "BUDGET": bench.table.data["budget"],
@@ -101,7 +116,8 @@ def reset_values(bench):
             values[f"{base}{index}"] = 0
     for index in range(8):
         values[f"LOG_HEAD{index}"] = 0
-        values[f"CTRL_STATUS{index}"] = 0
+    for ctrl in range(bench.num_ctrls):
+        values[f"CTRL_STATUS{ctrl}"] = 0
     return values
 
 
@@ -133,8 +149,8 @@ async def register_reset_values(dut):
     await bench.write(address("BUDGET"), 77)
     await bench.write(address("ONLINE_WORDS"), 3)
     await bench.write(address("ONLINE_INTERVAL"), 99)
-    await bench.write(address("FAULT_SEL"), 6)
-    await bench.write(address("PROG_SEL"), 0x25)
+    await bench.write(address("FAULT_SEL"), bench.num_ctrls - 1)
+    await bench.write(address("PROG_SEL"), 5 | ((bench.num_ctrls - 1) << 4))
     await bench.apb.write(0x008, 1)
     await bench.resets.pulse_rst()
     await bench.clk_cycles(8)
@@ -158,13 +174,14 @@ async def read_write_registers(dut):
         "ONLINE_INTERVAL": 0xFFFFFF,
         "ONLINE_TIMEOUT": 0xFFFF,
         "ONLINE_SEL": 0x7,
-        "ONLINE_CTRL": 0xFF,
+        "ONLINE_CTRL": bench.all_ctrl,
     }
     for index in range(4):
         fields[f"RUN_SEL{index}"] = present_bits(bench, index)
         fields[f"ONLINE_MACRO{index}"] = present_bits(bench, index)
     for name, mask in fields.items():
         for value in (0xFFFF_FFFF, 0, bench.rng.getrandbits(32), 0xA5A5_5A5A):
+            value = legal(bench, name, value)
             await bench.write(address(name), value)
             bench.scoreboard.check_equal(f"{name} after writing {value:#010x}", await bench.read(address(name)),
                                          value & mask)
@@ -183,16 +200,17 @@ async def read_write_registers(dut):
         bench.scoreboard.check_equal(f"ONLINE_WORDS {words}", await bench.read(address("ONLINE_WORDS")), words)
 
     # the program store of an idle controller through PROG_SEL and PROG_DATA
+    store = min(4, bench.num_ctrls - 1)
     words = [bench.rng.getrandbits(24) << 8 | (2 << 5) | bench.rng.choice((0, 1, 2)) for _ in range(8)]
     for index, word in enumerate(words):
-        await bench.write(address("PROG_SEL"), index | (4 << 4))
+        await bench.write(address("PROG_SEL"), index | (store << 4))
         await bench.write(address("PROG_DATA"), word)
     for index, word in enumerate(words):
-        await bench.write(address("PROG_SEL"), index | (4 << 4))
-        bench.scoreboard.check_equal(f"store 4 element {index}", await bench.read(address("PROG_DATA")), word)
-    await bench.write(address("PROG_SEL"), 8 | (4 << 4))
+        await bench.write(address("PROG_SEL"), index | (store << 4))
+        bench.scoreboard.check_equal(f"store {store} element {index}", await bench.read(address("PROG_DATA")), word)
+    await bench.write(address("PROG_SEL"), 8 | (store << 4))
     await bench.write(address("PROG_DATA"), 0xFFFF_FFF3)
-    bench.scoreboard.check_equal("store 4 element count", await bench.read(address("PROG_DATA")) & 0xF, 3)
+    bench.scoreboard.check_equal(f"store {store} element count", await bench.read(address("PROG_DATA")) & 0xF, 3)
 
     # ERR is write one to clear
     await bench.apb.read(0x008)
@@ -212,7 +230,7 @@ async def read_only_and_write_only(dut):
     """A write to a read-only register fails with READ_ONLY and changes nothing; a read of a
     write-only register returns 0 without an error."""
     bench = await bring_up(dut)
-    for name in READ_ONLY:
+    for name in read_only(bench):
         before = await bench.read(address(name))
         await bench.expect_error(ERR_READ_ONLY, address(name), write=True, data=0x5A5A_5A5A)
         bench.scoreboard.check_equal(f"{name} after a refused write", await bench.read(address(name)), before)
@@ -256,15 +274,16 @@ async def error_responses(dut):
     bench.scoreboard.check_equal("ONLINE_WORDS after BAD_VALUE", await bench.read(address("ONLINE_WORDS")), 9)
     for value in (0, 5, 6, 7):
         await bench.expect_error(ERR_BAD_VALUE, address("FUSE_CMD"), write=True, data=value)
-    await bench.write(address("PROG_SEL"), 2 | (3 << 4))
+    store = min(3, bench.num_ctrls - 1)
+    await bench.write(address("PROG_SEL"), 2 | (store << 4))
     for word in (0x00000000, 0x000000E0, 0x00000CE0, 0x000000E1):
         await bench.expect_error(ERR_BAD_VALUE, address("PROG_DATA"), write=True, data=word)
-    bench.scoreboard.check_equal("store 3 element 2", await bench.read(address("PROG_DATA")), MARCH_CM[2])
-    await bench.write(address("PROG_SEL"), 8 | (3 << 4))
+    bench.scoreboard.check_equal(f"store {store} element 2", await bench.read(address("PROG_DATA")), MARCH_CM[2])
+    await bench.write(address("PROG_SEL"), 8 | (store << 4))
     for count in (0, 9, 15):
         await bench.expect_error(ERR_BAD_VALUE, address("PROG_DATA"), write=True, data=count)
-    bench.scoreboard.check_equal("store 3 count", await bench.read(address("PROG_DATA")) & 0xF, 6)
-    await bench.write(address("PROG_SEL"), 11 | (3 << 4))
+    bench.scoreboard.check_equal(f"store {store} count", await bench.read(address("PROG_DATA")) & 0xF, 6)
+    await bench.write(address("PROG_SEL"), 11 | (store << 4))
     await bench.expect_error(ERR_BAD_VALUE, address("PROG_DATA"), write=True, data=MARCH_CM[0])
     bench.scoreboard.check_equal("PROG_DATA at index 11", await bench.read(address("PROG_DATA")), 0)
     await bench.write(address("RUN_SEL0"), 1 << RUN_MACRO)
@@ -332,7 +351,7 @@ async def back_to_back_and_wait_states(dut):
             prot = rng.randrange(8)
             kind = rng.random()
             if kind < 0.4:
-                value = rng.getrandbits(32)
+                value = legal(bench, name, rng.getrandbits(32))
                 transfers.append((True, address(name), value, 0xF, prot))
                 shadow[name] = value & registers[name]
                 expected.append((f"write {name}", False, None))
@@ -431,7 +450,7 @@ async def tap_and_apb_together(dut):
 
     # the same register from both sides, the APB write swept over the TAP write
     orders = {}
-    await bench.write(address("PROG_SEL"), 0 | (6 << 4))
+    await bench.write(address("PROG_SEL"), 0 | (min(6, bench.num_ctrls - 1) << 4))
     for offset in range(40):
         await bench.write(address("PROG_DATA"), MARCH_CM[0])
         tap_value, apb_value = 0x00011C40, 0x00022940
@@ -583,13 +602,13 @@ async def fault_report_and_clear(dut):
     prediction = run_powerup(bench.mtable, {0}, bench.table.data["budget"], bench.link_stages, setups)
     record = prediction.fault_records()[0]
     bench.scoreboard.check_equal("safety_error before the power-up run", int(dut.safety_error.value), 0)
-    dut.func_rst_n.value = ALL_CTRL
+    dut.func_rst_n.value = bench.resets.all_ctrl
     status = await bench.wait_powerup([0], restart=True)
     bench.scoreboard.check_equal("SAFETY_STATUS after a failing power-up run", status.word,
                                  prediction.safety_error_bits() | (prediction.done_bits() << 8)
                                  | (prediction.pass_bits() << 16))
     bench.scoreboard.check_equal("safety_error", int(dut.safety_error.value), 0x01)
-    for ctrl in range(8):
+    for ctrl in range(bench.num_ctrls):
         info, where = await bench.fault_record(ctrl)
         if ctrl == 0:
             bench.scoreboard.check_equal("FAULT_INFO of controller 0", info, record.info_word())
@@ -683,7 +702,7 @@ async def back_to_back_alternating(dut):
                                  [check[1] for _, check in burst])
 
     # reads and writes alternating on one register, each way round
-    await bench.write(address("PROG_SEL"), 0 | (5 << 4))
+    await bench.write(address("PROG_SEL"), 0 | (min(5, bench.num_ctrls - 1) << 4))
     registers = {"RUN_RANGE": 0x3FFF3FFF, "BUDGET": 0xFFFF, "ONLINE_INTERVAL": 0xFFFFFF, "ONLINE_TIMEOUT": 0xFFFF,
                  "RUN_SEL0": present_bits(bench, 0), "REPAIR_SEL": 0x7F, "LOG_SEL": 0x7, "PROG_DATA": None}
     for name, mask in registers.items():
@@ -696,7 +715,7 @@ async def back_to_back_alternating(dut):
                 if name == "PROG_DATA":
                     value = rng.getrandbits(24) << 8 | (rng.randint(1, 6) << 5) | rng.choice((0, 1, 2))
                 else:
-                    value = rng.getrandbits(32)
+                    value = legal(bench, name, rng.getrandbits(32))
                 read = (False, address(name), 0, 0xF, 0)
                 write = (True, address(name), value, 0xF, 0)
                 if read_first:
@@ -821,7 +840,7 @@ async def wait_states_held(dut):
     # program writes through the TAP hold off the register block between APB reads
     interval = bench.rng.getrandbits(24)
     await bench.write(address("ONLINE_INTERVAL"), interval)
-    await bench.write(address("PROG_SEL"), 0 | (5 << 4))
+    await bench.write(address("PROG_SEL"), 0 | (min(5, bench.num_ctrls - 1) << 4))
     stop = False
 
     async def tap_side():

@@ -21,10 +21,10 @@ async def pulse(bench, kind, ctrl, cycles=4):
     if kind == "rst_n":
         dut.rst_n.value = 0
     else:
-        dut.func_rst_n.value = RELEASED & ~(1 << ctrl)
+        dut.func_rst_n.value = RELEASED & ~(1 << ctrl) & bench.resets.all_ctrl
     await bench.clk_cycles(cycles)
     dut.rst_n.value = 1
-    dut.func_rst_n.value = RELEASED
+    dut.func_rst_n.value = RELEASED & bench.resets.all_ctrl
 
 
 async def event_in_restore(bench, online, first, second, offset):

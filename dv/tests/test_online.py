@@ -335,10 +335,10 @@ async def reset_in_element(bench, online, macro, words, element, kind):
     if kind in ("rst_n", "both"):
         dut.rst_n.value = 0
     if kind in ("func_rst_n", "both"):
-        dut.func_rst_n.value = RELEASED & ~(1 << ctrl)
+        dut.func_rst_n.value = RELEASED & ~(1 << ctrl) & bench.resets.all_ctrl
     await bench.clk_cycles(4)
     dut.rst_n.value = 1
-    dut.func_rst_n.value = RELEASED
+    dut.func_rst_n.value = RELEASED & bench.resets.all_ctrl
     waited = 0
     while trace.stall_fall is None and waited < 5000:
         await FallingEdge(dut.clk)
@@ -765,12 +765,12 @@ async def withdrawn_requests(dut):
 
     trace = await requested()
     await FallingEdge(dut.clk)
-    dut.func_rst_n.value = RELEASED & ~(1 << ctrl)
+    dut.func_rst_n.value = RELEASED & ~(1 << ctrl) & bench.resets.all_ctrl
     await withdrawn(trace, "func_rst_n")
     quiet = len(online.tracker.traces)
     await bench.clk_cycles(INTERVAL + 200)
     bench.scoreboard.check_equal("requests while func_rst_n is asserted", len(online.tracker.traces), quiet)
-    dut.func_rst_n.value = RELEASED
+    dut.func_rst_n.value = RELEASED & bench.resets.all_ctrl
     await bench.write(REG["ONLINE_CTRL"], 0)
     await bench.clk_cycles(200)
 
@@ -1016,10 +1016,10 @@ async def no_window_while_repair_unloaded(dut):
 
     # func_rst_n in the gap before the next request
     await Timer(700, unit="ps")
-    dut.func_rst_n.value = RELEASED & ~(1 << ctrl)
+    dut.func_rst_n.value = RELEASED & ~(1 << ctrl) & bench.resets.all_ctrl
     asserted = bench.cycle()
     await bench.clk_cycles(8)
-    dut.func_rst_n.value = RELEASED
+    dut.func_rst_n.value = RELEASED & bench.resets.all_ctrl
     released = bench.cycle()
 
     samples = []
@@ -1094,7 +1094,7 @@ async def no_window_while_held_for_powerup(dut):
         if windows:
             # right at the release of the window before, so that no window is open
             await Timer(700, unit="ps")
-            dut.func_rst_n.value = RELEASED
+            dut.func_rst_n.value = RELEASED & bench.resets.all_ctrl
             asserted = bench.cycle()
             await check_powerup_pass(bench, ctrl, rounds[windows - 1])
             await bench.clk_cycles(8)
@@ -1104,7 +1104,7 @@ async def no_window_while_held_for_powerup(dut):
         powerup = run_powerup(bench.mtable, {ctrl}, bench.table.data["budget"], bench.link_stages, setups)
         online.memories[macro] = MacroMemory(bench.mtable[macro], initial=list(powerup.run.memories[macro].words))
         await Timer(700, unit="ps")
-        dut.func_rst_n.value = RELEASED | 1 << ctrl
+        dut.func_rst_n.value = (RELEASED | 1 << ctrl) & bench.resets.all_ctrl
         released = bench.cycle()
 
         trace = await released_window(bench, online, macro, windows)

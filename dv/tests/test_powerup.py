@@ -539,7 +539,7 @@ async def start_while_held_in_reset(dut):
 
     # the others, still due, make the next power-up run, which ABORT ends
     await FallingEdge(dut.clk)
-    dut.func_rst_n.value = ALL_CTRL
+    dut.func_rst_n.value = bench.resets.all_ctrl
     await busy_while_running(bench, ALL_CTRL & ~ctrl_mask(SHORT, OTHER_SHORT), "after the release of the others")
     await bench.write(REG["RUN_CTRL"], 2)
     await bench.clk_cycles(40)

@@ -355,7 +355,7 @@ async def func_rst_held_through_the_power_on_load(dut):
 
     await FallingEdge(dut.clk)
     release = bench.cycle()
-    dut.func_rst_n.value = 0xFF
+    dut.func_rst_n.value = bench.resets.all_ctrl
     await repair.wait_loaded()
     for macro in CTRL3_MACROS:
         repair.outputs[macro] = expected[macro]
@@ -398,7 +398,7 @@ async def func_rst_pulsed_in_a_load(dut):
         await bench.clk_cycles(3)
         await FallingEdge(dut.clk)
         release = bench.cycle()
-        dut.func_rst_n.value = 0xFF
+        dut.func_rst_n.value = bench.resets.all_ctrl
         if command is not None:
             await command
         await repair.wait_loaded()
@@ -501,7 +501,7 @@ async def access_after_func_rst(dut):
     await bench.clk_cycles(4)
     await FallingEdge(dut.clk)
     await Timer(700, unit="ps")
-    dut.func_rst_n.value = 0xFF
+    dut.func_rst_n.value = bench.resets.all_ctrl
     access = cocotb.start_soon(bench.reg.access(Reg.REPAIR_STATUS))
     held = await bench.func.write(F3, address, 0xABCDEF)
     bench.log.info("functional write after func_rst_n[3] held %d cycles", held)

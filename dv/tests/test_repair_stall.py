@@ -88,7 +88,7 @@ async def func_rst_n_1(bench, repair):
     bench.scoreboard.check_equal("stall of macro 2 in func_rst_n[1]", bench.func.stall(2), 1)
     bench.scoreboard.check_equal("stall of macro 0 in func_rst_n[1]", bench.func.stall(0), 0)
     release = bench.cycle()
-    dut.func_rst_n.value = 0xFF
+    dut.func_rst_n.value = bench.resets.all_ctrl
     await wait_stall_low(bench, {0, 1, 2})
     repair.check_pins("after the reload of controller 1")
 

@@ -117,7 +117,7 @@ async def func_rst_n_in_a_run(dut):
     dut.func_rst_n.value = 0xFE
     await bench.clk_cycles(4)
     await FallingEdge(dut.clk)
-    dut.func_rst_n.value = 0xFF
+    dut.func_rst_n.value = bench.resets.all_ctrl
     await RisingEdge(dut.clk)
     held = await bench.func.write(0, 3, 0x5A5A5A5A)
     bench.log.info("functional write after func_rst_n[0] held %d cycles", held)
@@ -145,7 +145,7 @@ async def func_rst_n_in_a_transfer(dut):
         await Timer(delay_ps + 1, unit="ps")
         dut.func_rst_n.value = 0
         await bench.clk_cycles(4)
-        dut.func_rst_n.value = 0xFF
+        dut.func_rst_n.value = bench.resets.all_ctrl
         status, _ = await bench.reg.poll()
         bench.scoreboard.check_equal("status of a write cut by func_rst_n", status, RegStatus.READY)
         bench.scoreboard.check_equal("BUDGET after func_rst_n", await bench.reg.read(Reg.BUDGET), value)

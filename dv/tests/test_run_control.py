@@ -83,7 +83,7 @@ async def abort(dut):
     bench.scoreboard.check_equal("func_stall after ABORT", int(dut.func_stall.value), 0)
     status = await bench.reg.read(Reg.RUN_STATUS)
     bench.scoreboard.check_equal("RUN_STATUS after ABORT", status & 0x7, 0x4)
-    bench.scoreboard.check_equal("RUN_STATUS.CTRL_DONE after ABORT", (status >> 8) & 0xFF, 0xFF)
+    bench.scoreboard.check_equal("RUN_STATUS.CTRL_DONE after ABORT", (status >> 8) & 0xFF, bench.all_ctrl)
     snapshot = await bench.reg.status_tdr()
     bench.scoreboard.check_equal("STATUS TDR ABORTED", snapshot.aborted, 1)
 

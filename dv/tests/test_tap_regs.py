@@ -84,7 +84,7 @@ async def check_register_reset_values(bench):
     dut = bench.dut
     expected = {
         Reg.ID: REG_ID_VALUE,
-        Reg.CONFIG: len(bench.table) | (8 << 8) | (bench.log_depth << 16) | (bench.link_stages << 24),
+        Reg.CONFIG: len(bench.table) | (bench.num_ctrls << 8) | (bench.log_depth << 16) | (bench.link_stages << 24),
         Reg.RUN_CTRL: 0,
         Reg.RUN_CFG: 0,
         Reg.RUN_RANGE: 0x3FFF0000,
@@ -103,7 +103,8 @@ async def check_register_reset_values(bench):
         expected[Reg.MACRO_FAIL0 + 4 * index] = 0
     for index in range(8):
         expected[Reg.LOG_HEAD0 + 4 * index] = 0
-        expected[Reg.CTRL_STATUS0 + 4 * index] = 0
+    for ctrl in range(bench.num_ctrls):
+        expected[Reg.CTRL_STATUS0 + 4 * ctrl] = 0
     for address, value in sorted(expected.items()):
         bench.scoreboard.check_equal(f"reset value of 0x{address:03x}", await bench.reg.read(address), value)
 
@@ -122,7 +123,7 @@ async def program_store_reset_contents(dut):
 
 
 async def check_program_store_reset_contents(bench):
-    for ctrl in range(8):
+    for ctrl in range(bench.num_ctrls):
         for index in range(9):
             await bench.reg.write(Reg.PROG_SEL, index | (ctrl << 4))
             word = await bench.reg.read(Reg.PROG_DATA)
@@ -147,7 +148,7 @@ async def check_read_write_registers(bench):
         Reg.RUN_SEL0 + 4: 0xFFFFFFFF,
         Reg.RUN_SEL0 + 8: 0xFFFFFFFF,
         Reg.RUN_SEL0 + 12: 0xFFFFFFFF,
-        Reg.LOG_SEL: 5,
+        Reg.LOG_SEL: bench.num_ctrls - 1,
     }
     values[Reg.RUN_CFG] = 2 | (3 << 2) | (0x5A << 5) | (1 << 13) | (1 << 14)
     present = (1 << len(bench.table)) - 1
@@ -163,10 +164,11 @@ async def check_read_write_registers(bench):
     bench.scoreboard.check_equal("RUN_RANGE reserved bits", await bench.reg.read(Reg.RUN_RANGE), 0x3FFF3FFF)
     await bench.reg.write(Reg.BUDGET, 0xFFFFFFFF)
     bench.scoreboard.check_equal("BUDGET reserved bits", await bench.reg.read(Reg.BUDGET), 0xFFFF)
-    await bench.reg.write(Reg.LOG_SEL, 0xFFFFFFFF)
-    bench.scoreboard.check_equal("LOG_SEL reserved bits", await bench.reg.read(Reg.LOG_SEL), 7)
-    await bench.reg.write(Reg.PROG_SEL, 0x7F)
-    bench.scoreboard.check_equal("PROG_SEL", await bench.reg.read(Reg.PROG_SEL), 0x78 | 0x7)
+    last = bench.num_ctrls - 1
+    await bench.reg.write(Reg.LOG_SEL, 0xFFFFFFF8 | last)
+    bench.scoreboard.check_equal("LOG_SEL reserved bits", await bench.reg.read(Reg.LOG_SEL), last)
+    await bench.reg.write(Reg.PROG_SEL, 0xFFFFFF8F | (last << 4))
+    bench.scoreboard.check_equal("PROG_SEL", await bench.reg.read(Reg.PROG_SEL), 0xF | (last << 4))
 
 
 @cocotb.test()
@@ -186,7 +188,7 @@ async def check_error_responses(bench):
 
     # writes to read-only registers leave them unchanged
     for address in (Reg.ID, Reg.CONFIG, Reg.RUN_STATUS, Reg.RUN_CYCLES, Reg.MACRO_DONE0, Reg.MACRO_FAIL0 + 12,
-                    Reg.LOG_STATUS, Reg.LOG_HEAD0, Reg.LOG_HEAD0 + 28, Reg.CTRL_STATUS0 + 4):
+                    Reg.LOG_STATUS, Reg.LOG_HEAD0, Reg.LOG_HEAD0 + 28, Reg.CTRL_STATUS0 + 4 * (bench.num_ctrls - 1)):
         before = await bench.reg.read(address)
         await expect_error(bench, ERR_READ_ONLY, address, write=True, data=0x5A5A5A5A)
         bench.scoreboard.check_equal(f"0x{address:03x} after refused write", await bench.reg.read(address), before)
@@ -198,19 +200,20 @@ async def check_error_responses(bench):
         bench.scoreboard.check_equal("RUN_CFG after BAD_VALUE", await bench.reg.read(Reg.RUN_CFG), 1 | (2 << 2))
 
     # bad program words leave the store unchanged
-    await bench.reg.write(Reg.PROG_SEL, 2 | (3 << 4))
+    store = min(3, bench.num_ctrls - 1)
+    await bench.reg.write(Reg.PROG_SEL, 2 | (store << 4))
     for word in (0x00000000, 0x0000000D | 0, 0x000000E0, 0x00000C01 & ~0xE0 | 0xE0):
         await expect_error(bench, ERR_BAD_VALUE, Reg.PROG_DATA, write=True, data=word)
-    bench.scoreboard.check_equal("store 3 element 2", await bench.reg.read(Reg.PROG_DATA), MARCH_CM[2])
+    bench.scoreboard.check_equal(f"store {store} element 2", await bench.reg.read(Reg.PROG_DATA), MARCH_CM[2])
     # a pause element ignores op_count
     await bench.reg.write(Reg.PROG_DATA, 0x00010003)
     bench.scoreboard.check_equal("pause element", await bench.reg.read(Reg.PROG_DATA), 0x00010003)
     await bench.reg.write(Reg.PROG_DATA, MARCH_CM[2])
 
-    await bench.reg.write(Reg.PROG_SEL, 8 | (3 << 4))
+    await bench.reg.write(Reg.PROG_SEL, 8 | (store << 4))
     for count in (0, 9, 15):
         await expect_error(bench, ERR_BAD_VALUE, Reg.PROG_DATA, write=True, data=count)
-    bench.scoreboard.check_equal("store 3 count", (await bench.reg.read(Reg.PROG_DATA)) & 0xF, 6)
+    bench.scoreboard.check_equal(f"store {store} count", (await bench.reg.read(Reg.PROG_DATA)) & 0xF, 6)
 
     # START with ROW_FIRST above ROW_LAST
     await bench.reg.write(Reg.RUN_SEL0, 1)
@@ -220,7 +223,7 @@ async def check_error_responses(bench):
     bench.scoreboard.check_equal("func_stall after refused START", int(dut.func_stall.value), 0)
 
     # pop of an empty log
-    for ctrl in (0, 1, 7):
+    for ctrl in sorted({0, 1, bench.num_ctrls - 1} & set(range(bench.num_ctrls))):
         await bench.reg.write(Reg.LOG_SEL, ctrl)
         await expect_error(bench, ERR_LOG_EMPTY, Reg.LOG_POP, write=True, data=0)
 
