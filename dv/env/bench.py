@@ -18,7 +18,7 @@ from .table import load_table
 from .tap import Tap
 from .watchdog import Watchdog
 
-CTRL_NUM = 8
+CTRL_MAX = 8
 ELEM_COUNT_INDEX = 8
 
 
@@ -34,6 +34,8 @@ class Bench:
                  tap_pause_rate=0.0):
         self.dut = dut
         self.table = load_table(table)
+        self.num_ctrls = self.table.num_ctrls
+        self.all_ctrls = (1 << self.num_ctrls) - 1
         if seed is None:
             seed = int(os.environ.get("COCOTB_RANDOM_SEED", 1))
         self.seed = seed
@@ -42,9 +44,6 @@ class Bench:
         self.log.setLevel(logging.INFO)
         self.tck_period_ps = tck_period_ps
         self.link_stages = _param(dut, "LINK_STAGES", 1)
-        # the per-controller ports are as wide as the table's controllers
-        self.num_ctrls = len(dut.ctrl_done)
-        self.all_ctrl = (1 << self.num_ctrls) - 1
         self.log_depth = _param(dut, "LOG_DEPTH", 64)
         self.watchdog = Watchdog(dut, watchdog_cycles)
         self.resets = Resets(dut)
@@ -64,7 +63,13 @@ class Bench:
     # bring-up
     async def start(self):
         width = len(self.dut.func_ce)
-        self.check_widths()
+        if width != len(self.table):
+            raise RuntimeError(f"testbench has {width} macros, table {self.table.name} has {len(self.table)}")
+        width = len(self.dut.func_rst_n)
+        if width != self.num_ctrls:
+            raise RuntimeError(
+                f"testbench has {width} controllers, table {self.table.name} has {self.num_ctrls}"
+            )
         self.log.info(
             "table %s, LINK_STAGES %d, LOG_DEPTH %d, seed %d", self.table.name, self.link_stages, self.log_depth,
             self.seed,
@@ -79,16 +84,6 @@ class Bench:
         await self.clear_all_faults()
         await self.reset_tap()
         self.log.info("out of reset at clk cycle %d", self.cycle())
-
-    def check_widths(self):
-        width = len(self.dut.func_ce)
-        if width != len(self.table):
-            raise RuntimeError(f"testbench has {width} macros, table {self.table.name} has {len(self.table)}")
-        expected = self.mtable.num_ctrls
-        for name in ("ctrl_done", "ctrl_pass", "func_rst_n"):
-            width = len(getattr(self.dut, name))
-            if width != expected:
-                raise RuntimeError(f"{name} has {width} bits, table {self.table.name} has {expected} controllers")
 
     async def reset_tap(self):
         await self.tap.reset()
@@ -173,9 +168,8 @@ class Bench:
         await self.reg.write(Reg.RUN_CTRL, 1, expect=expect)
         return self.cycle()
 
-    async def wait_done(self, ctrl_mask=None, max_cycles=None):
-        if ctrl_mask is None:
-            ctrl_mask = self.all_ctrl
+    async def wait_done(self, ctrl_mask=0xFF, max_cycles=None):
+        ctrl_mask &= self.all_ctrls
         waited = 0
         step = 64
         while True:
@@ -273,7 +267,7 @@ class Bench:
         start = await self.start_run()
         while True:
             value = self.dut.ctrl_done.value
-            if value.is_resolvable and int(value) == self.all_ctrl:
+            if value.is_resolvable and int(value) == self.all_ctrls:
                 break
             if max_cycles is not None and self.cycle() - start > max_cycles:
                 raise TimeoutError(f"run not done {max_cycles} clk after START")

@@ -11,7 +11,7 @@ from .faults import PROGRAMMED
 from .functional import DATA_W, _bit, _field
 from .log import LogEntry
 from .pkg import CONST
-from .resets import ALL_CTRL
+from .resets import ALL_CTRL, set_func_rst
 
 # every register of the map by name, from gmb_pkg
 REG = {
@@ -124,8 +124,9 @@ class SafetyBench(Bench):
         func_rst_n bits of release. The fault tables are emptied while the reset is held, so
         that no power-up run sees a fault of an earlier test."""
         dut = self.dut
-        self.check_widths()
-        release &= self.resets.all_ctrl
+        width = len(dut.func_ce)
+        if width != len(self.table):
+            raise RuntimeError(f"testbench has {width} macros, table {self.table.name} has {len(self.table)}")
         self.log.info("table %s, LINK_STAGES %d, LOG_DEPTH %d, seed %d", self.table.name, self.link_stages,
                       self.log_depth, self.seed)
         dut.tb_check_en.value = 0
@@ -137,7 +138,7 @@ class SafetyBench(Bench):
         await ClockCycles(dut.clk, 4)
         await Timer(400, unit="ps")
         dut.rst_n.value = 1
-        dut.func_rst_n.value = release
+        set_func_rst(dut, release)
         dut.trst_n.value = 1
         self.reset_end = self.cycle()
         await FallingEdge(dut.clk)

@@ -3,7 +3,7 @@ from dataclasses import dataclass
 from functools import cached_property
 from pathlib import Path
 
-CTRL_NUM = 8
+CTRL_MAX = 8
 MACRO_MAX = 128
 DATA_W = 144
 
@@ -130,23 +130,20 @@ class MacroConfig:
 
 
 class Table:
-    def __init__(self, macros, name="table", num_ctrls=CTRL_NUM):
+    def __init__(self, macros, name="table"):
         self.name = name
         self.macros = tuple(macros)
-        self.num_ctrls = num_ctrls
         if not 1 <= len(self.macros) <= MACRO_MAX:
             raise ValueError("a table holds 1 to 128 macros")
-        if not 1 <= num_ctrls <= CTRL_NUM or any(macro.ctrl >= num_ctrls for macro in self.macros):
-            raise ValueError(f"{num_ctrls} controllers do not hold every macro of the table")
 
     @classmethod
     def load(cls, path):
         data = json.loads(Path(path).read_text())
         macros = [MacroConfig.from_json(i, entry) for i, entry in enumerate(data["macros"])]
-        return cls(macros, data.get("name", Path(path).stem), int(data.get("num_ctrls", CTRL_NUM)))
+        return cls(macros, data.get("name", Path(path).stem))
 
     @classmethod
-    def from_entries(cls, entries, name="table", num_ctrls=CTRL_NUM):
+    def from_entries(cls, entries, name="table"):
         """Table from macro-list style dicts, ranks in list order as the generator gives them."""
         macros = []
         for index, entry in enumerate(entries):
@@ -171,10 +168,15 @@ class Table:
                 "col_inv": int(scramble.get("col_inv", 0)),
             }
             macros.append(MacroConfig.from_json(index, entry))
-        return cls(macros, name, num_ctrls)
+        return cls(macros, name)
 
     def __len__(self):
         return len(self.macros)
+
+    @property
+    def num_ctrls(self):
+        """Controllers built for the table: its highest controller index plus one."""
+        return max(macro.ctrl for macro in self.macros) + 1
 
     def __getitem__(self, index):
         return self.macros[index]

@@ -1,7 +1,5 @@
 import time
 
-import pytest
-
 from model import (
     ALGO_PROG,
     LOG_BITS,
@@ -30,15 +28,13 @@ def test_same_stamp_in_macro_order():
     assert [(e.stamp, e.macro) for e in result.logs[0]] == [(211, 0), (211, 1), (573, 0), (573, 1)]
 
 
-
 def test_absent_controllers_read_0():
     table = Table.from_entries(
         [
             {"ctrl": 1, "depth": 64, "width": 8},
             {"ctrl": 0, "depth": 64, "width": 8},
             {"ctrl": 2, "depth": 64, "width": 8},
-        ],
-        num_ctrls=3,
+        ]
     )
     stuck = MacroSetup(faults=[Fault(FaultKind.STUCK_AT, 5, 3, value=0)])
     result = run(table, RunSettings(select=frozenset({0})), setups={0: stuck})
@@ -47,10 +43,6 @@ def test_absent_controllers_read_0():
     result = run(table, RunSettings())
     assert result.ctrl_done_bits() == 0b111 and result.ctrl_pass_bits() == 0b111
 
-
-def test_controllers_hold_every_macro():
-    with pytest.raises(ValueError):
-        Table.from_entries([{"ctrl": 2, "depth": 64, "width": 8}], num_ctrls=2)
 
 def test_logs_split_by_controller(small_table):
     stuck = [Fault(FaultKind.STUCK_AT, 0, 0, value=1)]
@@ -64,7 +56,7 @@ def test_logs_split_by_controller(small_table):
     assert result.ctrl_pass[:2] == (True, False)
     assert result.macro_fail_words() == [0b100, 0, 0, 0]
     assert result.macro_done_words() == [0b111, 0, 0, 0]
-    assert result.ctrl_pass_bits() == 0xFD
+    assert result.ctrl_pass_bits() == 0b01
 
 
 def test_log_entry_packing():

@@ -83,7 +83,7 @@ def test_empty_range_lane():
 def test_no_selected_macro():
     result = run(small_macros(1), RunSettings())
     assert result.run_cycles == 0
-    assert result.ctrl_done == (True,) * 8 and result.ctrl_pass == (True,) * 8
+    assert result.ctrl_done == (True,) and result.ctrl_pass == (True,)
     assert result.ctrl_done_cycle[0] is None
 
 

@@ -9,7 +9,7 @@ from cocotb.triggers import FallingEdge, RisingEdge, Timer  # noqa: E402
 from env import RegStatus  # noqa: E402
 from env.apb import ApbPins, ApbTrace  # noqa: E402
 from env.faults import Fault, FaultKind  # noqa: E402
-from env.resets import ALL_CTRL  # noqa: E402
+from env.resets import ALL_CTRL, set_func_rst  # noqa: E402
 from env.safety import (  # noqa: E402
     ERR_BAD_VALUE,
     ERR_FUSE_BUSY,
@@ -35,6 +35,8 @@ MARCH_CM = [0x00000222, 0x00000C40, 0x00000940, 0x00000C41, 0x00000941, 0x000000
 HELD = 0x01
 RELEASED = ALL_CTRL & ~HELD
 RUN_MACRO = 3
+# a built controller with neither the held power-up macro nor RUN_MACRO, free for program writes
+SPARE_CTRL = 2
 
 WRITE_ONLY = ("RUN_CTRL", "LOG_POP", "FUSE_CMD", "SAFETY_CLEAR")
 READ_ONLY = (
@@ -66,8 +68,8 @@ def read_only(bench):
 
 
 def legal(bench, name, value):
-    """value with the controller field of a select register moved onto a controller of the
-    table, because a select naming an absent controller is refused."""
+    """value with the controller field of a select register moved onto a built controller,
+    because a select naming an absent controller is refused."""
     shift = SELECT_FIELDS.get(name)
     if shift is None:
         return value
@@ -149,8 +151,8 @@ async def register_reset_values(dut):
     await bench.write(address("BUDGET"), 77)
     await bench.write(address("ONLINE_WORDS"), 3)
     await bench.write(address("ONLINE_INTERVAL"), 99)
-    await bench.write(address("FAULT_SEL"), bench.num_ctrls - 1)
-    await bench.write(address("PROG_SEL"), 5 | ((bench.num_ctrls - 1) << 4))
+    await bench.write(address("FAULT_SEL"), SPARE_CTRL)
+    await bench.write(address("PROG_SEL"), 0x5 | (SPARE_CTRL << 4))
     await bench.apb.write(0x008, 1)
     await bench.resets.pulse_rst()
     await bench.clk_cycles(8)
@@ -174,7 +176,7 @@ async def read_write_registers(dut):
         "ONLINE_INTERVAL": 0xFFFFFF,
         "ONLINE_TIMEOUT": 0xFFFF,
         "ONLINE_SEL": 0x7,
-        "ONLINE_CTRL": bench.all_ctrl,
+        "ONLINE_CTRL": bench.all_ctrls,
     }
     for index in range(4):
         fields[f"RUN_SEL{index}"] = present_bits(bench, index)
@@ -200,17 +202,16 @@ async def read_write_registers(dut):
         bench.scoreboard.check_equal(f"ONLINE_WORDS {words}", await bench.read(address("ONLINE_WORDS")), words)
 
     # the program store of an idle controller through PROG_SEL and PROG_DATA
-    store = min(4, bench.num_ctrls - 1)
     words = [bench.rng.getrandbits(24) << 8 | (2 << 5) | bench.rng.choice((0, 1, 2)) for _ in range(8)]
     for index, word in enumerate(words):
-        await bench.write(address("PROG_SEL"), index | (store << 4))
+        await bench.write(address("PROG_SEL"), index | (SPARE_CTRL << 4))
         await bench.write(address("PROG_DATA"), word)
     for index, word in enumerate(words):
-        await bench.write(address("PROG_SEL"), index | (store << 4))
-        bench.scoreboard.check_equal(f"store {store} element {index}", await bench.read(address("PROG_DATA")), word)
-    await bench.write(address("PROG_SEL"), 8 | (store << 4))
+        await bench.write(address("PROG_SEL"), index | (SPARE_CTRL << 4))
+        bench.scoreboard.check_equal(f"store {SPARE_CTRL} element {index}", await bench.read(address("PROG_DATA")), word)
+    await bench.write(address("PROG_SEL"), 8 | (SPARE_CTRL << 4))
     await bench.write(address("PROG_DATA"), 0xFFFF_FFF3)
-    bench.scoreboard.check_equal(f"store {store} element count", await bench.read(address("PROG_DATA")) & 0xF, 3)
+    bench.scoreboard.check_equal(f"store {SPARE_CTRL} element count", await bench.read(address("PROG_DATA")) & 0xF, 3)
 
     # ERR is write one to clear
     await bench.apb.read(0x008)
@@ -274,16 +275,15 @@ async def error_responses(dut):
     bench.scoreboard.check_equal("ONLINE_WORDS after BAD_VALUE", await bench.read(address("ONLINE_WORDS")), 9)
     for value in (0, 5, 6, 7):
         await bench.expect_error(ERR_BAD_VALUE, address("FUSE_CMD"), write=True, data=value)
-    store = min(3, bench.num_ctrls - 1)
-    await bench.write(address("PROG_SEL"), 2 | (store << 4))
+    await bench.write(address("PROG_SEL"), 2 | (SPARE_CTRL << 4))
     for word in (0x00000000, 0x000000E0, 0x00000CE0, 0x000000E1):
         await bench.expect_error(ERR_BAD_VALUE, address("PROG_DATA"), write=True, data=word)
-    bench.scoreboard.check_equal(f"store {store} element 2", await bench.read(address("PROG_DATA")), MARCH_CM[2])
-    await bench.write(address("PROG_SEL"), 8 | (store << 4))
+    bench.scoreboard.check_equal(f"store {SPARE_CTRL} element 2", await bench.read(address("PROG_DATA")), MARCH_CM[2])
+    await bench.write(address("PROG_SEL"), 8 | (SPARE_CTRL << 4))
     for count in (0, 9, 15):
         await bench.expect_error(ERR_BAD_VALUE, address("PROG_DATA"), write=True, data=count)
-    bench.scoreboard.check_equal(f"store {store} count", await bench.read(address("PROG_DATA")) & 0xF, 6)
-    await bench.write(address("PROG_SEL"), 11 | (store << 4))
+    bench.scoreboard.check_equal(f"store {SPARE_CTRL} count", await bench.read(address("PROG_DATA")) & 0xF, 6)
+    await bench.write(address("PROG_SEL"), 11 | (SPARE_CTRL << 4))
     await bench.expect_error(ERR_BAD_VALUE, address("PROG_DATA"), write=True, data=MARCH_CM[0])
     bench.scoreboard.check_equal("PROG_DATA at index 11", await bench.read(address("PROG_DATA")), 0)
     await bench.write(address("RUN_SEL0"), 1 << RUN_MACRO)
@@ -450,7 +450,7 @@ async def tap_and_apb_together(dut):
 
     # the same register from both sides, the APB write swept over the TAP write
     orders = {}
-    await bench.write(address("PROG_SEL"), 0 | (min(6, bench.num_ctrls - 1) << 4))
+    await bench.write(address("PROG_SEL"), 0 | (SPARE_CTRL << 4))
     for offset in range(40):
         await bench.write(address("PROG_DATA"), MARCH_CM[0])
         tap_value, apb_value = 0x00011C40, 0x00022940
@@ -602,7 +602,7 @@ async def fault_report_and_clear(dut):
     prediction = run_powerup(bench.mtable, {0}, bench.table.data["budget"], bench.link_stages, setups)
     record = prediction.fault_records()[0]
     bench.scoreboard.check_equal("safety_error before the power-up run", int(dut.safety_error.value), 0)
-    dut.func_rst_n.value = bench.resets.all_ctrl
+    set_func_rst(dut, ALL_CTRL)
     status = await bench.wait_powerup([0], restart=True)
     bench.scoreboard.check_equal("SAFETY_STATUS after a failing power-up run", status.word,
                                  prediction.safety_error_bits() | (prediction.done_bits() << 8)
@@ -702,7 +702,7 @@ async def back_to_back_alternating(dut):
                                  [check[1] for _, check in burst])
 
     # reads and writes alternating on one register, each way round
-    await bench.write(address("PROG_SEL"), 0 | (min(5, bench.num_ctrls - 1) << 4))
+    await bench.write(address("PROG_SEL"), 0 | (SPARE_CTRL << 4))
     registers = {"RUN_RANGE": 0x3FFF3FFF, "BUDGET": 0xFFFF, "ONLINE_INTERVAL": 0xFFFFFF, "ONLINE_TIMEOUT": 0xFFFF,
                  "RUN_SEL0": present_bits(bench, 0), "REPAIR_SEL": 0x7F, "LOG_SEL": 0x7, "PROG_DATA": None}
     for name, mask in registers.items():
@@ -840,7 +840,7 @@ async def wait_states_held(dut):
     # program writes through the TAP hold off the register block between APB reads
     interval = bench.rng.getrandbits(24)
     await bench.write(address("ONLINE_INTERVAL"), interval)
-    await bench.write(address("PROG_SEL"), 0 | (min(5, bench.num_ctrls - 1) << 4))
+    await bench.write(address("PROG_SEL"), 0 | (SPARE_CTRL << 4))
     stop = False
 
     async def tap_side():

@@ -55,7 +55,7 @@ async def powerup_with_faults(bench):
     bench.log.info("power-up run of %d macros, %d run cycles and %d log entries predicted",
                    len(prediction.run.lanes), prediction.run_cycles,
                    sum(len(entries) for entries in prediction.run.logs.values()))
-    bench.dut.func_rst_n.value = bench.resets.all_ctrl
+    bench.dut.func_rst_n.value = bench.all_ctrls
     await bench.wait_powerup(list(range(bench.num_ctrls)), POWERUP_LIMIT, step=1024, restart=True)
     await check_results(bench, prediction, "power-up run")
     bench.scoreboard.check_equal("safety_error", int(bench.dut.safety_error.value), prediction.safety_error_bits())

@@ -168,7 +168,7 @@ async def check_read_write_registers(bench):
     await bench.reg.write(Reg.LOG_SEL, 0xFFFFFFF8 | last)
     bench.scoreboard.check_equal("LOG_SEL reserved bits", await bench.reg.read(Reg.LOG_SEL), last)
     await bench.reg.write(Reg.PROG_SEL, 0xFFFFFF8F | (last << 4))
-    bench.scoreboard.check_equal("PROG_SEL", await bench.reg.read(Reg.PROG_SEL), 0xF | (last << 4))
+    bench.scoreboard.check_equal("PROG_SEL", await bench.reg.read(Reg.PROG_SEL), 0x0F | (last << 4))
 
 
 @cocotb.test()
@@ -200,20 +200,20 @@ async def check_error_responses(bench):
         bench.scoreboard.check_equal("RUN_CFG after BAD_VALUE", await bench.reg.read(Reg.RUN_CFG), 1 | (2 << 2))
 
     # bad program words leave the store unchanged
-    store = min(3, bench.num_ctrls - 1)
-    await bench.reg.write(Reg.PROG_SEL, 2 | (store << 4))
+    spare = bench.num_ctrls - 1
+    await bench.reg.write(Reg.PROG_SEL, 2 | (spare << 4))
     for word in (0x00000000, 0x0000000D | 0, 0x000000E0, 0x00000C01 & ~0xE0 | 0xE0):
         await expect_error(bench, ERR_BAD_VALUE, Reg.PROG_DATA, write=True, data=word)
-    bench.scoreboard.check_equal(f"store {store} element 2", await bench.reg.read(Reg.PROG_DATA), MARCH_CM[2])
+    bench.scoreboard.check_equal(f"store {spare} element 2", await bench.reg.read(Reg.PROG_DATA), MARCH_CM[2])
     # a pause element ignores op_count
     await bench.reg.write(Reg.PROG_DATA, 0x00010003)
     bench.scoreboard.check_equal("pause element", await bench.reg.read(Reg.PROG_DATA), 0x00010003)
     await bench.reg.write(Reg.PROG_DATA, MARCH_CM[2])
 
-    await bench.reg.write(Reg.PROG_SEL, 8 | (store << 4))
+    await bench.reg.write(Reg.PROG_SEL, 8 | (spare << 4))
     for count in (0, 9, 15):
         await expect_error(bench, ERR_BAD_VALUE, Reg.PROG_DATA, write=True, data=count)
-    bench.scoreboard.check_equal(f"store {store} count", (await bench.reg.read(Reg.PROG_DATA)) & 0xF, 6)
+    bench.scoreboard.check_equal(f"store {spare} count", (await bench.reg.read(Reg.PROG_DATA)) & 0xF, 6)
 
     # START with ROW_FIRST above ROW_LAST
     await bench.reg.write(Reg.RUN_SEL0, 1)
@@ -223,7 +223,7 @@ async def check_error_responses(bench):
     bench.scoreboard.check_equal("func_stall after refused START", int(dut.func_stall.value), 0)
 
     # pop of an empty log
-    for ctrl in sorted({0, 1, bench.num_ctrls - 1} & set(range(bench.num_ctrls))):
+    for ctrl in range(bench.num_ctrls):
         await bench.reg.write(Reg.LOG_SEL, ctrl)
         await expect_error(bench, ERR_LOG_EMPTY, Reg.LOG_POP, write=True, data=0)
 
