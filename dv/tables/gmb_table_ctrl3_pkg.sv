@@ -4,6 +4,7 @@ package gmb_table_ctrl3_pkg;
   import gmb_pkg::*;
 
   localparam int unsigned NUM_MACROS = 6;
+  localparam int unsigned NUM_CTRLS = 3;
   localparam logic [BUDGET_W-1:0] BUDGET_RESET = 16'h000C;
 
   localparam gmb_macro_cfg_t [NUM_MACROS-1:0] MACRO_CFG = '{

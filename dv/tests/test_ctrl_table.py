@@ -170,6 +170,23 @@ async def check_log_sel(bench, port, result, ctrl):
     await refused(bench, port, ERR_LOG_EMPTY, Reg.LOG_POP, True, 0, f"{port.name} LOG_POP of the emptied log")
 
 
+async def check_log_tdr(bench, result, ctrl, busy_limit=64):
+    """The LOG TDR takes an absent controller, whose log reads as empty: VALID is 0, no scan
+    pops, no error is set, and controller ctrl's log keeps its entries."""
+    for absent in absent_ctrls(bench):
+        await bench.drain.tdr_scan(absent, pop=False)
+        for _ in range(busy_limit):
+            status, valid, entry = await bench.drain.tdr_scan(absent, pop=True)
+            if status != RegStatus.BUSY:
+                break
+        bench.scoreboard.check_equal(f"LOG TDR status of controller {absent}", status, RegStatus.READY)
+        bench.scoreboard.check_equal(f"LOG TDR VALID of controller {absent}", valid, 0)
+    bench.scoreboard.check_equal("ERR after LOG scans of absent controllers", await bench.reg.read(Reg.ERR), 0)
+    await bench.reg.write(Reg.LOG_SEL, ctrl)
+    bench.scoreboard.check_equal(f"LOG_STATUS of controller {ctrl} after LOG scans of absent controllers",
+                                 await bench.reg.read(Reg.LOG_STATUS) & 0xFF, len(result.logs[ctrl]))
+
+
 async def check_status_bits(bench, port, result):
     """CTRL_DONE, CTRL_PASS and CTRL_BUSY of RUN_STATUS and the STATUS TDR have no bit of an
     absent controller, and the ports are as wide as the table's controllers."""
@@ -221,6 +238,7 @@ async def select_registers(bench, port):
     ctrl = bench.num_ctrls - 1
     result = await failing_run(bench, ctrl)
     await check_status_bits(bench, port, result)
+    await check_log_tdr(bench, result, ctrl)
     await check_log_sel(bench, port, result, ctrl)
 
 

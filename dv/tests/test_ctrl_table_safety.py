@@ -19,6 +19,7 @@ from test_ctrl_table import (  # noqa: E402
     check_absent_ctrl_registers,
     check_busy_bits,
     check_log_sel,
+    check_log_tdr,
     check_prog_sel,
     check_status_bits,
     failing_run,
@@ -56,7 +57,7 @@ async def powerup_with_faults(bench):
                    len(prediction.run.lanes), prediction.run_cycles,
                    sum(len(entries) for entries in prediction.run.logs.values()))
     bench.dut.func_rst_n.value = bench.all_ctrls
-    await bench.wait_powerup(list(range(bench.num_ctrls)), POWERUP_LIMIT, step=1024, restart=True)
+    await bench.wait_powerup(prediction.ctrls, POWERUP_LIMIT, step=1024, restart=True)
     await check_results(bench, prediction, "power-up run")
     bench.scoreboard.check_equal("safety_error", int(bench.dut.safety_error.value), prediction.safety_error_bits())
     return prediction
@@ -73,6 +74,22 @@ async def check_safety_bits(bench, port, prediction):
     bench.scoreboard.check_equal(f"{port.name} SAFETY_STATUS.POWERUP_PASS", (status >> 16) & 0xFF,
                                  prediction.pass_bits())
     bench.scoreboard.check_equal("safety_error width", len(bench.dut.safety_error), bench.num_ctrls)
+    absent = 0xFF & ~bench.all_ctrls
+    await write(bench, port, REG["SAFETY_CLEAR"], absent)
+    bench.scoreboard.check_equal(f"{port.name} SAFETY_STATUS after SAFETY_CLEAR of absent controllers",
+                                 await read(bench, port, REG["SAFETY_STATUS"]), status)
+    bench.scoreboard.check_equal("safety_error after SAFETY_CLEAR of absent controllers",
+                                 int(bench.dut.safety_error.value), prediction.safety_error_bits())
+
+
+async def check_online_ctrl(bench, port):
+    """ONLINE_CTRL keeps the enables of built controllers only, with no macro taking part."""
+    for index in range(4):
+        await write(bench, port, REG["ONLINE_MACRO0"] + 4 * index, 0)
+    await write(bench, port, REG["ONLINE_CTRL"], 0xFF)
+    bench.scoreboard.check_equal(f"{port.name} ONLINE_CTRL after writing 0xff",
+                                 await read(bench, port, REG["ONLINE_CTRL"]), bench.all_ctrls)
+    await write(bench, port, REG["ONLINE_CTRL"], 0)
 
 
 async def check_fault_sel(bench, port, prediction):
@@ -139,11 +156,14 @@ async def select_registers(bench, port, prediction, online):
     await check_safety_bits(bench, port, prediction)
     await check_fault_sel(bench, port, prediction)
     await check_online_sel(bench, port, *online)
+    await check_online_ctrl(bench, port)
     await check_prog_sel(bench, port)
     await check_busy_bits(bench, port)
     ctrl = bench.num_ctrls - 1
     result = await failing_run(bench, ctrl)
     await check_status_bits(bench, port, result)
+    if port.name == "TAP":
+        await check_log_tdr(bench, result, ctrl)
     await check_log_sel(bench, port, result, ctrl)
 
 
@@ -165,6 +185,8 @@ async def march_apb(bench, settings, faults):
     result = bench.predict(settings, faults)
     await bench.prepare_apb(settings, faults)
     await bench.write(REG["RUN_CTRL"], 1)
+    # ctrl_done of the last run is still high when the write returns
+    await bench.clk_cycles(16)
     await bench.wait_done(max_cycles=400_000)
     ctrls = sorted({bench.table[m]["ctrl"] for m in settings.select})
     seen = await bench.read_results(ctrls, method="apb")
