@@ -47,8 +47,6 @@ READ_ONLY = (
     + [f"UNREPAIRABLE{i}" for i in range(4)]
     + [f"LOG_HEAD{i}" for i in range(8)]
 )
-# controller field of each controller select: its lowest bit
-SELECT_FIELDS = {"PROG_SEL": 4, "LOG_SEL": 0, "FAULT_SEL": 0, "ONLINE_SEL": 0}
 UNMAPPED = (0x001, 0x002, 0x003, 0x008, 0x00C, 0x03C, 0x06A, 0x068, 0x06C, 0x07C, 0x0BF, 0x0EC, 0x0F0, 0x0FC,
             0x114, 0x118, 0x11C, 0x14A, 0x14C, 0x150, 0x400, 0x800, 0xFFC)
 
@@ -64,17 +62,18 @@ def address(name):
 
 
 def read_only(bench):
-    return READ_ONLY + [f"CTRL_STATUS{ctrl}" for ctrl in range(bench.num_ctrls)]
+    """READ_ONLY and the CTRL_STATUS registers of the built controllers."""
+    return list(READ_ONLY) + [f"CTRL_STATUS{i}" for i in range(bench.num_ctrls)]
 
 
-def legal(bench, name, value):
-    """value with the controller field of a select register moved onto a built controller,
-    because a select naming an absent controller is refused."""
-    shift = SELECT_FIELDS.get(name)
-    if shift is None:
-        return value
-    field = (value >> shift) & 7
-    return value & ~(7 << shift) | ((field % bench.num_ctrls) << shift)
+def legal_select(bench, name, value):
+    """value with the CTRL field of a select register set to a built controller."""
+    shift = 4 if name == "PROG_SEL" else 0
+    ctrl = bench.rng.randrange(bench.num_ctrls)
+    return value & ~(0x7 << shift) | (ctrl << shift)
+
+
+SELECTS = ("PROG_SEL", "LOG_SEL", "FAULT_SEL", "ONLINE_SEL")
 
 
 def present_bits(bench, word_index):
@@ -118,8 +117,8 @@ def reset_values(bench):
             values[f"{base}{index}"] = 0
     for index in range(8):
         values[f"LOG_HEAD{index}"] = 0
-    for ctrl in range(bench.num_ctrls):
-        values[f"CTRL_STATUS{ctrl}"] = 0
+    for index in range(bench.num_ctrls):
+        values[f"CTRL_STATUS{index}"] = 0
     return values
 
 
@@ -183,7 +182,8 @@ async def read_write_registers(dut):
         fields[f"ONLINE_MACRO{index}"] = present_bits(bench, index)
     for name, mask in fields.items():
         for value in (0xFFFF_FFFF, 0, bench.rng.getrandbits(32), 0xA5A5_5A5A):
-            value = legal(bench, name, value)
+            if name in SELECTS:
+                value = legal_select(bench, name, value)
             await bench.write(address(name), value)
             bench.scoreboard.check_equal(f"{name} after writing {value:#010x}", await bench.read(address(name)),
                                          value & mask)
@@ -351,7 +351,9 @@ async def back_to_back_and_wait_states(dut):
             prot = rng.randrange(8)
             kind = rng.random()
             if kind < 0.4:
-                value = legal(bench, name, rng.getrandbits(32))
+                value = rng.getrandbits(32)
+                if name in SELECTS:
+                    value = legal_select(bench, name, value)
                 transfers.append((True, address(name), value, 0xF, prot))
                 shadow[name] = value & registers[name]
                 expected.append((f"write {name}", False, None))
@@ -715,7 +717,9 @@ async def back_to_back_alternating(dut):
                 if name == "PROG_DATA":
                     value = rng.getrandbits(24) << 8 | (rng.randint(1, 6) << 5) | rng.choice((0, 1, 2))
                 else:
-                    value = legal(bench, name, rng.getrandbits(32))
+                    value = rng.getrandbits(32)
+                if name in SELECTS:
+                    value = legal_select(bench, name, value)
                 read = (False, address(name), 0, 0xF, 0)
                 write = (True, address(name), value, 0xF, 0)
                 if read_first:

@@ -103,8 +103,8 @@ async def check_register_reset_values(bench):
         expected[Reg.MACRO_FAIL0 + 4 * index] = 0
     for index in range(8):
         expected[Reg.LOG_HEAD0 + 4 * index] = 0
-    for ctrl in range(bench.num_ctrls):
-        expected[Reg.CTRL_STATUS0 + 4 * ctrl] = 0
+    for index in range(bench.num_ctrls):
+        expected[Reg.CTRL_STATUS0 + 4 * index] = 0
     for address, value in sorted(expected.items()):
         bench.scoreboard.check_equal(f"reset value of 0x{address:03x}", await bench.reg.read(address), value)
 
@@ -188,7 +188,7 @@ async def check_error_responses(bench):
 
     # writes to read-only registers leave them unchanged
     for address in (Reg.ID, Reg.CONFIG, Reg.RUN_STATUS, Reg.RUN_CYCLES, Reg.MACRO_DONE0, Reg.MACRO_FAIL0 + 12,
-                    Reg.LOG_STATUS, Reg.LOG_HEAD0, Reg.LOG_HEAD0 + 28, Reg.CTRL_STATUS0 + 4 * (bench.num_ctrls - 1)):
+                    Reg.LOG_STATUS, Reg.LOG_HEAD0, Reg.LOG_HEAD0 + 28, Reg.CTRL_STATUS0 + 4):
         before = await bench.reg.read(address)
         await expect_error(bench, ERR_READ_ONLY, address, write=True, data=0x5A5A5A5A)
         bench.scoreboard.check_equal(f"0x{address:03x} after refused write", await bench.reg.read(address), before)
