@@ -62,12 +62,12 @@ async def write(bench, port, address, data):
     bench.scoreboard.check_equal(f"{port.name} write 0x{address:03x} = {data:#x} accepted", ok, True)
 
 
-async def refused(bench, port, bit, address, write=False, data=0, what=None):
+async def refused(bench, port, bit, address, is_write=False, data=0, what=None):
     """One access that must fail, set exactly bit in ERR and, for a read, return 0."""
-    what = what or f"{port.name} {'write' if write else 'read'} 0x{address:03x}"
-    ok, rdata = await port.access(address, write, data)
+    what = what or f"{port.name} {'write' if is_write else 'read'} 0x{address:03x}"
+    ok, rdata = await port.access(address, is_write, data)
     bench.scoreboard.check_equal(f"{what}: refused", ok, False)
-    if not write:
+    if not is_write:
         bench.scoreboard.check_equal(f"{what}: read data", rdata, 0)
     bench.scoreboard.check_equal(f"{what}: ERR", await read(bench, port, Reg.ERR), bit)
     await write(bench, port, Reg.ERR, 0xFFFF_FFFF)
@@ -232,6 +232,8 @@ async def select_registers(bench, port):
     """Every controller select through one port, on a table with fewer controllers than
     eight."""
     assert bench.num_ctrls < CTRL_MAX, f"table {bench.table.name} has {bench.num_ctrls} controllers"
+    # every absent controller repeats a failure, so the whole list is kept in the log
+    bench.scoreboard.max_report = 400
     await check_absent_ctrl_registers(bench, port)
     await check_prog_sel(bench, port)
     await check_busy_bits(bench, port)

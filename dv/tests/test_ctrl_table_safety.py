@@ -152,6 +152,7 @@ async def check_online_sel(bench, port, ctrl, macro, count):
 
 async def select_registers(bench, port, prediction, online):
     assert bench.num_ctrls < CTRL_MAX, f"table {bench.table.name} has {bench.num_ctrls} controllers"
+    bench.scoreboard.max_report = 400
     await check_absent_ctrl_registers(bench, port)
     await check_safety_bits(bench, port, prediction)
     await check_fault_sel(bench, port, prediction)
