@@ -7,8 +7,10 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 import cocotb  # noqa: E402
 
 from env.faults import random_faults  # noqa: E402
+from env.predict import model_faults  # noqa: E402
 from env.safety import REG, SafetyBench  # noqa: E402
-from model import RunSettings  # noqa: E402
+from model import MacroSetup, RunSettings  # noqa: E402
+from model.powerup import run_powerup  # noqa: E402
 from test_ctrl_table import (  # noqa: E402
     CTRL_MAX,
     ERR_BAD_VALUE,
@@ -28,7 +30,7 @@ from test_ctrl_table import (  # noqa: E402
     refused,
     write,
 )
-from test_powerup import check_results, predict  # noqa: E402
+from test_powerup import check_results  # noqa: E402
 
 # clk cycles of the longest power-up run of the tables, with room for the stops
 POWERUP_LIMIT = 400_000
@@ -47,12 +49,19 @@ def powerup_faults(bench):
 
 
 async def powerup_with_faults(bench):
-    """Power-on with every func_rst_n, faults in place before their release, and the power-up
-    run compared with the model; returns the prediction."""
+    """Power-on with every func_rst_n, faults and seeded contents in place before their
+    release, and the power-up run compared with the model; returns the prediction. The model
+    needs the contents, because a transition fault can keep a cell from the first write."""
     await bench.start(release=0, wait_powerup=False)
     faults = powerup_faults(bench)
     await bench.set_faults(faults)
-    prediction = predict(bench, range(bench.num_ctrls), faults)
+    macros = frozenset(m for m in range(len(bench.table)) if bench.table[m].get("powerup", 1))
+    for macro in sorted(macros):
+        await bench.faults.fill_seeded(macro, bench.fill_seed(macro))
+    initial = bench.start_contents(RunSettings(select=macros))
+    setups = {m: MacroSetup(faults=model_faults(faults.get(m, ())), initial=initial[m]) for m in macros}
+    prediction = run_powerup(bench.mtable, set(range(bench.num_ctrls)), bench.table.data["budget"],
+                             bench.link_stages, setups)
     bench.log.info("power-up run of %d macros, %d run cycles and %d log entries predicted",
                    len(prediction.run.lanes), prediction.run_cycles,
                    sum(len(entries) for entries in prediction.run.logs.values()))
