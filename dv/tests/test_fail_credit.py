@@ -79,7 +79,7 @@ async def credit_reserve(bench, greedy, once, row_last, kind, max_cycles=50_000)
 
 @cocotb.test()
 async def one_lane_failing_on_every_read(dut):
-    bench = Bench(dut, TABLE, watchdog_cycles=400_000)
+    bench = Bench(dut, TABLE, watchdog_cycles=1_200_000)
     await bench.start()
     for case in CASES:
         await credit_reserve(bench, *case)

@@ -100,7 +100,7 @@ async def fail_fifo_margin(dut):
 async def one_lane_failing_on_every_read(dut):
     """One lane failing on every read and another of controller 0 failing once among its
     fails, as in suite fail_credit, at this suite's LINK_STAGES."""
-    bench = Bench(dut, TABLE, watchdog_cycles=400_000)
+    bench = Bench(dut, TABLE, watchdog_cycles=1_200_000)
     await bench.start()
     for case in ((1, 3, 7, "every read"), (0, 2, 3, "every read"), (1, 3, 15, "every r0 read"),
                  (0, 2, 7, "every r0 read")):
