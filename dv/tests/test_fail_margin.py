@@ -89,8 +89,7 @@ async def fail_fifo_margin(dut):
     # one row of each keeps the 45 fails inside the log
     together = sorted(bench.table.ctrl_macros(0))
     faults = {macro: every_read_faults(bench, macro, 1) for macro in together}
-    fails = sum(len(entries) for entries in bench.predict(
-        RunSettings(algo=0, bg=0, row_last=0, select=frozenset(together)), faults).logs[0])
+    fails = len(bench.predict(RunSettings(algo=0, bg=0, row_last=0, select=frozenset(together)), faults).logs[0])
     assert fails <= bench.log_depth, f"{fails} fails do not fit LOG_DEPTH {bench.log_depth}"
     await measure(bench, f"macros {together} failing on every read", together, 0, faults)
     bench.finish()
