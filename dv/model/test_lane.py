@@ -44,7 +44,7 @@ def test_march_cm_stuck_at_0(small_table):
     assert (lane.start, lane.first_issue, lane.last_issue, lane.finish, lane.weight_return) == (0, 2, 641, 648, 653)
     assert result.run_cycles == 653
     assert result.macro_fail == {A1} and result.macro_done == {A1}
-    assert result.ctrl_pass == (False,) + (True,) * 7
+    assert result.ctrl_pass == (False, True)
     assert result.memories[A1].words == [0] * 64
 
 
