@@ -1598,8 +1598,9 @@ parameters.
      - 1
 
 The ports of ``gmb_top_layout`` are those of the safety top without the memory side,
-which stays inside. The functional buses are narrowed to the table, and the lines of
-controllers 1 to 7, which have no macro, keep their widths.
+which stays inside, and without ``func_mask`` (see Write mask). The functional buses are
+narrowed to the table, and the lines of controllers 1 to 7, which have no macro, keep
+their widths.
 
 .. list-table::
    :header-rows: 1
@@ -1610,7 +1611,7 @@ controllers 1 to 7, which have no macro, keep their widths.
    * - ``func_addr[m]``
      - 11
      - ``FUNC_ADDR_W``, below the macro's depth (see Spare rows)
-   * - ``func_wdata[m]``, ``func_mask[m]``, ``func_rdata[m]``
+   * - ``func_wdata[m]``, ``func_rdata[m]``
      - 62
      - ``FUNC_DATA_W``, bits above the macro's width are ignored and read 0
    * - ``func_ce``, ``func_we``, ``func_stall``, ``win_req``, ``win_gnt``
@@ -1624,10 +1625,14 @@ returns its word on ``rd_out`` after that edge.
 Write mask
 ~~~~~~~~~~
 
-The shell has no mask input. Every write stores the whole macro word, spare bits
-included, so ``mem_mask`` and ``func_mask`` have no effect on a layout macro. Test writes
-and window writes are whole words and lose nothing. A functional owner of a layout macro
-must write whole words, because a write with a partial mask changes every bit.
+The platform macros have no write mask, so the layout build writes whole words only.
+``gmb_top_layout`` has no ``func_mask`` port and drives the safety top's ``func_mask`` with
+ones, so every functional write stores all ``width`` data bits of the word at
+``func_addr``. The shell has no mask input either, and every write stores the whole macro
+word, spare bits included. Test writes and window writes are whole words in every build,
+so in the layout build ``mem_mask`` covers every data bit of every write, and the shell
+leaves it unread. An owner that needs to change part of a word must read the word and write it
+back whole.
 
 Spare columns
 ~~~~~~~~~~~~~

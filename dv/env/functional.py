@@ -9,10 +9,13 @@ FULL_MASK = (1 << DATA_W) - 1
 
 
 class FuncDriver:
-    """Functional owner of every macro: holds each request while func_stall is high."""
+    """Functional owner of every macro: holds each request while func_stall is high.
+
+    A testbench without func_mask (the layout build) takes whole-word writes only."""
 
     def __init__(self, dut, table):
         self.dut = dut
+        self.has_mask = hasattr(dut, "func_mask")
         self.table = table
         self.count = len(table)
         self.ce = 0
@@ -34,13 +37,16 @@ class FuncDriver:
         self.dut.func_we.value = self.we
         self.dut.func_addr.value = self._pack(self.addr, ADDR_W)
         self.dut.func_wdata.value = self._pack(self.wdata, DATA_W)
-        self.dut.func_mask.value = self._pack(self.mask, DATA_W)
+        if self.has_mask:
+            self.dut.func_mask.value = self._pack(self.mask, DATA_W)
 
     def stall(self, macro):
         return _bit(self.dut.func_stall.value, macro)
 
     async def access(self, macro, write, address, data=0, mask=FULL_MASK, max_cycles=100000):
         """Returns (accept cycle count, read data or None); the request is held until accepted."""
+        if write and not self.has_mask and mask != FULL_MASK:
+            raise ValueError(f"macro {macro}: the functional port has no write mask")
         await FallingEdge(self.dut.clk)
         self.ce |= 1 << macro
         self.we = (self.we & ~(1 << macro)) | (int(write) << macro)

@@ -139,3 +139,38 @@ async def soft_repair_through_the_shells(dut):
     bench.scoreboard.check_equal("failing macros after the soft repair", sorted(result.macro_fail), [PLAIN])
     await repair.check_analyzer(result, verdicts, start)
     bench.finish()
+
+
+@cocotb.test()
+async def functional_whole_words(dut):
+    """The functional port of the layout build has no write mask. Whole words written through
+    it to every macro are read back through it, and the backdoor shows every bit of the
+    macro word known, spare columns included. A write with a partial mask is refused by the
+    driver, because the testbench has no mask port to carry it."""
+    bench, _ = await bring_up(dut)
+    rng = random.Random(bench.seed + 3)
+    bench.scoreboard.check_equal("func_mask port on the testbench", hasattr(dut, "func_mask"), False)
+    try:
+        await bench.func.write(PLAIN, 0, 0, mask=1)
+        bench.scoreboard.error("write with a partial mask was driven")
+    except ValueError:
+        pass
+
+    for macro, config in enumerate(bench.mtable):
+        width_mask = (1 << config.width) - 1
+        addresses = rng.sample(range(config.depth), 8)
+        for pattern in range(2):
+            words = {address: rng.getrandbits(config.width) for address in addresses}
+            if pattern:
+                words = {address: word ^ width_mask for address, word in words.items()}
+            for address, word in words.items():
+                await bench.func.write(macro, address, word)
+            for address, word in words.items():
+                _, read = await bench.func.read(macro, address)
+                bench.scoreboard.check_equal(f"macro {macro} word {address} read", read, word)
+                stored = await bench.faults.peek(macro, address)
+                if stored is None:
+                    bench.scoreboard.error(f"macro {macro} word {address}: unknown bits in the macro word")
+                else:
+                    bench.scoreboard.check_equal(f"macro {macro} word {address} stored", stored & width_mask, word)
+    bench.finish()

@@ -47,7 +47,6 @@ module gmb_top_layout
     input logic [NUM_MACROS-1:0] func_we,
     input logic [NUM_MACROS-1:0][FUNC_ADDR_W-1:0] func_addr,
     input logic [NUM_MACROS-1:0][FUNC_DATA_W-1:0] func_wdata,
-    input logic [NUM_MACROS-1:0][FUNC_DATA_W-1:0] func_mask,
     output logic [NUM_MACROS-1:0][FUNC_DATA_W-1:0] func_rdata,
     output logic [NUM_MACROS-1:0] func_stall,
     output logic [NUM_MACROS-1:0] win_req,
@@ -74,10 +73,12 @@ module gmb_top_layout
   logic [NUM_MACROS-1:0][SPARE_MAX-1:0] mem_spare_col_en;
   logic [NUM_MACROS-1:0][SPARE_MAX-1:0][BIT_IDX_W-1:0] mem_spare_col_addr;
 
+  // The macros have no write mask, so the functional port writes whole words only and
+  // the collars see a full mask.
   for (genvar m = 0; m < NUM_MACROS; m++) begin : g_func
     assign core_addr[m]  = ADDR_W'(func_addr[m]);
     assign core_wdata[m] = DATA_W'(func_wdata[m]);
-    assign core_mask[m]  = DATA_W'(func_mask[m]);
+    assign core_mask[m]  = '1;
     assign func_rdata[m] = core_rdata[m][FUNC_DATA_W-1:0];
   end
 

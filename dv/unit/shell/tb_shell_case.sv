@@ -177,6 +177,29 @@ module tb_shell_case
     read_pipe <= {read_pipe[1:0], mem_ce && !mem_we};
   end
 
+  // Every write reaches the macro as a whole word, because the layout build has no write
+  // mask: each data bit in place and each spare column a copy of the bit it names.
+  logic [RAM_BITS-1:0] write_expected;
+  int unsigned writes_checked;
+
+  always_comb begin
+    write_expected = RAM_BITS'(mem_wdata[WIDTH-1:0]);
+    for (int k = 0; k < int'(SPARE_COLS); k++) begin
+      write_expected[WIDTH+k] = mem_wdata[spare_col_addr[k]];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (mem_ce && mem_we) begin
+      writes_checked++;
+      if (ram_ce !== 1'b1 || ram_we !== 1'b1 || ram_wdata !== write_expected) begin
+        mismatches++;
+        $display("ERROR case %0d: macro write %h, whole word %h at %0t", CASE_INDEX, ram_wdata,
+                 write_expected, $time);
+      end
+    end
+  end
+
   // stimulus
   logic [ADDR_W-1:0] hot_addr[FAULTS];
 
@@ -316,6 +339,7 @@ module tb_shell_case
     read_pipe = '0;
     mismatches = 0;
     reads_checked = 0;
+    writes_checked = 0;
     wait (start);
     void'($urandom(seed * 7919 + CASE_INDEX));
     for (int unsigned phase = 0; phase < PHASES; phase++) begin
@@ -335,8 +359,10 @@ module tb_shell_case
       idle(4);
       if (mismatches == earlier_mismatches) phases_passed++;
       else phases_failed++;
-      $display("case %0d phase %0d: rows %b cols %b, %0d mismatches, %0d reads so far", CASE_INDEX,
-               phase, spare_row_en, spare_col_en, mismatches - earlier_mismatches, reads_checked);
+      $display(
+          "case %0d phase %0d: rows %b cols %b, %0d mismatches, %0d reads and %0d writes so far",
+          CASE_INDEX, phase, spare_row_en, spare_col_en, mismatches - earlier_mismatches,
+          reads_checked, writes_checked);
     end
     done = 1'b1;
   end
