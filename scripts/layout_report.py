@@ -2,12 +2,14 @@
 """Print the figures of a layout run and check them against the layout targets.
 
 Reads 6_layout_figures.rpt, which syn/layout/final_report.tcl writes into the flow's
-reports folder, and the router's metrics file 5_2_route.json from the logs folder. A
-missing file or figure fails the run, and so does a missed target.
+reports folder, and from the logs folder the router's metrics file 5_2_route.json and
+the power grid step's log. A missing file or figure fails the run, and so does a missed
+target or any warning of the power grid step.
 """
 
 import argparse
 import json
+import re
 import sys
 from pathlib import Path
 
@@ -27,9 +29,17 @@ FIGURES = [
     ("std_cells", "all", "standard cells", "", None),
     ("macros", "all", "macros", "", None),
     ("async_ends", "all", "asynchronous set and reset pins timed", "", None),
+    ("xor_inputs", "all", "XOR2 and XNOR2 inputs", "", None),
+    ("power_grid_joined", "VDD", "VDD shapes all joined after routing", "", 1.0),
+    ("power_grid_joined", "VSS", "VSS shapes all joined after routing", "", 1.0),
 ]
 
 DRC_METRIC = "detailedroute__route__drc_errors"
+
+# the power grid step's log; every warning or error of the grid builder or the grid check
+# counts against the layout
+PDN_LOG = "2_4_floorplan_pdn.log"
+PDN_MESSAGE = re.compile(r"^\[(WARNING|ERROR) (PDN|PSM)-\d+\]")
 
 
 class ReportError(Exception):
@@ -68,6 +78,15 @@ def read_drc(path):
     return int(metrics[DRC_METRIC])
 
 
+def read_pdn_messages(path):
+    if not path.is_file():
+        raise ReportError(f"missing power grid log {path}")
+    text = path.read_text()
+    if "PDN-0001" not in text:
+        raise ReportError(f"{path}: the grid builder did not run")
+    return [line for line in text.splitlines() if PDN_MESSAGE.match(line)]
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("reports", type=Path, help="the flow's reports folder")
@@ -77,11 +96,16 @@ def main():
     try:
         figures = read_figures(args.reports / "6_layout_figures.rpt")
         drc = read_drc(args.logs / "5_2_route.json")
+        pdn_messages = read_pdn_messages(args.logs / PDN_LOG)
         rows = []
         for name, corner, label, unit, target in FIGURES:
             if (name, corner) not in figures:
                 raise ReportError(f"no figure {name} at {corner}")
             rows.append((label, figures[(name, corner)], unit, target))
+        if figures[("xor_inputs", "all")] > 0:
+            if ("hold_worst_xor", "BC") not in figures:
+                raise ReportError("no figure hold_worst_xor at BC")
+            rows.append(("hold worst slack through XOR2 and XNOR2, BC", figures[("hold_worst_xor", "BC")], "ps", 0.0))
     except ReportError as error:
         print(f"layout report: FAIL, {error}")
         return 1
@@ -98,6 +122,12 @@ def main():
     print(f"{'DRC violations after routing':42s} {drc:>12,d}      {'met' if drc == 0 else 'MISSED'}")
     if drc != 0:
         misses.append("DRC violations after routing")
+    count = len(pdn_messages)
+    print(f"{'power grid step warnings and errors':42s} {count:>12,d}      {'met' if count == 0 else 'MISSED'}")
+    for line in pdn_messages[:20]:
+        print(f"  {line}")
+    if count:
+        misses.append("power grid step warnings and errors")
 
     if misses:
         print(f"layout report: FAIL, missed: {', '.join(misses)}")

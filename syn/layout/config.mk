@@ -26,6 +26,10 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
 
+# power grid with straps of its own over every macro, checked before placement
+export PDN_TCL = $(LAYOUT_DIR)/pdn.tcl
+export POST_PDN_TCL = $(LAYOUT_DIR)/pdn_check.tcl
+
 # the platform's macros have no layout of their own
 export GDS_ALLOW_EMPTY = fake.*
 

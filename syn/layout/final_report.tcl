@@ -49,6 +49,28 @@ foreach corner {WC BC} {
 }
 lappend figures "async_ends all [dict size $async_ends]"
 
+# The fast-corner Liberty has an unconditional arc from each input of XOR2 and XNOR2
+# that the slow one lacks, and the timer drops it, so hold through those cells is timed
+# on their conditional arcs alone and is given apart.
+set xor_inputs [get_pins -of_objects [get_cells -hierarchical \
+  -filter "ref_name =~ XOR2* || ref_name =~ XNOR2*"] -filter "direction == input"]
+lappend figures "xor_inputs all [llength $xor_inputs]"
+if {[llength $xor_inputs] > 0} {
+  set paths [find_timing_paths -path_delay min -corner BC -through $xor_inputs \
+    -group_path_count 1 -sort_by_slack]
+  set worst none
+  foreach path $paths {
+    set slack [get_property $path slack]
+    if {$worst eq "none" || $slack < $worst} {
+      set worst $slack
+    }
+  }
+  if {$worst ne "none"} {
+    set worst [format %.1f $worst]
+  }
+  lappend figures "hold_worst_xor BC $worst"
+}
+
 # area and cells
 set block [ord::get_db_block]
 set core [$block getCoreArea]
@@ -77,6 +99,14 @@ lappend figures "std_cell_area all [format %.1f $std_area]"
 lappend figures "utilization all [format %.1f [expr {100.0 * $cell_area / $core_area}]]"
 lappend figures "std_cells all $cells"
 lappend figures "macros all $macros"
+
+# supply nets of the placed and routed cells, 1 where every shape is joined
+foreach net {VDD VSS} {
+  set joined [expr {![catch {
+    check_power_grid -net $net -error_file $::env(REPORTS_DIR)/6_power_grid_$net.rpt
+  }]}]
+  lappend figures "power_grid_joined $net $joined"
+}
 
 set channel [open $::env(REPORTS_DIR)/6_layout_figures.rpt w]
 foreach line $figures {
