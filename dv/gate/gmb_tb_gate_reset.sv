@@ -48,7 +48,6 @@ module gmb_tb_gate_reset;
   logic [NUM_MACROS-1:0] func_we;
   logic [NUM_MACROS-1:0][FUNC_ADDR_W-1:0] func_addr;
   logic [NUM_MACROS-1:0][FUNC_DATA_W-1:0] func_wdata;
-  logic [NUM_MACROS-1:0][FUNC_DATA_W-1:0] func_mask;
   logic [NUM_MACROS-1:0][FUNC_DATA_W-1:0] func_rdata;
   logic [NUM_MACROS-1:0] func_stall;
   logic [NUM_MACROS-1:0] win_req;
@@ -89,7 +88,6 @@ module gmb_tb_gate_reset;
       .func_we(func_we),
       .func_addr(func_addr),
       .func_wdata(func_wdata),
-      .func_mask(func_mask),
       .func_rdata(func_rdata),
       .func_stall(func_stall),
       .win_req(win_req),
@@ -199,7 +197,6 @@ module gmb_tb_gate_reset;
     func_we = '0;
     func_addr = '0;
     func_wdata = '0;
-    func_mask = '0;
     win_gnt = '0;
 
     repeat (RESET_CYCLES) @(negedge clk);
