@@ -27,6 +27,7 @@ export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
 
 # power grid with straps of its own over every macro, checked before placement
+export POST_MACRO_PLACE_TCL = $(LAYOUT_DIR)/macro_snap.tcl
 export PDN_TCL = $(LAYOUT_DIR)/pdn.tcl
 export POST_PDN_TCL = $(LAYOUT_DIR)/pdn_check.tcl
 

@@ -14,11 +14,12 @@ add_pdn_connect -grid {core} -layers {M1 M2}
 add_pdn_connect -grid {core} -layers {M2 M5}
 add_pdn_connect -grid {core} -layers {M5 M6}
 
-# Every macro gets M5 straps of its own over the span of its M4 supply pins, joined to
-# the M6 straps above. A core strap that crossed a macro edge left too little of a pin
-# below it for a via, and a halo around the macro grid took the core straps away from
-# the rails beside it, so the grid has none.
-define_pdn_grid -name {macro} -voltage_domains {CORE} -macro -default -grid_over_pg_pins \
+# Every macro gets M5 straps of its own over its outline, joined to its M4 supply pins
+# and to the M6 straps above, and no halo. A core strap that crossed a macro edge left too
+# little of a pin below it for a via, and a halo around the macro grid took the core
+# straps away from the rails beside it. macro_snap.tcl keeps the lower and upper macro
+# edges clear of the M6 straps for the same reason.
+define_pdn_grid -name {macro} -voltage_domains {CORE} -macro -default -grid_over_boundary \
   -halo {0 0 0 0}
 add_pdn_stripe -grid {macro} -layer {M5} -width {0.12} -spacing {0.072} -pitch {2.16} -offset {0.5}
 add_pdn_connect -grid {macro} -layers {M4 M5}
