@@ -2,6 +2,7 @@ module gmb_regs
   import gmb_pkg::*;
 #(
     parameter int unsigned NUM_MACROS = 1,
+    parameter int unsigned NUM_CTRLS = 1,
     parameter int unsigned LOG_DEPTH = 64,
     parameter int unsigned LINK_STAGES = 1,
     parameter logic [BUDGET_W-1:0] BUDGET_RESET = 16'hFFFF,
@@ -30,8 +31,8 @@ module gmb_regs
     output logic [CTRL_IDX_W-1:0] regs_ctrl_prog_sel_ctrl,
     output logic [PROG_IDX_W-1:0] regs_ctrl_prog_sel_index,
     input logic [PROG_WORD_W-1:0] ctrl_regs_prog_rdata,
-    output logic [CTRL_NUM-1:0] regs_ctrl_log_pop,
-    input gmb_log_head_t [CTRL_NUM-1:0] ctrl_regs_log_head,
+    output logic [CTRL_MAX-1:0] regs_ctrl_log_pop,
+    input gmb_log_head_t [CTRL_MAX-1:0] ctrl_regs_log_head,
 
     // repair results and the fuse controller
     output logic [MACRO_IDX_W-1:0] regs_hub_repair_sel,
@@ -42,7 +43,7 @@ module gmb_regs
 
     // safety build
     output gmb_online_cfg_t regs_online_cfg,
-    output logic [CTRL_NUM-1:0] regs_safety_clear,
+    output logic [CTRL_MAX-1:0] regs_safety_clear,
     output logic [CTRL_IDX_W-1:0] regs_hub_fault_sel,
     input gmb_fault_rec_t hub_regs_fault,
     input gmb_safety_status_t hub_regs_safety,
@@ -70,9 +71,14 @@ module gmb_regs
   localparam logic [PROG_IDX_W-1:0] PROG_IDX_COUNT = 4'd8;
   localparam logic [REG_DATA_W-1:0] REG_RUN_RANGE_RESET = 32'h3FFF_0000;
   localparam logic [MACRO_MAX-1:0] MACRO_MASK = MACRO_MAX'((MACRO_MAX + 1)'(1) << NUM_MACROS) - 1'b1;
+  localparam logic [CTRL_MAX-1:0] CTRL_MASK = CTRL_MAX'((CTRL_MAX + 1)'(1) << NUM_CTRLS) - 1'b1;
   localparam logic [REG_DATA_W-1:0] CONFIG_VALUE = {
-    4'd0, 4'(LINK_STAGES), 8'(LOG_DEPTH), 3'd0, SAFETY_BUILD, 4'(CTRL_NUM), 8'(NUM_MACROS)
+    4'd0, 4'(LINK_STAGES), 8'(LOG_DEPTH), 3'd0, SAFETY_BUILD, 4'(NUM_CTRLS), 8'(NUM_MACROS)
   };
+
+  function automatic logic ctrl_absent(logic [CTRL_IDX_W-1:0] ctrl);
+    return int'(ctrl) >= NUM_CTRLS;
+  endfunction
 
   typedef struct packed {
     logic either_down;
@@ -124,12 +130,12 @@ module gmb_regs
   logic [CTRL_IDX_W-1:0] prog_wr_ctrl_q;
   logic [PROG_IDX_W-1:0] prog_wr_index_q;
   logic [PROG_WORD_W-1:0] prog_wr_data_q;
-  logic [CTRL_NUM-1:0] log_pop_q;
+  logic [CTRL_MAX-1:0] log_pop_q;
   logic [MACRO_IDX_W-1:0] repair_sel_q;
   logic [MACRO_IDX_W-1:0] repair_sel_d;
   gmb_repair_view_t repair_view_q;
   gmb_fuse_cmd_e fuse_cmd_q;
-  logic [CTRL_NUM-1:0] safety_clear_q;
+  logic [CTRL_MAX-1:0] safety_clear_q;
   logic [CTRL_IDX_W-1:0] fault_sel_q;
   logic [CTRL_IDX_W-1:0] online_sel_q;
   gmb_online_cfg_t online_cfg_q;
@@ -363,7 +369,13 @@ module gmb_regs
         end
         REG_PROG_SEL: begin
           read_data = REG_DATA_W'({prog_sel_ctrl_q, prog_sel_index_q});
-          write_prog_sel = exec_write_q;
+          if (exec_write_q) begin
+            if (ctrl_absent(exec_wdata_q[PROG_IDX_W+:CTRL_IDX_W])) begin
+              fail[ERR_BAD_VALUE] = 1'b1;
+            end else begin
+              write_prog_sel = 1'b1;
+            end
+          end
         end
         REG_PROG_DATA: begin
           if (prog_sel_index_q == PROG_IDX_COUNT) begin
@@ -393,7 +405,13 @@ module gmb_regs
         end
         REG_LOG_SEL: begin
           read_data = REG_DATA_W'(log_sel_q);
-          write_log_sel = exec_write_q;
+          if (exec_write_q) begin
+            if (ctrl_absent(exec_wdata_q[CTRL_IDX_W-1:0])) begin
+              fail[ERR_BAD_VALUE] = 1'b1;
+            end else begin
+              write_log_sel = 1'b1;
+            end
+          end
         end
         REG_LOG_STATUS: begin
           read_data = REG_DATA_W'({sel_head.level == LOG_LEVEL_W'(LOG_DEPTH), sel_head.level});
@@ -434,15 +452,19 @@ module gmb_regs
         {
           REG_CTRL_STATUS0[REG_ADDR_W-1:5], 5'b???00
         } : begin
-          read_data = {
-            16'd0,
-            ctrl_regs_log_head[word3].level,
-            5'd0,
-            sched_regs_status.ctrl_pass[word3],
-            sched_regs_status.ctrl_done[word3],
-            sched_regs_status.ctrl_busy[word3]
-          };
-          fail[ERR_READ_ONLY] = exec_write_q;
+          if (ctrl_absent(word3)) begin
+            fail[ERR_UNMAPPED] = 1'b1;
+          end else begin
+            read_data = {
+              16'd0,
+              ctrl_regs_log_head[word3].level,
+              5'd0,
+              sched_regs_status.ctrl_pass[word3],
+              sched_regs_status.ctrl_done[word3],
+              sched_regs_status.ctrl_busy[word3]
+            };
+            fail[ERR_READ_ONLY] = exec_write_q;
+          end
         end
         REG_REPAIR_SEL: begin
           read_data = REG_DATA_W'(repair_sel_q);
@@ -529,11 +551,17 @@ module gmb_regs
                 fail[ERR_READ_ONLY] = exec_write_q;
               end
               REG_SAFETY_CLEAR: begin
-                do_safety_clear = exec_write_q && (exec_wdata_q[CTRL_NUM-1:0] != '0);
+                do_safety_clear = exec_write_q && ((exec_wdata_q[CTRL_MAX-1:0] & CTRL_MASK) != '0);
               end
               REG_FAULT_SEL: begin
                 read_data = REG_DATA_W'(fault_sel_q);
-                write_fault_sel = exec_write_q;
+                if (exec_write_q) begin
+                  if (ctrl_absent(exec_wdata_q[CTRL_IDX_W-1:0])) begin
+                    fail[ERR_BAD_VALUE] = 1'b1;
+                  end else begin
+                    write_fault_sel = 1'b1;
+                  end
+                end
               end
               REG_FAULT_INFO: begin
                 read_data = {
@@ -583,7 +611,13 @@ module gmb_regs
               end
               REG_ONLINE_SEL: begin
                 read_data = REG_DATA_W'(online_sel_q);
-                write_online_sel = exec_write_q;
+                if (exec_write_q) begin
+                  if (ctrl_absent(exec_wdata_q[CTRL_IDX_W-1:0])) begin
+                    fail[ERR_BAD_VALUE] = 1'b1;
+                  end else begin
+                    write_online_sel = 1'b1;
+                  end
+                end
               end
               REG_ONLINE_COUNT: begin
                 read_data = {hub_regs_online.timeouts, hub_regs_online.windows};
@@ -700,7 +734,7 @@ module gmb_regs
         online_sel_q <= exec_wdata_q[CTRL_IDX_W-1:0];
       end
       if (write_online_ctrl) begin
-        online_cfg_q.enable <= exec_wdata_q[CTRL_NUM-1:0];
+        online_cfg_q.enable <= exec_wdata_q[CTRL_MAX-1:0] & CTRL_MASK;
       end
       if (write_online_words) begin
         online_cfg_q.words <= exec_wdata_q[WINDOW_W-1:0];
@@ -739,9 +773,9 @@ module gmb_regs
       start_q <= exec_valid_q && do_start;
       abort_q <= exec_valid_q && do_abort;
       prog_wr_valid_q <= exec_valid_q && do_prog_write;
-      log_pop_q <= (exec_valid_q && do_log_pop) ? (CTRL_NUM'(1) << pop_ctrl) : '0;
+      log_pop_q <= (exec_valid_q && do_log_pop) ? (CTRL_MAX'(1) << pop_ctrl) : '0;
       fuse_cmd_q <= (exec_valid_q && do_fuse_cmd) ? gmb_fuse_cmd_e'(exec_wdata_q[2:0]) : FUSE_CMD_NONE;
-      safety_clear_q <= (exec_valid_q && do_safety_clear) ? exec_wdata_q[CTRL_NUM-1:0] : '0;
+      safety_clear_q <= (exec_valid_q && do_safety_clear) ? (exec_wdata_q[CTRL_MAX-1:0] & CTRL_MASK) : '0;
     end
   end
 
