@@ -47,4 +47,5 @@ rtl/gmb_mem_wrap.sv
 rtl/gmb_core.sv
 rtl/gmb_top_safety.sv
 rtl/layout/gmb_repair_shell.sv
+rtl/layout/gmb_layout_ram.sv
 rtl/layout/gmb_top_layout.sv

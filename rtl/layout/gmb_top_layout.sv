@@ -56,6 +56,22 @@ module gmb_top_layout
 
   localparam gmb_macro_cfg_t [NUM_MACROS-1:0] MACRO_CFG = gmb_table_layout_pkg::MACRO_CFG;
 
+  // platform macro behind each table entry, spare words and bits included
+  localparam int unsigned RAM_WORDS_W = 16;
+  localparam int unsigned RAM_BITS_W = 8;
+
+  typedef struct packed {
+    logic [RAM_WORDS_W-1:0] words;
+    logic [RAM_BITS_W-1:0]  bits;
+  } gmb_layout_ram_t;
+
+  localparam gmb_layout_ram_t [NUM_MACROS-1:0] LAYOUT_RAM = {
+    gmb_layout_ram_t'{words: RAM_WORDS_W'(128), bits: RAM_BITS_W'(64)},
+    gmb_layout_ram_t'{words: RAM_WORDS_W'(2048), bits: RAM_BITS_W'(39)},
+    gmb_layout_ram_t'{words: RAM_WORDS_W'(256), bits: RAM_BITS_W'(34)},
+    gmb_layout_ram_t'{words: RAM_WORDS_W'(256), bits: RAM_BITS_W'(32)}
+  };
+
   // functional side at the hub's widths
   logic [NUM_MACROS-1:0][ADDR_W-1:0] core_addr;
   logic [NUM_MACROS-1:0][DATA_W-1:0] core_wdata;
@@ -73,15 +89,6 @@ module gmb_top_layout
   logic [NUM_MACROS-1:0][SPARE_MAX-1:0][ROW_W-1:0] mem_spare_row_addr;
   logic [NUM_MACROS-1:0][SPARE_MAX-1:0] mem_spare_col_en;
   logic [NUM_MACROS-1:0][SPARE_MAX-1:0][BIT_IDX_W-1:0] mem_spare_col_addr;
-
-  // The macros have no write mask, so the functional port writes whole words only and
-  // the collars see a full mask.
-  for (genvar m = 0; m < NUM_MACROS; m++) begin : g_func
-    assign core_addr[m]  = ADDR_W'(func_addr[m]);
-    assign core_wdata[m] = DATA_W'(func_wdata[m]);
-    assign core_mask[m]  = '1;
-    assign func_rdata[m] = core_rdata[m][FUNC_DATA_W-1:0];
-  end
 
   gmb_top_safety #(
       .NUM_MACROS(NUM_MACROS),
@@ -143,173 +150,58 @@ module gmb_top_layout
       .mem_spare_col_addr(mem_spare_col_addr)
   );
 
-  // macro 0: 256 x 32, no spares
-  localparam int unsigned RAM0_WORDS = 256;
-  localparam int unsigned RAM0_BITS = 32;
-  localparam int unsigned RAM0_ADDR_W = 8;
+  for (genvar m = 0; m < NUM_MACROS; m++) begin : g_macro
+    localparam int unsigned RAM_WORDS = int'(LAYOUT_RAM[m].words);
+    localparam int unsigned RAM_BITS = int'(LAYOUT_RAM[m].bits);
+    localparam int unsigned RAM_ADDR_W = clog2_min1(RAM_WORDS);
 
-  logic ram0_ce;
-  logic ram0_we;
-  logic [RAM0_ADDR_W-1:0] ram0_addr;
-  logic [RAM0_BITS-1:0] ram0_wdata;
-  logic [RAM0_BITS-1:0] ram0_rdata;
+    // The macros have no write mask, so the functional port writes whole words only and
+    // the collar sees a full mask.
+    assign core_addr[m]  = ADDR_W'(func_addr[m]);
+    assign core_wdata[m] = DATA_W'(func_wdata[m]);
+    assign core_mask[m]  = '1;
+    assign func_rdata[m] = core_rdata[m][FUNC_DATA_W-1:0];
 
-  gmb_repair_shell #(
-      .CFG(MACRO_CFG[0]),
-      .RAM_WORDS(RAM0_WORDS),
-      .RAM_BITS(RAM0_BITS)
-  ) u_shell0 (
-      .clk(clk),
-      .mem_ce(mem_ce[0]),
-      .mem_we(mem_we[0]),
-      .mem_addr(mem_addr[0]),
-      .mem_wdata(mem_wdata[0]),
-      .mem_rdata(mem_rdata[0]),
-      .mem_spare_row_en(mem_spare_row_en[0]),
-      .mem_spare_row_addr(mem_spare_row_addr[0]),
-      .mem_spare_col_en(mem_spare_col_en[0]),
-      .mem_spare_col_addr(mem_spare_col_addr[0]),
-      .macro_ce(ram0_ce),
-      .macro_we(ram0_we),
-      .macro_addr(ram0_addr),
-      .macro_wdata(ram0_wdata),
-      .macro_rdata(ram0_rdata)
-  );
+    logic ram_ce;
+    logic ram_we;
+    logic [RAM_ADDR_W-1:0] ram_addr;
+    logic [RAM_BITS-1:0] ram_wdata;
+    logic [RAM_BITS-1:0] ram_rdata;
 
-  fakeram7_256x32 u_ram0 (
-      .clk(clk),
-      .ce_in(ram0_ce),
-      .we_in(ram0_we),
-      .addr_in(ram0_addr),
-      .wd_in(ram0_wdata),
-      .rd_out(ram0_rdata)
-  );
+    gmb_repair_shell #(
+        .CFG(MACRO_CFG[m]),
+        .RAM_WORDS(RAM_WORDS),
+        .RAM_BITS(RAM_BITS)
+    ) u_shell (
+        .clk(clk),
+        .mem_ce(mem_ce[m]),
+        .mem_we(mem_we[m]),
+        .mem_addr(mem_addr[m]),
+        .mem_wdata(mem_wdata[m]),
+        .mem_rdata(mem_rdata[m]),
+        .mem_spare_row_en(mem_spare_row_en[m]),
+        .mem_spare_row_addr(mem_spare_row_addr[m]),
+        .mem_spare_col_en(mem_spare_col_en[m]),
+        .mem_spare_col_addr(mem_spare_col_addr[m]),
+        .macro_ce(ram_ce),
+        .macro_we(ram_we),
+        .macro_addr(ram_addr),
+        .macro_wdata(ram_wdata),
+        .macro_rdata(ram_rdata)
+    );
 
-  // macro 1: 256 x 34, data bits 31:0 and two spare columns
-  localparam int unsigned RAM1_WORDS = 256;
-  localparam int unsigned RAM1_BITS = 34;
-  localparam int unsigned RAM1_ADDR_W = 8;
-
-  logic ram1_ce;
-  logic ram1_we;
-  logic [RAM1_ADDR_W-1:0] ram1_addr;
-  logic [RAM1_BITS-1:0] ram1_wdata;
-  logic [RAM1_BITS-1:0] ram1_rdata;
-
-  gmb_repair_shell #(
-      .CFG(MACRO_CFG[1]),
-      .RAM_WORDS(RAM1_WORDS),
-      .RAM_BITS(RAM1_BITS)
-  ) u_shell1 (
-      .clk(clk),
-      .mem_ce(mem_ce[1]),
-      .mem_we(mem_we[1]),
-      .mem_addr(mem_addr[1]),
-      .mem_wdata(mem_wdata[1]),
-      .mem_rdata(mem_rdata[1]),
-      .mem_spare_row_en(mem_spare_row_en[1]),
-      .mem_spare_row_addr(mem_spare_row_addr[1]),
-      .mem_spare_col_en(mem_spare_col_en[1]),
-      .mem_spare_col_addr(mem_spare_col_addr[1]),
-      .macro_ce(ram1_ce),
-      .macro_we(ram1_we),
-      .macro_addr(ram1_addr),
-      .macro_wdata(ram1_wdata),
-      .macro_rdata(ram1_rdata)
-  );
-
-  fakeram7_256x34 u_ram1 (
-      .clk(clk),
-      .ce_in(ram1_ce),
-      .we_in(ram1_we),
-      .addr_in(ram1_addr),
-      .wd_in(ram1_wdata),
-      .rd_out(ram1_rdata)
-  );
-
-  // macro 2: 2,048 x 39, 2,040 words and two spare rows, read latency 2
-  localparam int unsigned RAM2_WORDS = 2048;
-  localparam int unsigned RAM2_BITS = 39;
-  localparam int unsigned RAM2_ADDR_W = 11;
-
-  logic ram2_ce;
-  logic ram2_we;
-  logic [RAM2_ADDR_W-1:0] ram2_addr;
-  logic [RAM2_BITS-1:0] ram2_wdata;
-  logic [RAM2_BITS-1:0] ram2_rdata;
-
-  gmb_repair_shell #(
-      .CFG(MACRO_CFG[2]),
-      .RAM_WORDS(RAM2_WORDS),
-      .RAM_BITS(RAM2_BITS)
-  ) u_shell2 (
-      .clk(clk),
-      .mem_ce(mem_ce[2]),
-      .mem_we(mem_we[2]),
-      .mem_addr(mem_addr[2]),
-      .mem_wdata(mem_wdata[2]),
-      .mem_rdata(mem_rdata[2]),
-      .mem_spare_row_en(mem_spare_row_en[2]),
-      .mem_spare_row_addr(mem_spare_row_addr[2]),
-      .mem_spare_col_en(mem_spare_col_en[2]),
-      .mem_spare_col_addr(mem_spare_col_addr[2]),
-      .macro_ce(ram2_ce),
-      .macro_we(ram2_we),
-      .macro_addr(ram2_addr),
-      .macro_wdata(ram2_wdata),
-      .macro_rdata(ram2_rdata)
-  );
-
-  fakeram7_2048x39 u_ram2 (
-      .clk(clk),
-      .ce_in(ram2_ce),
-      .we_in(ram2_we),
-      .addr_in(ram2_addr),
-      .wd_in(ram2_wdata),
-      .rd_out(ram2_rdata)
-  );
-
-  // macro 3: 128 x 64, 124 words, one spare row and two spare columns
-  localparam int unsigned RAM3_WORDS = 128;
-  localparam int unsigned RAM3_BITS = 64;
-  localparam int unsigned RAM3_ADDR_W = 7;
-
-  logic ram3_ce;
-  logic ram3_we;
-  logic [RAM3_ADDR_W-1:0] ram3_addr;
-  logic [RAM3_BITS-1:0] ram3_wdata;
-  logic [RAM3_BITS-1:0] ram3_rdata;
-
-  gmb_repair_shell #(
-      .CFG(MACRO_CFG[3]),
-      .RAM_WORDS(RAM3_WORDS),
-      .RAM_BITS(RAM3_BITS)
-  ) u_shell3 (
-      .clk(clk),
-      .mem_ce(mem_ce[3]),
-      .mem_we(mem_we[3]),
-      .mem_addr(mem_addr[3]),
-      .mem_wdata(mem_wdata[3]),
-      .mem_rdata(mem_rdata[3]),
-      .mem_spare_row_en(mem_spare_row_en[3]),
-      .mem_spare_row_addr(mem_spare_row_addr[3]),
-      .mem_spare_col_en(mem_spare_col_en[3]),
-      .mem_spare_col_addr(mem_spare_col_addr[3]),
-      .macro_ce(ram3_ce),
-      .macro_we(ram3_we),
-      .macro_addr(ram3_addr),
-      .macro_wdata(ram3_wdata),
-      .macro_rdata(ram3_rdata)
-  );
-
-  fakeram7_128x64 u_ram3 (
-      .clk(clk),
-      .ce_in(ram3_ce),
-      .we_in(ram3_we),
-      .addr_in(ram3_addr),
-      .wd_in(ram3_wdata),
-      .rd_out(ram3_rdata)
-  );
+    gmb_layout_ram #(
+        .WORDS(RAM_WORDS),
+        .BITS (RAM_BITS)
+    ) u_ram (
+        .clk(clk),
+        .ce(ram_ce),
+        .we(ram_we),
+        .addr(ram_addr),
+        .wdata(ram_wdata),
+        .rdata(ram_rdata)
+    );
+  end
 
   // the macros have no write mask, so the collars' mask pins and the hub-wide bits past
   // the functional ports are left unread
