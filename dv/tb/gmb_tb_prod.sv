@@ -50,38 +50,7 @@ module gmb_tb_prod
     output logic [NUM_MACROS-1:0][DATA_W-1:0] func_rdata,
     output logic [NUM_MACROS-1:0] func_stall,
 
-    input logic tb_check_en,
-
-    input logic tb_fault_we,
-    input logic [MACRO_IDX_W-1:0] tb_fault_macro,
-    input logic [FAULT_IDX_W-1:0] tb_fault_index,
-    input logic [FAULT_KIND_W-1:0] tb_fault_kind,
-    input logic [ADDR_W-1:0] tb_fault_addr_a,
-    input logic [BIT_IDX_W-1:0] tb_fault_bit_a,
-    input logic [ADDR_W-1:0] tb_fault_addr_v,
-    input logic [BIT_IDX_W-1:0] tb_fault_bit_v,
-    input logic tb_fault_value,
-    input logic [31:0] tb_fault_cycles,
-
-    input logic tb_bd_we,
-    input logic tb_bd_fill,
-    input logic tb_bd_clear,
-    input logic [MACRO_IDX_W-1:0] tb_bd_macro,
-    input logic [ADDR_W-1:0] tb_bd_addr,
-    input logic [DATA_W-1:0] tb_bd_wdata,
-    output logic [DATA_W-1:0] tb_bd_rdata,
-
-    input logic tb_fuse_fault_we,
-    input logic [FUSE_ADDR_W-1:0] tb_fuse_fault_addr,
-    input logic [FUSE_DATA_W-1:0] tb_fuse_fault_no_pgm,
-    input logic [FUSE_DATA_W-1:0] tb_fuse_fault_read_one,
-    input logic tb_fuse_bd_we,
-    input logic tb_fuse_bd_clear,
-    input logic [FUSE_ADDR_W-1:0] tb_fuse_bd_addr,
-    input logic [FUSE_DATA_W-1:0] tb_fuse_bd_wdata,
-    output logic [FUSE_DATA_W-1:0] tb_fuse_bd_rdata,
-    output logic [31:0] tb_fuse_rd_count,
-    output logic [31:0] tb_fuse_pgm_count
+    `include "gmb_tb_ports.svh"
 );
 
   timeunit 1ps; timeprecision 1ps;
@@ -116,34 +85,9 @@ module gmb_tb_prod
   logic [NUM_MACROS-1:0][SPARE_MAX-1:0][BIT_IDX_W-1:0] mem_spare_col_addr;
   logic [NUM_MACROS-1:0][DATA_W-1:0] bd_rdata;
 
-  // fuse port
-  logic fuse_rd_req;
-  logic [FUSE_ADDR_W-1:0] fuse_rd_addr;
-  logic fuse_rd_ack;
-  logic [FUSE_DATA_W-1:0] fuse_rd_data;
-  logic fuse_pgm_req;
-  logic [FUSE_ADDR_W-1:0] fuse_pgm_addr;
-  logic [FUSE_BIT_W-1:0] fuse_pgm_bit;
-  logic fuse_pgm_ack;
+  `include "gmb_tb_common.svh"
 
-  gmb_fault_t tb_fault;
-
-  assign tb_fault = '{
-          kind: gmb_fault_kind_e'(tb_fault_kind),
-          addr_a: tb_fault_addr_a,
-          bit_a: tb_fault_bit_a,
-          addr_v: tb_fault_addr_v,
-          bit_v: tb_fault_bit_v,
-          value: tb_fault_value,
-          cycles: tb_fault_cycles
-      };
-
-  // tdo and tdo_en of the last rising edge of tck, read by the TAP master at the falling edge
-  logic [1:0] tb_tdo_sample;
-
-  always @(posedge tck) tb_tdo_sample <= {tdo_en, tdo};
-
-  gmb_top_prod #(
+gmb_top_prod #(
       .NUM_MACROS(NUM_MACROS),
       .NUM_CTRLS(NUM_CTRLS),
       .MACRO_CFG(MACRO_CFG),
@@ -224,34 +168,5 @@ module gmb_tb_prod
   end
 
   assign tb_bd_rdata = (tb_bd_macro < NUM_MACROS) ? bd_rdata[tb_bd_macro] : '0;
-
-  gmb_efuse_model #(
-      .WORDS(FUSE_WORDS),
-      .ACK_DELAY_MAX(FUSE_DELAY_MAX),
-      .SEED(FUSE_SEED)
-  ) u_efuse (
-      .clk(clk),
-      .rst_n(rst_n),
-      .check_en(tb_check_en),
-      .rd_req(fuse_rd_req),
-      .rd_addr(fuse_rd_addr),
-      .rd_ack(fuse_rd_ack),
-      .rd_data(fuse_rd_data),
-      .pgm_req(fuse_pgm_req),
-      .pgm_addr(fuse_pgm_addr),
-      .pgm_bit(fuse_pgm_bit),
-      .pgm_ack(fuse_pgm_ack),
-      .fault_we(tb_fuse_fault_we),
-      .fault_addr(tb_fuse_fault_addr),
-      .fault_no_pgm(tb_fuse_fault_no_pgm),
-      .fault_read_one(tb_fuse_fault_read_one),
-      .bd_we(tb_fuse_bd_we),
-      .bd_clear(tb_fuse_bd_clear),
-      .bd_addr(tb_fuse_bd_addr),
-      .bd_wdata(tb_fuse_bd_wdata),
-      .bd_rdata(tb_fuse_bd_rdata),
-      .rd_count(tb_fuse_rd_count),
-      .pgm_count(tb_fuse_pgm_count)
-  );
 
 endmodule

@@ -1,3 +1,4 @@
++incdir+dv/tb
 dv/tb/gmb_tb_pkg.sv
 dv/tb/gmb_sram_model.sv
 dv/tb/fakeram/gmb_fakeram.sv
@@ -8,4 +9,6 @@ dv/tb/fakeram/fakeram7_128x64.sv
 dv/tb/fakeram/fakeregfile_64x64.sv
 dv/tb/gmb_efuse_model.sv
 dv/tb/gmb_tb_clock.sv
+dv/tb/gmb_tb_apb_chk.sv
 dv/tb/gmb_tb_layout.sv
+dv/tb/gmb_tb_layout_link.sv

@@ -1,3 +1,4 @@
++incdir+dv/tb
 dv/tb/gmb_tb_pkg.sv
 dv/tb/gmb_tb_cover_pkg.sv
 dv/tb/gmb_sram_model.sv

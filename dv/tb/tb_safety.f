@@ -1,8 +1,10 @@
++incdir+dv/tb
 dv/tb/gmb_tb_pkg.sv
 dv/tb/gmb_tb_cover_pkg.sv
 dv/tb/gmb_sram_model.sv
 dv/tb/gmb_efuse_model.sv
 dv/tb/gmb_tb_clock.sv
+dv/tb/gmb_tb_apb_chk.sv
 dv/tb/gmb_tb_safety.sv
 dv/tb/gmb_tb_cover_wrap.sv
 dv/tb/gmb_tb_cover_top.sv
