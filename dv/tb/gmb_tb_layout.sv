@@ -1,3 +1,5 @@
+`include "gmb_tb_ports.svh"
+
 `ifndef GMB_FUSE_DELAY_MAX
 `define GMB_FUSE_DELAY_MAX 4
 `endif
@@ -53,7 +55,7 @@ module gmb_tb_layout
     output logic [NUM_MACROS-1:0] win_req,
     input logic [NUM_MACROS-1:0] win_gnt,
 
-    `include "gmb_tb_ports.svh"
+    `GMB_TB_PORTS
 );
 
   timeunit 1ps; timeprecision 1ps;

@@ -1,3 +1,5 @@
+`include "gmb_tb_ports.svh"
+
 `ifndef GMB_TABLE_PKG
 `define GMB_TABLE_PKG gmb_table_small_pkg
 `endif
@@ -50,7 +52,7 @@ module gmb_tb_prod
     output logic [NUM_MACROS-1:0][DATA_W-1:0] func_rdata,
     output logic [NUM_MACROS-1:0] func_stall,
 
-    `include "gmb_tb_ports.svh"
+    `GMB_TB_PORTS
 );
 
   timeunit 1ps; timeprecision 1ps;

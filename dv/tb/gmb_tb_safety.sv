@@ -1,3 +1,5 @@
+`include "gmb_tb_ports.svh"
+
 `ifndef GMB_TABLE_PKG
 `define GMB_TABLE_PKG gmb_table_safety_pkg
 `endif
@@ -67,7 +69,7 @@ module gmb_tb_safety
     output logic [NUM_MACROS-1:0] win_req,
     input logic [NUM_MACROS-1:0] win_gnt,
 
-    `include "gmb_tb_ports.svh"
+    `GMB_TB_PORTS
 );
 
   timeunit 1ps; timeprecision 1ps;
