@@ -1578,8 +1578,9 @@ The layout build takes the safety top through layout around real macros of the A
 platform. Its top, ``gmb_top_layout`` (file list ``rtl/layout/gmb_top_layout.f``), holds
 ``gmb_top_safety`` on the table ``gmb_table_layout_pkg`` (macro list
 ``rtl/cfg/layout.yaml``) with one controller and four macros, and places one platform
-macro per table entry behind a repair shell (``gmb_repair_shell``). It is not a shipped
-build. ``LINK_STAGES``, ``LOG_DEPTH`` and ``IDCODE`` keep their defaults of Builds and
+macro per table entry behind a repair shell (``gmb_repair_shell``). A constant table in
+the top gives the words and bits of each entry's platform macro, and the wrapper
+``gmb_layout_ram`` instantiates the macro of that size. It is not a shipped build. ``LINK_STAGES``, ``LOG_DEPTH`` and ``IDCODE`` keep their defaults of Builds and
 parameters.
 
 .. list-table::
@@ -1703,11 +1704,10 @@ Memories of the hub
 
 Synthesis of the layout build defines ``GMB_RAM_MACROS``. Every array behind the RAM
 wrapper ``gmb_ram_2p`` of over 4,096 bits is then built from the platform's
-``fakeregfile_64x64`` macros, and smaller ones from registers. In this table the fail
-log of each controller (64 entries of 231 bits) takes four such macros, and the window
-buffer of controller 0 (64 words of 62 bits) is built from registers. Every controller
-has its own log whether or not the table gives it a macro, so the build holds 32 of
-these macros.
+``fakeregfile_64x64`` macros, and smaller ones from registers. The fail
+log of a controller (64 entries of 231 bits) takes four such macros, and the window
+buffer of controller 0 (64 words of 62 bits) is built from registers. The hub builds
+controller 0 alone, so the build holds four of these macros.
 
 Targets
 -------
