@@ -1667,8 +1667,9 @@ The layout build takes the safety top through layout around real macros of the A
 platform. Its top, ``gmb_top_layout`` (file list ``rtl/layout/gmb_top_layout.f``), holds
 ``gmb_top_safety`` on the table ``gmb_table_layout_pkg`` (macro list
 ``rtl/cfg/layout.yaml``) with one controller and four macros, and places one platform
-macro per table entry behind a repair shell (``gmb_repair_shell``). It is not a shipped
-build. ``LINK_STAGES``, ``LOG_DEPTH`` and ``IDCODE`` keep their defaults of Builds and
+macro per table entry behind a repair shell (``gmb_repair_shell``). A constant table in
+the top gives the words and bits of each entry's platform macro, and the wrapper
+``gmb_layout_ram`` instantiates the macro of that size. It is not a shipped build. ``LINK_STAGES``, ``LOG_DEPTH`` and ``IDCODE`` keep their defaults of Builds and
 parameters.
 
 .. list-table::
@@ -1711,9 +1712,9 @@ parameters.
      - 1
 
 The ports of ``gmb_top_layout`` are those of the safety top without the memory side,
-which stays inside. The functional buses are narrowed to the table. The table has
-``NUM_CTRLS`` = 1, so controllers 1 to 7 do not exist and the per-controller lines are
-one bit wide.
+which stays inside, and without ``func_mask`` (see Write mask). The functional buses are
+narrowed to the table. The table has ``NUM_CTRLS`` = 1, so controllers 1 to 7 do not
+exist and the per-controller lines are one bit wide.
 
 .. list-table::
    :header-rows: 1
@@ -1724,7 +1725,7 @@ one bit wide.
    * - ``func_addr[m]``
      - 11
      - ``FUNC_ADDR_W``, below the macro's depth (see Spare rows)
-   * - ``func_wdata[m]``, ``func_mask[m]``, ``func_rdata[m]``
+   * - ``func_wdata[m]``, ``func_rdata[m]``
      - 62
      - ``FUNC_DATA_W``, bits above the macro's width are ignored and read 0
    * - ``func_ce``, ``func_we``, ``func_stall``, ``win_req``, ``win_gnt``
@@ -1741,10 +1742,14 @@ returns its word on ``rd_out`` after that edge.
 Write mask
 ~~~~~~~~~~
 
-The shell has no mask input. Every write stores the whole macro word, spare bits
-included, so ``mem_mask`` and ``func_mask`` have no effect on a layout macro. Test writes
-and window writes are whole words and lose nothing. A functional owner of a layout macro
-must write whole words, because a write with a partial mask changes every bit.
+The platform macros have no write mask, so the layout build writes whole words only.
+``gmb_top_layout`` has no ``func_mask`` port and drives the safety top's ``func_mask`` with
+ones, so every functional write stores all ``width`` data bits of the word at
+``func_addr``. The shell has no mask input either, and every write stores the whole macro
+word, spare bits included. Test writes and window writes are whole words in every build,
+so in the layout build ``mem_mask`` covers every data bit of every write, and the shell
+leaves it unread. An owner that needs to change part of a word must read the word and write it
+back whole.
 
 Spare columns
 ~~~~~~~~~~~~~
@@ -1788,11 +1793,10 @@ Memories of the hub
 
 Synthesis of the layout build defines ``GMB_RAM_MACROS``. Every array behind the RAM
 wrapper ``gmb_ram_2p`` of over 4,096 bits is then built from the platform's
-``fakeregfile_64x64`` macros, and smaller ones from registers. In this table the fail
-log of each controller (64 entries of 231 bits) takes four such macros, and the window
-buffer of controller 0 (64 words of 62 bits) is built from registers. Every controller
-has its own log whether or not the table gives it a macro, so the build holds 32 of
-these macros.
+``fakeregfile_64x64`` macros, and smaller ones from registers. The fail
+log of a controller (64 entries of 231 bits) takes four such macros, and the window
+buffer of controller 0 (64 words of 62 bits) is built from registers. The hub builds
+controller 0 alone, so the build holds four of these macros.
 
 Targets
 -------
