@@ -9,6 +9,14 @@ ROOT = HERE.parents[2]
 BUILD = Path(os.environ.get("GMB_BUILD_DIR", ROOT / "build" / "unit" / "access"))
 RTL = Path(os.environ.get("RTL_ROOT", ROOT / "rtl")).resolve()
 BUILD_ARGS = ["--timing", "--assert", "-Wno-fatal", "-Wno-UNUSEDPARAM"]
+# set by the test runner for coverage: line and branch points, data written into this folder
+COVERAGE_DIR = os.environ.get("GMB_COVERAGE_DIR", "")
+if COVERAGE_DIR:
+    BUILD_ARGS.append("--coverage-line")
+
+
+def coverage_plusargs(name):
+    return [f"+verilator+coverage+file+{Path(COVERAGE_DIR) / f'{name}.dat'}"] if COVERAGE_DIR else []
 
 SOURCES = [
     RTL / name
@@ -69,6 +77,7 @@ def test_access(runner, ratio):
         build_dir=BUILD,
         results_xml=BUILD / f"results_{ratio}.xml",
         extra_env={"CLK_PS": str(clk_ps), "TCK_NS": str(tck_ns)},
+        plusargs=coverage_plusargs(f"access_{ratio}"),
     )
     total, failed = get_results(results)
     assert total > 0
@@ -83,6 +92,7 @@ def test_regs_two_requesters():
         test_dir=HERE,
         build_dir=BUILD / "regs",
         results_xml=BUILD / "regs" / "results.xml",
+        plusargs=coverage_plusargs("regs"),
     )
     total, failed = get_results(results)
     assert total > 0

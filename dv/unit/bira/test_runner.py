@@ -17,6 +17,10 @@ for folder in (HERE, ROOT / "dv"):
         sys.path.insert(0, str(folder))
 JOBS = int(os.environ.get("GMB_JOBS", os.cpu_count() or 2))
 BUILD_ARGS = ["--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style"]
+# set by the test runner for coverage: line and branch points, data written into this folder
+COVERAGE_DIR = os.environ.get("GMB_COVERAGE_DIR", "")
+if COVERAGE_DIR:
+    BUILD_ARGS.append("--coverage-line")
 
 DESIGN = ["gmb_pkg.sv", "gmb_bira_encode.sv", "gmb_bira_queue.sv", "gmb_bira_loop.sv",
           "gmb_bira_search.sv", "gmb_bira.sv"]
@@ -75,6 +79,7 @@ def run_config(name):
             seed=seed,
             results_xml=results,
             log_file=folder / "sim.log",
+            plusargs=[f"+verilator+coverage+file+{Path(COVERAGE_DIR) / f'{name}.dat'}"] if COVERAGE_DIR else [],
         )
     except SystemExit:
         # under pytest the runner exits on a failed test; the results file still counts them

@@ -24,8 +24,14 @@ RTL := $(RTL_ROOT)/gmb_pkg.sv \
 	$(RTL_ROOT)/gmb_diag_log_chk.sv
 TB := $(CURDIR)/tb_gmb_controller.sv
 
+# GMB_COVERAGE_DIR, set by the test runner for coverage, adds line and branch points to the
+# build and names the folder where each run writes its data
+COVERAGE_DIR := $(GMB_COVERAGE_DIR)
+COVERAGE_FLAGS := $(if $(COVERAGE_DIR),--coverage-line)
+coverage_file = $(if $(COVERAGE_DIR),+verilator+coverage+file+$(COVERAGE_DIR)/$(1).dat)
+
 VERILATOR_FLAGS := --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style -O1 -j 1 \
-	--top-module tb_gmb_controller
+	--top-module tb_gmb_controller $(COVERAGE_FLAGS)
 MODEL := Vtb_gmb_controller
 
 # The simulator's run-time library takes half of a build and does not depend on the
@@ -67,7 +73,8 @@ $(config_dirs:%=build-%): build-%: runtime
 $(foreach dir,$(config_dirs),$(foreach seed,$(SEEDS),$(eval run-$(dir)_s$(seed): build-$(dir))))
 
 $(runs:%=run-%): run-%:
-	@$(BUILD)/$(call dir_of,$*)/$(MODEL) +seed=$(call seed_of,$*) > $(BUILD)/$*.log 2>&1; \
+	@$(BUILD)/$(call dir_of,$*)/$(MODEL) +seed=$(call seed_of,$*) $(call coverage_file,$*) \
+	  > $(BUILD)/$*.log 2>&1; \
 	if grep -q "^1 passed, 0 failed" $(BUILD)/$*.log; then \
 	  echo "pass $(call name_of,$*)" > $(BUILD)/$*.result; \
 	else \

@@ -22,6 +22,8 @@ SOURCES = [
     "dv/unit/issue/tb_gmb_issue.sv",
 ]
 SIM_TIMEOUT = 600
+# set by the test runner for coverage: line and branch points, data written into this folder
+COVERAGE_DIR = os.environ.get("GMB_COVERAGE_DIR", "")
 # exit code of a run that ran out of wall-clock time, which is no test result
 TIMEOUT_EXIT = 124
 
@@ -309,6 +311,8 @@ def main():
         "-Wno-fatal", "--top-module", "tb_gmb_issue", "--Mdir", str(build / "obj"),
         "-o", "tb_gmb_issue",
     ] + [str(path) for path in source_paths(args.rtl_root.resolve())]
+    if COVERAGE_DIR:
+        compile_cmd.append("--coverage-line")
     if not args.skip_build:
         result = subprocess.run(compile_cmd, cwd=build, capture_output=True, text=True)
         if result.returncode != 0:
@@ -327,6 +331,8 @@ def main():
         f"+trace={trace}",
         f"+verilator+seed+{args.seed}",
     ]
+    if COVERAGE_DIR:
+        run_cmd.append(f"+verilator+coverage+file+{Path(COVERAGE_DIR) / f'issue_s{args.seed}.dat'}")
     try:
         result = subprocess.run(run_cmd, cwd=build, capture_output=True, text=True,
                                 timeout=SIM_TIMEOUT)

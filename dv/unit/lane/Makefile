@@ -27,8 +27,14 @@ SRCS := $(RTL)/gmb_pkg.sv tb_lane_pkg.sv $(RTL)/gmb_pipe.sv $(ISSUE_SRCS) \
         $(RTL)/gmb_collar_chk.sv $(RTL)/gmb_mem_wrap_chk.sv \
         $(RTL)/gmb_mem_wrap_bind.sv tb_lane.sv
 
+# GMB_COVERAGE_DIR, set by the test runner for coverage, adds line and branch points to the
+# build and names the folder where each run writes its data
+COVERAGE_DIR := $(GMB_COVERAGE_DIR)
+COVERAGE_FLAGS := $(if $(COVERAGE_DIR),--coverage-line)
+coverage_file = $(if $(COVERAGE_DIR),+verilator+coverage+file+$(COVERAGE_DIR)/$(1).dat)
+
 VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN \
-          --top-module tb_lane -j 4
+          --top-module tb_lane -j 4 $(COVERAGE_FLAGS)
 
 .PHONY: test build
 build:
@@ -45,7 +51,8 @@ test: build
 	  for seed in $(SEEDS); do for fault in 0 1; do \
 	    name="config $$cfg link $$link seed $$seed fault $$fault"; \
 	    log=$$dir/run_s$${seed}_f$${fault}.log; \
-	    if $$dir/Vtb_lane +verilator+seed+$$seed +fault=$$fault > $$log 2>&1 && \
+	    if $$dir/Vtb_lane +verilator+seed+$$seed +fault=$$fault \
+	         $(call coverage_file,$(ISSUE)_c$${cfg}_l$${link}_s$${seed}_f$${fault}) > $$log 2>&1 && \
 	       grep -q "TEST PASSED" $$log; then \
 	      pass=$$((pass + 1)); echo "PASS $$name"; \
 	    else \

@@ -16,8 +16,14 @@ SRCS := $(RTL)/gmb_pkg.sv $(RTL)/gmb_online_pkg.sv tb_online_pkg.sv \
         $(RTL)/gmb_collar.sv $(RTL)/gmb_collar_chk.sv $(RTL)/gmb_online_chk.sv \
         $(RTL)/gmb_online_bind.sv tb_online_bind.sv tb_online.sv
 
+# GMB_COVERAGE_DIR, set by the test runner for coverage, adds line and branch points to the
+# build and names the folder where each run writes its data
+COVERAGE_DIR := $(GMB_COVERAGE_DIR)
+COVERAGE_FLAGS := $(if $(COVERAGE_DIR),--coverage-line)
+coverage_file = $(if $(COVERAGE_DIR),+verilator+coverage+file+$(COVERAGE_DIR)/$(1).dat)
+
 VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN \
-          --top-module tb_online -j 2
+          --top-module tb_online -j 2 $(COVERAGE_FLAGS)
 
 .PHONY: test build
 build:
@@ -32,6 +38,7 @@ test: build
 	for link in $(LINKS); do for test in $(TESTS); do \
 	  name="$$test link $$link"; log=$(BUILD)/l$$link/$$test.log; \
 	  if timeout 900 $(BUILD)/l$$link/Vtb_online +verilator+seed+$(SEED) +test=$$test \
+	       $(call coverage_file,l$${link}_$${test}) \
 	       > $$log 2>&1 && grep -q "TEST PASSED" $$log; then \
 	    pass=$$((pass + 1)); echo "PASS $$name"; \
 	  else \

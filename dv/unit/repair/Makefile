@@ -28,8 +28,14 @@ RTL := $(RTL_ROOT)/gmb_pkg.sv \
 	$(RTL_ROOT)/gmb_fuse_ctrl_bind.sv
 TB := $(CURDIR)/tb_repair.sv
 
+# GMB_COVERAGE_DIR, set by the test runner for coverage, adds line and branch points to the
+# build and names the folder where each run writes its data
+COVERAGE_DIR := $(GMB_COVERAGE_DIR)
+COVERAGE_FLAGS := $(if $(COVERAGE_DIR),--coverage-line)
+coverage_file = $(if $(COVERAGE_DIR),+verilator+coverage+file+$(COVERAGE_DIR)/$(1).dat)
+
 VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O1 -j 2 \
-	--top-module tb_repair
+	--top-module tb_repair $(COVERAGE_FLAGS)
 
 SHELL := bash
 
@@ -42,7 +48,8 @@ all:
 	  dir=$(BUILD)/$${table}_l$${link}_a$${ack}; \
 	  for seed in $(SEEDS); do \
 	    log=$$dir/seed$$seed.log; \
-	    $$dir/Vtb_repair +seed=$$seed > $$log 2>&1; \
+	    $$dir/Vtb_repair +seed=$$seed $(call coverage_file,$${table}_l$${link}_a$${ack}_s$${seed}) \
+	      > $$log 2>&1; \
 	    if grep -q " 0 failed" $$log && ! grep -q -E "ERROR|%Error|Assertion failed" $$log; then \
 	      echo "pass table $$table link $$link ack $$ack seed $$seed"; pass=$$((pass + 1)); \
 	    else \

@@ -20,8 +20,14 @@ TB := $(ROOT)/dv/tb/gmb_tb_pkg.sv \
 	$(CURDIR)/tb_shell_case.sv \
 	$(CURDIR)/tb_repair_shell.sv
 
+# GMB_COVERAGE_DIR, set by the test runner for coverage, adds line and branch points to the
+# build and names the folder where each run writes its data
+COVERAGE_DIR := $(GMB_COVERAGE_DIR)
+COVERAGE_FLAGS := $(if $(COVERAGE_DIR),--coverage-line)
+coverage_file = $(if $(COVERAGE_DIR),+verilator+coverage+file+$(COVERAGE_DIR)/$(1).dat)
+
 VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O1 -j 2 \
-	--unroll-count 8 --top-module tb_repair_shell
+	--unroll-count 8 --top-module tb_repair_shell $(COVERAGE_FLAGS)
 
 SHELL := bash
 
@@ -30,7 +36,7 @@ SHELL := bash
 all: build
 	@pass=0; fail=0; for seed in $(SEEDS); do \
 	  log=$(BUILD)/seed$$seed.log; \
-	  $(BUILD)/obj/Vtb_repair_shell +seed=$$seed > $$log 2>&1; \
+	  $(BUILD)/obj/Vtb_repair_shell +seed=$$seed $(call coverage_file,seed$$seed) > $$log 2>&1; \
 	  count=$$(grep -E "^[0-9]+ passed, [0-9]+ failed" $$log); \
 	  if [ -n "$$count" ] && grep -q " 0 failed" <<< "$$count" && \
 	     ! grep -q -E "ERROR|%Error|Assertion failed" $$log; then \
