@@ -469,17 +469,22 @@ class Runner:
             extra.append(Outcome(group, "(simulator)", "fail", f"exit code {code}", flag))
         return list(outcomes.values()) + extra
 
-    def merge_coverage(self, suites):
+    def merge_coverage(self, suites, units):
+        """Suites into coverage.dat and coverage.info, unit benches into units.dat, with the count
+        of data files of each bench in units.txt."""
         out = self.build / "coverage"
         out.mkdir(parents=True, exist_ok=True)
-        for stale in ("coverage.dat", "coverage.info"):
+        for stale in ("coverage.dat", "coverage.info", "units.dat", "units.txt"):
             (out / stale).unlink(missing_ok=True)
+        failures = self.merge_units(units, out) if units else []
+        if not suites:
+            return failures
         data = [self.suite_dir(s) / "coverage.dat" for s in suites]
         missing = [s.name for s in suites if not (self.suite_dir(s) / "coverage.dat").exists()]
         data = [str(path) for path in data if path.exists()]
         if not data:
-            return [Outcome("coverage", "(merge)", "fail", "no suite wrote coverage.dat")]
-        failures = [Outcome("coverage", name, "fail", "no coverage.dat") for name in missing]
+            return failures + [Outcome("coverage", "(merge)", "fail", "no suite wrote coverage.dat")]
+        failures += [Outcome("coverage", name, "fail", "no coverage.dat") for name in missing]
         command = ["verilator_coverage", "--write", str(out / "coverage.dat")]
         command += ["--write-info", str(out / "coverage.info"), *data]
         code = run_command(command, REPO, None, out / "merge.log", MODEL_TIMEOUT)
@@ -487,6 +492,21 @@ class Runner:
             return [Outcome("coverage", "(merge)", "fail", f"exit code {code}, see {rel(out / 'merge.log')}")]
         print(f"coverage of {len(data)} suites in {rel(out / 'coverage.dat')}")
         return failures
+
+    def merge_units(self, units, out):
+        counts = {unit["name"]: sorted(self.unit_coverage_dir(unit).glob("*.dat")) for unit in units}
+        (out / "units.txt").write_text("".join(f"{name} {len(files)}\n" for name, files in counts.items()))
+        data = [str(path) for files in counts.values() for path in files]
+        if not data:
+            return [Outcome("coverage", "(units merge)", "fail", "no unit bench wrote coverage data")]
+        command = ["verilator_coverage", "--write", str(out / "units.dat"), *data]
+        code = run_command(command, REPO, None, out / "merge_units.log", MODEL_TIMEOUT)
+        if code != 0:
+            return [Outcome("coverage", "(units merge)", "fail",
+                            f"exit code {code}, see {rel(out / 'merge_units.log')}")]
+        print(f"coverage of {sum(bool(files) for files in counts.values())} unit benches "
+              f"({len(data)} runs) in {rel(out / 'units.dat')}")
+        return []
 
     # pytest of the reference model
 
@@ -510,11 +530,21 @@ class Runner:
 
     # unit benches of dv/unit/units.yaml, each a command that prints its own counts
 
+    def unit_coverage_dir(self, unit):
+        return self.build / "coverage" / "units" / unit["name"]
+
     def run_unit(self, unit):
         name = unit["name"]
         out = self.build / "test" / name
         out.mkdir(parents=True, exist_ok=True)
         env = dict(os.environ, PYTHONDONTWRITEBYTECODE="1", REPO=str(REPO))
+        env.pop("COVERAGE", None)
+        data = self.unit_coverage_dir(unit)
+        if self.args.coverage:
+            # the bench builds with line and branch points and writes one file a run into data
+            shutil.rmtree(data, ignore_errors=True)
+            data.mkdir(parents=True)
+            env["GMB_COVERAGE_DIR"] = str(data)
         timeout = int(unit.get("timeout", UNIT_TIMEOUT))
         log = out / "unit.log"
         code = run_command(["bash", "-c", unit["command"]], REPO, env, log, timeout)
@@ -533,6 +563,8 @@ class Runner:
                      for index in range(failed)]
         if not outcomes or (code != 0 and failed == 0):
             outcomes.append(Outcome(name, "(unit bench)", "fail", f"exit code {code}"))
+        if self.args.coverage and not any(data.glob("*.dat")):
+            outcomes.append(Outcome(name, "(coverage)", "fail", f"no coverage data in {rel(data)}"))
         return outcomes
 
     # order of the runs
@@ -645,8 +677,8 @@ class Runner:
         with ThreadPoolExecutor(max_workers=workers) as pool:
             for result in pool.map(task, tasks):
                 outcomes += result
-        if self.args.coverage and suites:
-            outcomes += self.merge_coverage(suites)
+        if self.args.coverage and (suites or units):
+            outcomes += self.merge_coverage(suites, units)
         self.save_times(self.walls)
         return outcomes, time.monotonic() - started
 
