@@ -92,7 +92,8 @@ RELEASE_SUITES := full_release fail_margin_l0 fail_margin_l1 fail_margin_l2 fail
 VERILATOR_EXCLUDE := $(FOUR_STATE_SUITES) $(RELEASE_SUITES)
 
 test:
-	@mkdir -p $(TEST_DIR); rm -f $(TEST_DIR)/summary.txt $(TEST_DIR)/part-*.txt $(BUILD_DIR)/coverage/coverage.dat; \
+	@mkdir -p $(TEST_DIR); rm -f $(TEST_DIR)/summary.txt $(TEST_DIR)/part-*.txt \
+	  $(addprefix $(BUILD_DIR)/coverage/,coverage.dat units.dat units.txt); \
 	for suite in $(FOUR_STATE_SUITES); do \
 	  $(SIM_RUN) --suite $$suite --jobs 1 --build-dir $(BUILD_DIR) --summary $(TEST_DIR)/part-$$suite.txt \
 	    > $(TEST_DIR)/$$suite.log 2>&1 & \
@@ -119,13 +120,16 @@ sim:
 	  $(if $(TESTCASE),--testcase $(TESTCASE)) $(if $(SIM),--sim $(SIM)) $(if $(SEED),--seed $(SEED)) \
 	  $(if $(COVERAGE),--coverage)
 
-# coverage: the figures of the Verilator runs of make test, which must have run first
+# coverage: the figures of the Verilator runs of make test, which must have run first, for the
+# suites alone and with the unit benches
 
 COVERAGE_DIR := $(BUILD_DIR)/coverage
 
 coverage:
-	@test -s $(COVERAGE_DIR)/coverage.dat || { echo "coverage: no $(COVERAGE_DIR)/coverage.dat, run make test first"; exit 1; }
-	$(PYTHON) scripts/coverage_report.py $(COVERAGE_DIR)/coverage.dat \
+	@for data in coverage.dat units.dat units.txt; do \
+	  test -s $(COVERAGE_DIR)/$$data || { echo "coverage: no $(COVERAGE_DIR)/$$data, run make test first"; exit 1; }; \
+	done
+	$(PYTHON) scripts/coverage_report.py $(COVERAGE_DIR)/coverage.dat --units $(COVERAGE_DIR)/units.dat \
 	  --uncovered $(COVERAGE_DIR)/uncovered.txt | tee $(COVERAGE_DIR)/report.txt
 
 # protocol models; the checker needs cmpxchg16b, so -mcx16 and never -march=native

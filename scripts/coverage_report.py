@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Line, branch and cover group figures of the design RTL from a merged Verilator coverage file."""
+"""Line, branch and cover group figures of the design RTL from the merged Verilator coverage of the
+suites, alone and with the unit benches' data."""
 
 import argparse
 import re
@@ -98,6 +99,34 @@ def read_points(path, design):
         else:
             raise ReportError(f"{path}:{number}: unknown point type {kind!r}")
     return lines, branches, bins
+
+
+def merge_points(first, second):
+    """Points of two runs together: a line is hit where either hit it, branch counts add up."""
+    lines = defaultdict(int, first[0])
+    branches = defaultdict(int, first[1])
+    for key, count in second[0].items():
+        lines[key] = max(lines[key], count)
+    for key, count in second[1].items():
+        branches[key] += count
+    return lines, branches
+
+
+def read_unit_list(path):
+    """Name and data file count of each unit bench, as the test runner wrote them."""
+    units = {}
+    try:
+        text = Path(path).read_text().splitlines()
+    except OSError as error:
+        raise ReportError(f"{path}: {error}") from error
+    for number, row in enumerate(text, start=1):
+        match = re.fullmatch(r"(\S+) (\d+)", row.strip())
+        if not match:
+            raise ReportError(f"{path}:{number}: unparsed line")
+        units[match.group(1)] = int(match.group(2))
+    if not units:
+        raise ReportError(f"{path}: lists no unit bench")
+    return units
 
 
 def relative(name):
@@ -221,19 +250,26 @@ def figures(points, excluded):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("data", type=Path, help="merged coverage.dat")
+    parser.add_argument("--units", type=Path, help="merged unit bench data, with units.txt beside it")
     parser.add_argument("--uncovered", type=Path, help="write every uncovered design point here")
     args = parser.parse_args()
 
     try:
         design = design_files()
-        lines, branches, bins = read_points(args.data, design)
+        suite_lines, suite_branches, bins = read_points(args.data, design)
+        unit_counts = {}
+        lines, branches = suite_lines, suite_branches
+        if args.units:
+            unit_counts = read_unit_list(args.units.parent / "units.txt")
+            unit_lines, unit_branches, _ = read_points(args.units, design)
+            lines, branches = merge_points((suite_lines, suite_branches), (unit_lines, unit_branches))
         excluded = Waivers(read_table(EXCLUDED_TITLE))
         unreached = Waivers(read_table(UNREACHED_TITLE))
         bins_listed = {unquote(row[0]): row[-1] for row in read_table(BINS_TITLE)}
     except (OSError, ReportError) as error:
         print(f"coverage: {error}")
         return 1
-    if not lines or not branches:
+    if not suite_lines or not suite_branches:
         print(f"coverage: {args.data} holds no line or branch point of the design")
         return 1
 
@@ -241,10 +277,6 @@ def main():
     branch_key = {key: (key[0], key[1]) for key in branches}
     line_out = lambda key: excluded.match(*line_key[key])  # noqa: E731
     branch_out = lambda key: excluded.match(*branch_key[key])  # noqa: E731
-    line_hit, line_total = figures(lines, line_out)
-    branch_hit, branch_total = figures(branches, branch_out)
-    raw_line_hit, raw_line_total = figures(lines, lambda key: False)
-    raw_branch_hit, raw_branch_total = figures(branches, lambda key: False)
 
     # per file, exclusions applied
     per_file = defaultdict(lambda: [0, 0, 0, 0])
@@ -269,12 +301,25 @@ def main():
             f"{unreached.source(name, line).strip()}\n" for name, line, kind in missed))
 
     print(f"design files: {len(design)}, with points: {len(per_file)}")
-    print(f"lines    {line_hit}/{line_total} = {percent(line_hit, line_total):.1f} % "
-          f"(target {LINE_TARGET:.0f} %; {raw_line_hit}/{raw_line_total} = "
-          f"{percent(raw_line_hit, raw_line_total):.1f} % before exclusions)")
-    print(f"branches {branch_hit}/{branch_total} = {percent(branch_hit, branch_total):.1f} % "
-          f"(target {BRANCH_TARGET:.0f} %; {raw_branch_hit}/{raw_branch_total} = "
-          f"{percent(raw_branch_hit, raw_branch_total):.1f} % before exclusions)")
+    sets = [("suites alone", suite_lines, suite_branches)]
+    if args.units:
+        with_data = sum(count > 0 for count in unit_counts.values())
+        sets.append((f"suites and unit benches ({with_data} of {len(unit_counts)} benches with data)",
+                     lines, branches))
+    below = []
+    for title, set_lines, set_branches in sets:
+        print(f"{title}:")
+        for label, points, out, target in (("lines", set_lines, line_out, LINE_TARGET),
+                                           ("branches", set_branches, branch_out, BRANCH_TARGET)):
+            hit, total = figures(points, out)
+            raw_hit, raw_total = figures(points, lambda key: False)
+            print(f"  {label:8} {hit}/{total} = {percent(hit, total):.1f} % (target {target:.0f} %; "
+                  f"{raw_hit}/{raw_total} = {percent(raw_hit, raw_total):.1f} % before exclusions)")
+            if percent(hit, total) < target:
+                below.append(f"{label} of the {title.split(' (')[0]}")
+    for name, count in unit_counts.items():
+        if not count:
+            print(f"  unit bench {name} wrote no coverage data")
     low = [(name, v) for name, v in sorted(per_file.items())
            if percent(v[0], v[1]) < LINE_TARGET or (v[3] and percent(v[2], v[3]) < BRANCH_TARGET)]
     if low:
@@ -301,12 +346,15 @@ def main():
         print(f"note: listed bin {name} was hit")
 
     status = 0
+    if any(count == 0 for count in unit_counts.values()):
+        print("coverage: a unit bench wrote no coverage data")
+        status = 1
     missing_groups = [group for group in COVER_GROUPS if not any(name.startswith(group + ".") for name in bins)]
     if missing_groups:
         print(f"coverage: no bin of {', '.join(missing_groups)} in the data")
         status = 1
-    if percent(line_hit, line_total) < LINE_TARGET or percent(branch_hit, branch_total) < BRANCH_TARGET:
-        print("coverage: below target")
+    if below:
+        print(f"coverage: below target: {', '.join(below)}")
         status = 1
     if unknown_bins:
         print("coverage: cover bins neither hit nor listed")
