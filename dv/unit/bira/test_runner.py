@@ -22,6 +22,11 @@ COVERAGE_DIR = os.environ.get("GMB_COVERAGE_DIR", "")
 if COVERAGE_DIR:
     BUILD_ARGS.append("--coverage-line")
 
+
+def coverage_plusargs(name):
+    return [f"+verilator+coverage+file+{Path(COVERAGE_DIR) / f'{name}.dat'}"] if COVERAGE_DIR else []
+
+
 DESIGN = ["gmb_pkg.sv", "gmb_bira_encode.sv", "gmb_bira_queue.sv", "gmb_bira_loop.sv",
           "gmb_bira_search.sv", "gmb_bira.sv"]
 
@@ -79,7 +84,7 @@ def run_config(name):
             seed=seed,
             results_xml=results,
             log_file=folder / "sim.log",
-            plusargs=[f"+verilator+coverage+file+{Path(COVERAGE_DIR) / f'{name}.dat'}"] if COVERAGE_DIR else [],
+            plusargs=coverage_plusargs(name),
         )
     except SystemExit:
         # under pytest the runner exits on a failed test; the results file still counts them
