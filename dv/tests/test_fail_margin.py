@@ -5,6 +5,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 import cocotb  # noqa: E402
+from cocotb.triggers import FallingEdge, ValueChange  # noqa: E402
 
 from env import Bench  # noqa: E402
 from env.faults import Fault, FaultKind  # noqa: E402
@@ -14,33 +15,64 @@ from test_fail_credit import credit_reserve  # noqa: E402
 TABLE = "logstop"
 
 
-async def done_cycles(bench, settings, faults):
-    """One March C- run compared with the model; returns RUN_CYCLES and the clk cycles from
-    the fall of ctrl_done at START to its rise."""
-    macro = min(settings.select)
-    ctrl = bench.table[macro]["ctrl"]
+class StallEvents:
+    """func_stall at the falling edge of clk after each change."""
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.events = []
+        self.task = cocotb.start_soon(self._run())
+
+    async def _run(self):
+        dut = self.bench.dut
+        while True:
+            await ValueChange(dut.func_stall)
+            await FallingEdge(dut.clk)
+            value = dut.func_stall.value
+            self.events.append((self.bench.cycle(), int(value) if value.is_resolvable else None))
+
+    def span(self, marker, macros):
+        """clk cycles from the first rise of a macro's func_stall to the fall of the last,
+        that is from the first macro entering test mode to the last lane finishing."""
+        mask = sum(1 << m for m in macros)
+        events = [(c, v & mask) for c, v in self.events[marker:] if v is not None]
+        rise = next((c for c, v in events if v), None)
+        fall = next((c for c, v in reversed(events) if not v), None)
+        assert rise is not None and fall is not None and fall > rise, f"func_stall events: {events}"
+        return fall - rise
+
+
+async def run_cycles_and_spans(bench, stalls, settings, faults):
+    """One March C- run compared with the model; returns RUN_CYCLES, the clk cycles from the
+    first entry into test mode to the last lane's finish, and from the fall of ctrl_done at
+    START to its rise."""
+    macros = sorted(settings.select)
+    ctrl = bench.table[macros[0]]["ctrl"]
     marker = len(bench.done_events)
+    stall_marker = len(stalls.events)
     _, seen = await bench.run_and_check(settings, faults)
     events = bench.done_events[marker:]
     fall = next((c for c, v in events if v is not None and not (v >> ctrl) & 1), None)
     rise = next((c for c, v in events if fall is not None and c > fall and v is not None and (v >> ctrl) & 1), None)
     assert fall is not None and rise is not None, f"ctrl_done[{ctrl}] events: {events}"
-    return seen["run_cycles"], rise - fall
+    return seen["run_cycles"], stalls.span(stall_marker, macros), rise - fall
 
 
-async def measure(bench, what, macros, row_last, faults):
-    """The same run with and without the faults. The clk cycles that the failing run takes
-    beyond the passing one are the time its fail FIFOs stopped the run."""
+async def measure(bench, stalls, what, macros, row_last, faults):
+    """The same run with and without the faults. The clk cycles that the failing run keeps
+    its macros in test mode beyond the passing one are the time the run clock stopped; the
+    ctrl_done figure adds the wait for the last log entries after the lanes have finished."""
     settings = RunSettings(algo=0, bg=0, row_last=row_last, select=frozenset(macros))
-    run_cycles, passing = await done_cycles(bench, settings, {})
-    failing_cycles, failing = await done_cycles(bench, settings, faults)
+    run_cycles, passing, done_passing = await run_cycles_and_spans(bench, stalls, settings, {})
+    failing_cycles, failing, done_failing = await run_cycles_and_spans(bench, stalls, settings, faults)
     bench.scoreboard.check_equal(f"{what}: RUN_CYCLES with and without fails", failing_cycles, run_cycles)
     lost = failing - passing
     latencies = "/".join(str(bench.table[m]["read_latency"]) for m in sorted(macros))
     count = sum(len(entries) for entries in faults.values())
     message = (f"fail margin, {what}, RL {latencies}, L {bench.link_stages}: {count} faults, "
-               f"{run_cycles} run cycles, {passing} clk passing, {failing} clk failing, {lost} clk lost "
-               f"({100.0 * lost / run_cycles:.1f} % of the run cycles)")
+               f"{run_cycles} run cycles, test mode {passing} clk passing and {failing} clk failing, {lost} clk "
+               f"lost ({100.0 * lost / run_cycles:.1f} % of the run cycles), START to ctrl_done {done_passing} "
+               f"and {done_failing} clk")
     bench.log.info(message)
     print(message)
     return lost, run_cycles
@@ -74,6 +106,7 @@ async def fail_fifo_margin(dut):
     fails."""
     bench = Bench(dut, TABLE, watchdog_cycles=2_000_000)
     await bench.start()
+    stalls = StallEvents(bench)
     assert bench.log_depth >= 48, f"LOG_DEPTH {bench.log_depth}: the log must not stop these runs"
     single = [
         ("every read failing", 0, 4, every_read_faults(bench, 0, 4)),
@@ -83,7 +116,7 @@ async def fail_fifo_margin(dut):
     ]
     for what, macro, rows, faults in single:
         assert 0 < len(faults) <= 16, f"{what}: {len(faults)} faults"
-        lost, _ = await measure(bench, what, {macro}, rows - 1, {macro: faults})
+        lost, _ = await measure(bench, stalls, what, {macro}, rows - 1, {macro: faults})
         bench.scoreboard.check_equal(f"{what}, macro {macro}, L {bench.link_stages}: clk cycles lost", lost, 0)
 
     # one row of each keeps the 45 fails inside the log
@@ -91,7 +124,7 @@ async def fail_fifo_margin(dut):
     faults = {macro: every_read_faults(bench, macro, 1) for macro in together}
     fails = len(bench.predict(RunSettings(algo=0, bg=0, row_last=0, select=frozenset(together)), faults).logs[0])
     assert fails <= bench.log_depth, f"{fails} fails do not fit LOG_DEPTH {bench.log_depth}"
-    await measure(bench, f"macros {together} failing on every read", together, 0, faults)
+    await measure(bench, stalls, f"macros {together} failing on every read", together, 0, faults)
     bench.finish()
 
 
