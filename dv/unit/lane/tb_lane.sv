@@ -258,10 +258,11 @@ module tb_lane;
     logic [DATA_W-1:0] expect_word;
     logic [DATA_W-1:0] read_word;
     expect_t item;
-    if (wrap_down.run_clear) begin
+    // the wrapper's logic sees the word after its own down stage
+    if (u_dut.hub_wrap_link.run_clear) begin
       wrap_count <= 0;
       last_seen  <= 1'b0;
-    end else if (wrap_down.run_en) begin
+    end else if (u_dut.hub_wrap_link.run_en) begin
       wrap_count <= wrap_count + 1;
       op = u_dut.u_lane.issue_lane_op;
       if (op.valid) begin
@@ -332,7 +333,7 @@ module tb_lane;
         errors++;
       end
     end
-    if (!wrap_down.run_clear && phase >= PHASE_RUN && wrap_up.mark < prev_mark) begin
+    if (!u_dut.hub_wrap_link.run_clear && phase >= PHASE_RUN && wrap_up.mark < prev_mark) begin
       $error("mark went back from %0d to %0d", prev_mark, wrap_up.mark);
       errors++;
     end
