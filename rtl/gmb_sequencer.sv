@@ -118,10 +118,11 @@ module gmb_sequencer
   logic first_addr_load_q;
   logic first_down_q;
   logic [ELEM_IDX_W-1:0] start_index;
-  gmb_elem_t start_elem;
+  gmb_dir_e start_dir;
   logic either_down_q;
   logic [WALK_W-1:0] pass_last_q;
   logic [PROG_ELEMS-1:0] active_q;
+  logic [ELEM_IDX_W-1:0] first_index_q;
   logic walking;
   logic [WALK_W-1:0] walk_passes;
   logic [PROG_ELEMS-1:0] count_mask;
@@ -169,19 +170,18 @@ module gmb_sequencer
     end
   end
 
-  // The first element's load and direction for the address generator are taken in the
-  // start cycle, because the preparation stage's select is too late for them.
+  // The first element's index, and its load and direction for the address generator, are
+  // taken in the start cycle, because the preparation stage's selects are too late for them.
   assign start_index = lowest_set(active_next);
-  assign start_elem  = issue_seq_prog.elems[start_index];
+  assign start_dir   = issue_seq_prog.elems[start_index].dir;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       first_addr_load_q <= 1'b0;
       first_down_q <= 1'b0;
     end else if (run_en && issue_seq_start) begin
-      first_addr_load_q <= (|active_next) && (start_elem.dir != DIR_PAUSE);
-      first_down_q <= (start_elem.dir == DIR_DOWN) ||
-          ((start_elem.dir == DIR_EITHER) && issue_seq_either_down);
+      first_addr_load_q <= (|active_next) && (start_dir != DIR_PAUSE);
+      first_down_q <= (start_dir == DIR_DOWN) || ((start_dir == DIR_EITHER) && issue_seq_either_down);
     end
   end
 
@@ -190,30 +190,30 @@ module gmb_sequencer
       either_down_q <= 1'b0;
       pass_last_q   <= '0;
       active_q      <= '0;
+      first_index_q <= '0;
     end else if (run_en && issue_seq_start) begin
       either_down_q <= issue_seq_either_down;
       pass_last_q   <= walking ? walk_passes - WALK_W'(1) : '0;
       active_q      <= active_next;
+      first_index_q <= start_index;
     end
   end
 
   // preparation stage, run cycle s + 1
   successor_t [PROG_ELEMS-1:0] successor_prepare;
   logic nothing;
-  logic [ELEM_IDX_W-1:0] first_index;
   slot_t first_slot;
   slot_t second_slot;
 
   assign successor_prepare = successor_table(active_q);
   assign nothing = ~|active_q;
-  assign first_index = lowest_set(active_q);
   // first two elements of the run
   always_comb begin
-    first_slot = elem_slot[first_index];
-    first_slot.state.final_elem = pass_last_q == '0 && successor_prepare[first_index].wrap;
+    first_slot = elem_slot[first_index_q];
+    first_slot.state.final_elem = pass_last_q == '0 && successor_prepare[first_index_q].wrap;
   end
 
-  assign second_slot = next_slot(first_index, '0, successor_prepare, elem_slot, pass_last_q);
+  assign second_slot = next_slot(first_index_q, '0, successor_prepare, elem_slot, pass_last_q);
 
   // issue stage, run cycles s + 2 to e
   logic run_q;
@@ -230,6 +230,7 @@ module gmb_sequencer
   logic elem_load;
   logic lane_end;
   slot_t elem_source;
+  logic source_down_unused;
   slot_t next_source;
 
   assign elem_done = elem_q.pause ? pause_last_q : op_is_last_q && addr_seq_elem_end;
@@ -314,6 +315,7 @@ module gmb_sequencer
   assign seq_addr_load = prepare_addr_q ? first_addr_load_q
       : run_q && elem_done && !elem_q.final_elem && !next_elem_q.state.pause;
   assign seq_addr_load_down = prepare_addr_q ? first_down_q : next_elem_q.down;
+  assign source_down_unused = elem_source.down;
   assign seq_addr_step = run_q && !elem_q.pause && op_is_last_q && !addr_seq_elem_end;
 
   assign seq_issue_valid = run_q && !elem_q.pause;
