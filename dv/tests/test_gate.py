@@ -1,0 +1,148 @@
+import random
+import sys
+import time
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+
+import cocotb  # noqa: E402
+from cocotb.triggers import FallingEdge  # noqa: E402
+
+from env.faults import Fault, FaultKind  # noqa: E402
+from env.gate import GateBench  # noqa: E402
+from env.repair import RepairBench  # noqa: E402
+from model import RunSettings  # noqa: E402
+
+TABLE = "layout"
+ALGO_MARCH_CM = 0
+FAULT_LAST_ROW = 15
+
+# macros of the layout table
+PLAIN = 0
+COLUMNS = 1
+ROWS_RL2 = 2
+BOTH = 3
+
+# clk cycles between the START write and the fall of ctrl_done
+START_CYCLES = 64
+# clk cycles between drains of a log that the model fills past its depth
+DRAIN_CYCLES = 2000
+
+
+class GateRepair(RepairBench):
+    """The spare pins lie inside the layout top, which a netlist does not show, so the
+    analyzer's results are read through the registers alone."""
+
+    def check_pins(self, what, expected=None):
+        pass
+
+
+def control_outputs(dut):
+    return {name: getattr(dut, name).value for name in (
+        "tdo_en", "PREADY", "PSLVERR", "ctrl_done", "ctrl_pass", "safety_error", "func_stall", "win_req")}
+
+
+def check_known(bench, when):
+    for name, value in control_outputs(bench.dut).items():
+        if not value.is_resolvable:
+            bench.scoreboard.error(f"{when}: {name} is {value}")
+
+
+def stuck(config, row, bit, value, col=0):
+    return Fault(FaultKind.STUCK, config.logical(row, col), bit, value=value)
+
+
+def fault_sets(rng, table):
+    """Stuck-at-0 cells inside physical rows 0 to FAULT_LAST_ROW, each failing the r1 reads of its
+    word on a solid background, so that every spared macro needs each of its spares and the
+    macro without spares fails."""
+    plain, columns, rows, both = (table[m] for m in (PLAIN, COLUMNS, ROWS_RL2, BOTH))
+    column_rows = rng.sample(range(FAULT_LAST_ROW + 1), 2)
+    column_bits = rng.sample(range(columns.width), 2)
+    row_pair = rng.sample(range(FAULT_LAST_ROW + 1), 2)
+    both_row, cell_row = rng.sample(range(FAULT_LAST_ROW + 1), 2)
+    both_bits = rng.sample(range(both.width), 4)
+    return {
+        PLAIN: [stuck(plain, rng.randrange(FAULT_LAST_ROW + 1), rng.randrange(plain.width), 0, rng.randrange(plain.col_mux))],
+        COLUMNS: [stuck(columns, r, b, 0, rng.randrange(columns.col_mux)) for r, b in zip(column_rows, column_bits)],
+        ROWS_RL2: [stuck(rows, r, b, 0, rows.col_mux - 1) for r in row_pair for b in rng.sample(range(rows.width), 2)],
+        BOTH: [stuck(both, both_row, b, 0, 1) for b in both_bits[:3]] + [stuck(both, cell_row, both_bits[3], 0, 2)],
+    }
+
+
+async def run_apb(bench, repair, settings, faults):
+    """One run against the model with set-up, START, log drain and results over APB. The
+    test sleeps on ctrl_done, and on a timer only where a log would overflow."""
+    score = bench.scoreboard
+    result, verdicts, start = repair.predict(settings, faults)
+    await bench.prepare(settings, faults)
+    ctrls = sorted(ctrl for ctrl, entries in result.logs.items() if entries)
+    heavy = [ctrl for ctrl in ctrls if len(result.logs[ctrl]) > bench.log_depth]
+    logs = {ctrl: [] for ctrl in ctrls}
+    max_cycles = 4 * result.run_cycles + 20000
+
+    begin = await bench.start_run()
+    while bench.done() and bench.cycle() - begin < START_CYCLES:
+        await bench.sleep(START_CYCLES)
+    if bench.done():
+        score.error(f"ctrl_done still {bench.dut.ctrl_done.value} {START_CYCLES} clk after START")
+
+    while not bench.done():
+        if bench.cycle() - begin > max_cycles:
+            raise TimeoutError(f"run not done {max_cycles} clk after START, ctrl_done {bench.dut.ctrl_done.value}")
+        if heavy:
+            await bench.sleep(DRAIN_CYCLES)
+            for ctrl in heavy:
+                logs[ctrl] += await bench.drain_apb(ctrl)
+        else:
+            await bench.sleep(max_cycles)
+    done = bench.cycle()
+    check_known(bench, "at ctrl_done")
+
+    for ctrl in ctrls:
+        logs[ctrl] += await bench.drain_apb(ctrl)
+    seen = await bench.read_results()
+    seen["logs"] = logs
+    score.compare_result(result, seen)
+    bench.check_status(seen, result)
+    bench.log.info("run of %s: %d log entries (model %d), RUN_CYCLES %d (model %d), done %d clk after START",
+                   sorted(settings.select), sum(len(v) for v in logs.values()),
+                   sum(len(result.logs[c]) for c in ctrls), seen["run_cycles"], result.run_cycles, done - begin)
+    return result, verdicts, start, seen
+
+
+@cocotb.test()
+async def march_cm_apb(dut):
+    """From X through reset and the power-up run, then March C- over the four macros with
+    stuck cells in their first 16 rows, set up, started and drained over APB: the log
+    against the model entry by entry, the analyzer's verdict, coverage and new spares of
+    every macro, and the STATUS TDR read through the TAP."""
+    wall = time.monotonic()
+    bench = GateBench(dut, TABLE, watchdog_cycles=400_000)
+    await bench.start()
+    check_known(bench, "after the power-up run")
+    status = await bench.safety_status()
+    bench.scoreboard.check_equal("SAFETY_STATUS.SAFETY_ERROR", status.safety_error, 0)
+    powerup_end = bench.cycle()
+
+    repair = GateRepair(bench)
+    rng = random.Random(bench.seed + 2)
+    faults = fault_sets(rng, bench.mtable)
+    settings = RunSettings(algo=ALGO_MARCH_CM, bg=0, select=frozenset(faults))
+    result, verdicts, start, seen = await run_apb(bench, repair, settings, faults)
+    for macro in (COLUMNS, ROWS_RL2, BOTH):
+        bench.scoreboard.check_equal(f"model verdict of macro {macro}", verdicts[macro].repairable, True)
+    bench.scoreboard.check_equal("macro 0 fails", bool(result.fails[PLAIN]), True)
+    bench.scoreboard.check_equal("log entries compared", bench.scoreboard.compared > 0, True)
+    await repair.check_analyzer(result, verdicts, start)
+
+    snapshot = await bench.tap_status()
+    bench.scoreboard.check_equal("STATUS TDR ctrl_done", snapshot.ctrl_done, (seen["run_status"] >> 8) & 0xFF)
+    bench.scoreboard.check_equal("STATUS TDR ctrl_pass", snapshot.ctrl_pass, (seen["run_status"] >> 16) & 0xFF)
+    bench.scoreboard.check_equal("STATUS TDR active", snapshot.active, 0)
+    await FallingEdge(dut.clk)
+    check_known(bench, "at the end")
+
+    bench.log.info("power-up done by clk cycle %d, test ended at clk cycle %d after %d APB transfers, %.0f s of wall "
+                   "time", powerup_end, bench.cycle(), bench.apb.transfers, time.monotonic() - wall)
+    bench.finish()
