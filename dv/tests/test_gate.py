@@ -15,7 +15,7 @@ from model import RunSettings  # noqa: E402
 
 TABLE = "layout"
 ALGO_MARCH_CM = 0
-FAULT_LAST_ROW = 15
+LAST_ROW = 15
 
 # macros of the layout table
 PLAIN = 0
@@ -53,17 +53,17 @@ def stuck(config, row, bit, value, col=0):
 
 
 def fault_sets(rng, table):
-    """Stuck-at-0 cells inside physical rows 0 to FAULT_LAST_ROW, each failing the r1 reads of its
+    """Stuck-at-0 cells inside physical rows 0 to LAST_ROW, each failing the r1 reads of its
     word on a solid background, so that every spared macro needs each of its spares and the
     macro without spares fails."""
     plain, columns, rows, both = (table[m] for m in (PLAIN, COLUMNS, ROWS_RL2, BOTH))
-    column_rows = rng.sample(range(FAULT_LAST_ROW + 1), 2)
+    column_rows = rng.sample(range(LAST_ROW + 1), 2)
     column_bits = rng.sample(range(columns.width), 2)
-    row_pair = rng.sample(range(FAULT_LAST_ROW + 1), 2)
-    both_row, cell_row = rng.sample(range(FAULT_LAST_ROW + 1), 2)
+    row_pair = rng.sample(range(LAST_ROW + 1), 2)
+    both_row, cell_row = rng.sample(range(LAST_ROW + 1), 2)
     both_bits = rng.sample(range(both.width), 4)
     return {
-        PLAIN: [stuck(plain, rng.randrange(FAULT_LAST_ROW + 1), rng.randrange(plain.width), 0, rng.randrange(plain.col_mux))],
+        PLAIN: [stuck(plain, rng.randrange(LAST_ROW + 1), rng.randrange(plain.width), 0, rng.randrange(plain.col_mux))],
         COLUMNS: [stuck(columns, r, b, 0, rng.randrange(columns.col_mux)) for r, b in zip(column_rows, column_bits)],
         ROWS_RL2: [stuck(rows, r, b, 0, rows.col_mux - 1) for r in row_pair for b in rng.sample(range(rows.width), 2)],
         BOTH: [stuck(both, both_row, b, 0, 1) for b in both_bits[:3]] + [stuck(both, cell_row, both_bits[3], 0, 2)],
@@ -113,10 +113,11 @@ async def run_apb(bench, repair, settings, faults):
 
 @cocotb.test()
 async def march_cm_apb(dut):
-    """From X through reset and the power-up run, then March C- over the four macros with
-    stuck cells in their first 16 rows, set up, started and drained over APB: the log
-    against the model entry by entry, the analyzer's verdict, coverage and new spares of
-    every macro, and the STATUS TDR read through the TAP."""
+    """From X through reset and the power-up run, then March C- over physical rows 0 to 15
+    of the four macros with stuck cells in those rows, set up, started and drained over
+    APB: the log against the model entry by entry, the analyzer's verdict, coverage and new
+    spares of every macro, and the STATUS TDR read through the TAP. The run is kept short
+    for the netlist."""
     wall = time.monotonic()
     bench = GateBench(dut, TABLE, watchdog_cycles=400_000)
     await bench.start()
@@ -128,7 +129,7 @@ async def march_cm_apb(dut):
     repair = GateRepair(bench)
     rng = random.Random(bench.seed + 2)
     faults = fault_sets(rng, bench.mtable)
-    settings = RunSettings(algo=ALGO_MARCH_CM, bg=0, select=frozenset(faults))
+    settings = RunSettings(algo=ALGO_MARCH_CM, bg=0, row_first=0, row_last=LAST_ROW, select=frozenset(faults))
     result, verdicts, start, seen = await run_apb(bench, repair, settings, faults)
     for macro in (COLUMNS, ROWS_RL2, BOTH):
         bench.scoreboard.check_equal(f"model verdict of macro {macro}", verdicts[macro].repairable, True)
