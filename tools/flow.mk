@@ -158,46 +158,73 @@ pnr-report:
 	$(PYTHON) scripts/layout_report.py $(PNR_DIR)/reports/asap7/$(PNR_TOP)/base \
 	  $(PNR_DIR)/logs/asap7/$(PNR_TOP)/base | tee $(PNR_DIR)/figures.txt
 
-# Equivalence of the routed netlist with the RTL: gatesyn writes the reference and eqcheck
-# proves it, with the macros compared at their pins. eqcheck refuses inputs in its working
-# folder, so they sit in in/ below it.
+# Equivalence of the routed netlist with the RTL, in two steps that meet at the synthesized
+# netlist from which the router started. The reference of the RTL, written by gatesyn ref,
+# is proved against the synthesized netlist with registers free and the stages as hints,
+# then the synthesized netlist against the routed one with registers paired by name, which
+# --same-polarity allows. eqcheck refuses inputs in its working folder, so every job keeps
+# them in in/ below it, and tools/equivalence.sh writes and judges each job.
 
 EQ_DIR ?= $(abspath $(BUILD_DIR))/eq
 EQ_NETLIST ?= $(PNR_RESULTS)/6_final.v
-EQ_BUDGET ?= 3600
-PNR_SPACE := $(subst ,, )
-PNR_COMMA := ,
+EQ_SYNTH_NETLIST := $(PNR_RESULTS)/1_2_yosys.v
+EQ_BUDGET_RTL ?= 3600
+EQ_BUDGET_PAIRED ?= 900
+EQ_THREADS ?= $(PNR_CORES)
+EQ_CLOCKS := clk tck
+EQ_BUGS := dv/gate/netlist_bugs.tsv
+EQ_BUG_IDS = $(shell awk -F'\t' '!/^#/ && NF && $$1 != "id" {print $$1}' $(EQ_BUGS))
+EQ_JOB = tools/equivalence.sh $(1) $(2) $(3) $(4) $(EQ_THREADS) $(PNR_TOP) '$(EQ_CLOCKS)' $(PNR_LIBS)
 
-.PHONY: equivalence
+.PHONY: equivalence equivalence-ref equivalence-rtl equivalence-route equivalence-bugs
 
-equivalence:
+equivalence: equivalence-rtl equivalence-route
+	@cat $(EQ_DIR)/rtl/result.txt $(EQ_DIR)/route/result.txt
+
+equivalence-ref:
 	@test -s $(EQ_NETLIST) || { echo "equivalence: no netlist $(EQ_NETLIST), run make pnr"; exit 1; }
 	@test -d $(PNR_SYNTH_DIR)/stages || { echo "equivalence: no stages in $(PNR_SYNTH_DIR)"; exit 1; }
+	@cmp -s $(PNR_NETLIST) $(EQ_SYNTH_NETLIST) || { echo "equivalence: the layout did not start from $(PNR_NETLIST)"; exit 1; }
 	rm -rf $(EQ_DIR)
-	mkdir -p $(EQ_DIR)/in
-	cp $(EQ_NETLIST) $(EQ_DIR)/in/net.v
-	cp -r $(PNR_SYNTH_DIR)/stages $(EQ_DIR)/in/stages
-	gatesyn --run-record $(EQ_DIR)/ref.run.json ref --top $(PNR_TOP) \
+	mkdir -p $(EQ_DIR)/ref
+	gatesyn --run-record $(EQ_DIR)/ref/run.json ref --top $(PNR_TOP) \
 	  $(foreach lib,$(PNR_LIBS),--lib $(lib)) $(foreach define,$(PNR_DEFINES),-D $(define)) \
-	  --findings $(EQ_DIR)/in/ref.findings -o $(EQ_DIR)/in/ref.v -f $(PNR_FILES) 2>&1 \
-	  | tee $(EQ_DIR)/ref.log
-	@{ echo "input_paths:"; \
-	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
-	  echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
-	  echo "verilog_design1_top: '$(PNR_TOP)'"; \
-	  echo "verilog_design2_top: '$(PNR_TOP)'"; \
-	  echo "liberty_files: [$(subst $(PNR_SPACE),$(PNR_COMMA) ,$(PNR_LIBS:%='%'))]"; \
-	  echo "mode: replace"; \
-	  echo "golden_x: free"; \
-	  echo "coarse_cells: true"; \
-	  echo "clock: ['clk', 'tck']"; \
-	  echo "control_rule: off"; \
-	  echo "hints: ['in/stages']"; \
-	  echo "budget_wall_s: $(EQ_BUDGET)"; \
-	  echo "threads: $(PNR_CORES)"; \
-	  echo "report_json: 'report.json'"; \
-	  echo "log_file: 'eq.log'"; } > $(EQ_DIR)/job.yaml
-	cd $(EQ_DIR) && eqcheck --config job.yaml 2>&1 | tee eq.out
+	  --findings $(EQ_DIR)/ref/ref.findings -o $(EQ_DIR)/ref/ref.v -f $(PNR_FILES) 2>&1 \
+	  | tee $(EQ_DIR)/ref/ref.log
+
+# the RTL against the synthesized netlist
+equivalence-rtl: equivalence-ref
+	mkdir -p $(EQ_DIR)/rtl/in
+	cp $(EQ_DIR)/ref/ref.v $(EQ_DIR)/rtl/in/golden.v
+	cp $(EQ_DIR)/ref/ref.v.boxes $(EQ_DIR)/rtl/in/golden.v.boxes
+	cp $(EQ_SYNTH_NETLIST) $(EQ_DIR)/rtl/in/net.v
+	cp -r $(PNR_SYNTH_DIR)/stages $(EQ_DIR)/rtl/in/stages
+	$(call EQ_JOB,$(EQ_DIR)/rtl,rtl,equal,$(EQ_BUDGET_RTL))
+
+# the synthesized netlist against the routed one
+equivalence-route: equivalence-ref
+	mkdir -p $(EQ_DIR)/route/in
+	cp $(EQ_SYNTH_NETLIST) $(EQ_DIR)/route/in/golden.v
+	cp $(EQ_DIR)/ref/ref.v.boxes $(EQ_DIR)/route/in/golden.v.boxes
+	cp $(EQ_NETLIST) $(EQ_DIR)/route/in/net.v
+	$(call EQ_JOB,$(EQ_DIR)/route,paired,equal,$(EQ_BUDGET_PAIRED))
+
+# The deliberate test bugs of dv/gate/netlist_bugs.tsv, each planted in a copy of the routed
+# netlist and checked as equivalence-route checks the real one: every copy must end not
+# equivalent, with a counterexample, within the same budget.
+equivalence-bugs:
+	@test -s $(EQ_NETLIST) || { echo "equivalence-bugs: no netlist $(EQ_NETLIST), run make pnr"; exit 1; }
+	@test -s $(EQ_DIR)/ref/ref.v.boxes || { echo "equivalence-bugs: no $(EQ_DIR)/ref, run make equivalence"; exit 1; }
+	@test -n "$(EQ_BUG_IDS)" || { echo "equivalence-bugs: no rows in $(EQ_BUGS)"; exit 1; }
+	@rm -rf $(EQ_DIR)/bugs; status=0; \
+	for bug in $(EQ_BUG_IDS); do \
+	  folder=$(EQ_DIR)/bugs/$$bug; mkdir -p $$folder/in; \
+	  cp $(EQ_SYNTH_NETLIST) $$folder/in/golden.v; \
+	  cp $(EQ_DIR)/ref/ref.v.boxes $$folder/in/golden.v.boxes; \
+	  if ! $(PYTHON) scripts/netlist_bug.py $(EQ_BUGS) $$bug $(EQ_NETLIST) $$folder/in/net.v; then \
+	    echo "$$bug: FAIL the bug could not be planted"; status=1; continue; fi; \
+	  $(call EQ_JOB,$$folder,paired,different,$(EQ_BUDGET_PAIRED)) || status=1; \
+	done; exit $$status
 
 # Gate-level runs of the synthesized netlist in Poppy, with the platform's cell models,
 # the testbench's macro models and no timing: the netlist starts from X and every control
@@ -210,8 +237,8 @@ GATESIM_CELLS := $(wildcard $(PNR_PLATFORM)/verilog/stdcell/asap7sc7p5t_*_RVT_*.
   $(PNR_PLATFORM)/verilog/stdcell/empty.v
 GATESIM_MODELS := dv/tb/gmb_tb_pkg.sv dv/tb/gmb_sram_model.sv dv/tb/gmb_efuse_model.sv \
   $(sort $(wildcard dv/tb/fakeram/*.sv))
-GATESIM_SUITE_MODULE ?= test_layout
-GATESIM_TEST ?= march_cm_sub_range
+GATESIM_SUITE_MODULE ?= test_gate
+GATESIM_TEST ?= march_cm_apb
 GATESIM_SEED ?= 26
 GATESIM_TIMEOUT ?= 14400
 
