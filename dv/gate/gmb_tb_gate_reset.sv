@@ -5,6 +5,7 @@ module gmb_tb_gate_reset;
   import gmb_pkg::*;
 
   localparam int unsigned NUM_MACROS = 4;
+  localparam int unsigned NUM_CTRLS = 1;
   localparam int unsigned FUNC_ADDR_W = 11;
   localparam int unsigned FUNC_DATA_W = 62;
   localparam int unsigned CLK_LOW_PS = 1176;
@@ -16,7 +17,7 @@ module gmb_tb_gate_reset;
 
   logic clk;
   logic rst_n;
-  logic [CTRL_NUM-1:0] func_rst_n;
+  logic [NUM_CTRLS-1:0] func_rst_n;
   logic tck;
   logic tms;
   logic tdi;
@@ -41,14 +42,13 @@ module gmb_tb_gate_reset;
   logic [FUSE_ADDR_W-1:0] fuse_pgm_addr;
   logic [FUSE_BIT_W-1:0] fuse_pgm_bit;
   logic fuse_pgm_ack;
-  logic [CTRL_NUM-1:0] ctrl_done;
-  logic [CTRL_NUM-1:0] ctrl_pass;
-  logic [CTRL_NUM-1:0] safety_error;
+  logic [NUM_CTRLS-1:0] ctrl_done;
+  logic [NUM_CTRLS-1:0] ctrl_pass;
+  logic [NUM_CTRLS-1:0] safety_error;
   logic [NUM_MACROS-1:0] func_ce;
   logic [NUM_MACROS-1:0] func_we;
   logic [NUM_MACROS-1:0][FUNC_ADDR_W-1:0] func_addr;
   logic [NUM_MACROS-1:0][FUNC_DATA_W-1:0] func_wdata;
-  logic [NUM_MACROS-1:0][FUNC_DATA_W-1:0] func_mask;
   logic [NUM_MACROS-1:0][FUNC_DATA_W-1:0] func_rdata;
   logic [NUM_MACROS-1:0] func_stall;
   logic [NUM_MACROS-1:0] win_req;
@@ -89,7 +89,6 @@ module gmb_tb_gate_reset;
       .func_we(func_we),
       .func_addr(func_addr),
       .func_wdata(func_wdata),
-      .func_mask(func_mask),
       .func_rdata(func_rdata),
       .func_stall(func_stall),
       .win_req(win_req),
@@ -142,9 +141,9 @@ module gmb_tb_gate_reset;
     logic pslverr;
     logic fuse_rd_req;
     logic fuse_pgm_req;
-    logic [CTRL_NUM-1:0] ctrl_done;
-    logic [CTRL_NUM-1:0] ctrl_pass;
-    logic [CTRL_NUM-1:0] safety_error;
+    logic [NUM_CTRLS-1:0] ctrl_done;
+    logic [NUM_CTRLS-1:0] ctrl_pass;
+    logic [NUM_CTRLS-1:0] safety_error;
     logic [NUM_MACROS-1:0] func_stall;
     logic [NUM_MACROS-1:0] win_req;
   } control_t;
@@ -199,7 +198,6 @@ module gmb_tb_gate_reset;
     func_we = '0;
     func_addr = '0;
     func_wdata = '0;
-    func_mask = '0;
     win_gnt = '0;
 
     repeat (RESET_CYCLES) @(negedge clk);

@@ -1,6 +1,9 @@
 module tb_regs
   import gmb_pkg::*;
-(
+#(
+    parameter int unsigned NUM_CTRLS = CTRL_MAX,
+    parameter bit SAFETY_BUILD = 1'b0
+) (
     input logic clk,
     input logic rst_n,
     input logic [1:0] valid,
@@ -20,7 +23,7 @@ module tb_regs
   gmb_prog_wr_t regs_ctrl_prog_wr;
   logic [CTRL_IDX_W-1:0] regs_ctrl_prog_sel_ctrl;
   logic [PROG_IDX_W-1:0] regs_ctrl_prog_sel_index;
-  logic [CTRL_NUM-1:0] regs_ctrl_log_pop;
+  logic [CTRL_MAX-1:0] regs_ctrl_log_pop;
 
   always_comb begin
     sched_regs_status = '0;
@@ -29,6 +32,8 @@ module tb_regs
 
   gmb_regs #(
       .NUM_MACROS(128),
+      .NUM_CTRLS(NUM_CTRLS),
+      .SAFETY_BUILD(SAFETY_BUILD),
       .HOSTS(2)
   ) u_regs (
       .clk(clk),
