@@ -130,6 +130,7 @@ class GateBench(SafetyBench):
         await self.configure_apb(settings)
 
     def done(self, mask=0xFF):
+        mask &= self.all_ctrls
         value = self.dut.ctrl_done.value
         return value.is_resolvable and (int(value) & mask) == mask
 
@@ -138,6 +139,7 @@ class GateBench(SafetyBench):
         await First(ValueChange(self.dut.ctrl_done), Timer(max(cycles, 1) * CLK_PERIOD_PS, unit="ps"))
 
     async def wait_done(self, ctrl_mask=0xFF, max_cycles=None):
+        ctrl_mask &= self.all_ctrls
         begin = self.cycle()
         while not self.done(ctrl_mask):
             waited = self.cycle() - begin
