@@ -256,7 +256,7 @@ gatesim-reset:
 	  | tee $(GATESIM_DIR)/reset/sim.log
 	@grep -q '^gate reset: PASS' $(GATESIM_DIR)/reset/sim.log || { echo "gatesim-reset: no pass line"; exit 1; }
 
-# One test of the layout suite on the netlist, with cocotb attached through the icarus VPI
+# The test of the gate suite on the netlist, with cocotb attached through the icarus VPI
 # library. The simulator exits 0 after a failed test, so the results file decides, and an
 # ERROR or FATAL line of the simulator fails the run too.
 gatesim-test:
