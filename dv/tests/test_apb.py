@@ -598,15 +598,23 @@ async def start_right_after_abort(dut):
         abort_at = bench.cycle()
         results = await bench.apb.burst(transfers)
         results_cycles = [response.cycle for response in bench.apb.history[-len(results):]]
+        # ACTIVE may fall between a RUN_STATUS read and the START that follows it, so the read
+        # ahead of the accepted START may still show ACTIVE = 1; the hold is checked in cycles
+        abort_cycle = results_cycles[0]
         accepted = None
         for index in range(1, len(results), 2):
             status, _ = results[index]
             _, refused = results[index + 1]
             if not refused:
                 accepted = index
-                bench.scoreboard.check_equal(f"ACTIVE before the accepted START (ABORT at {delay})", status & 1, 0)
+                start_after = results_cycles[index + 1] - abort_cycle
+                bench.scoreboard.check_equal(f"accepted START at least the hold after ABORT (ABORT at {delay}, "
+                                             f"{start_after} clk)", start_after >= hold, True)
                 break
             bench.scoreboard.check_equal(f"ACTIVE before a refused START (ABORT at {delay})", status & 1, 1)
+            refused_after = results_cycles[index + 1] - abort_cycle
+            bench.scoreboard.check_equal(f"refused START inside the hold (ABORT at {delay}, {refused_after} clk)",
+                                         refused_after <= hold, True)
         if accepted is None:
             bench.scoreboard.error(f"ABORT at {delay}: no START accepted in {len(results)} transfers")
             await bench.write(address("RUN_CTRL"), 1)
