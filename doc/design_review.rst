@@ -332,3 +332,57 @@ its RTL was written, by working its cases through the specification and the run 
      - low
      - None. The specification states it, and the tests leave the case out.
      - unit bench ``dv/unit/shell``
+
+Second closure review
+---------------------
+
+The plan for the third timing round, fail credits that cover their round trip and
+controllers built from the table was reviewed before its RTL was written, in the same way.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 30 22
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - Registered copies of the run enable, clear and abort placed after the link stage
+       reach the lane one cycle after the start, program-load and credit fields. A start is
+       then seen with the run enable low and ignored, element 0 of the program load is
+       dropped, and every run hangs. At ``LINK_STAGES`` = 0 there is no stage to absorb the
+       copy at all.
+     - high
+     - The copies form one registered stage at the end of the whole downlink word in the
+       wrapper, so every field takes the same latency, and every figure derived from
+       ``LINK_STAGES`` (fail FIFO margin, weight return, abort window, stall, fuse and
+       power-up holds) counts that stage.
+     - TIMING_TESTS
+   * - A fail credit pool shared by a controller's lanes deadlocks when one lane takes the
+       whole pool. Another lane's single fail waits for a credit, its mark holds the merge,
+       nothing pops and no credit returns, and draining the log does not help.
+     - high
+     - Every lane keeps two credits of its own, one for each of its slots at the hub, outside
+       the pool, so every lane can always send its head and no lane can starve the merge.
+     - ``make model`` (``dv/protocol/fail_path.m``, with the case of one lane failing on
+       every read and another failing once, and a deadlock found with the own credits
+       removed in a copy), suite ``fail_credit`` and the same case in suites
+       ``fail_margin_l0`` to ``fail_margin_l3``
+   * - Per-lane credits sized to the round trip, 2L + 5 slots of a full fail entry for each
+       of 128 lanes, add about 140,000 to 260,000 flops and widen the merge's key select past
+       the clock.
+     - medium
+     - One pool per controller sized to the round trip, lent to one lane at a time. Each
+       lane's head and next keys stay in registers, so the merge compares are unchanged.
+     - ``make synth SYNTH_TABLE=ctrl1``: fail slots 2,707 to 4,357 um2 and pool 796 um2,
+       slack 511 ps and 338 ps, the whole top 6.1 % larger
+   * - With fewer controllers than eight, a select register (``LOG_SEL``, ``PROG_SEL``,
+       ``FAULT_SEL``, ``ONLINE_SEL``) can still name an absent controller. Indexing the
+       shorter arrays reads X in simulation and some other controller in the netlist, so a
+       program write reports success and is lost, and a log pop misses ``LOG_EMPTY``.
+     - high
+     - A select write that names an absent controller fails with ``BAD_VALUE`` and keeps its
+       old value. Absent controllers' bits in ``RUN_STATUS``, ``CTRL_DONE`` and the safety
+       registers read 0, and their ``CTRL_STATUS`` registers are unmapped.
+     - suites ``ctrl1``, ``ctrl3``, ``ctrl1_safety`` and ``ctrl3_safety`` (through the TAP
+       and over APB), unit bench ``dv/unit/access``, test ``test_regs_ctrls``

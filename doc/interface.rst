@@ -452,8 +452,9 @@ fault, which depends on time, can show differently in a stopped run.
 
 The lane's fail buffer is the fail FIFO of its wrapper. It raises ``fifo_low`` when it
 holds two or more entries after a ``clk`` cycle, and the run clock enable of every lane
-is then low from 2L ``clk`` cycles after the rise of ``fifo_low`` (L for
-``LINK_STAGES``) until 2L cycles after its fall. The FIFO holds 2L + 3 entries, so
+is then low from 2L + 1 ``clk`` cycles after the rise of ``fifo_low`` (L for
+``LINK_STAGES``, and one cycle for the wrapper's down stage) until 2L + 1 cycles after its
+fall. The FIFO holds 2L + 4 entries, so
 every entry pushed before the stop reaches the lane finds room. A controller's
 full log stops the run through the same path, because the merge then pops nothing, no
 credit returns (see Fail credits) and the FIFO of a failing lane fills.
@@ -1173,8 +1174,7 @@ stands for one slot at the controller, so no entry is ever refused. The controll
 returns the credit (``fail_credit``, one per ``clk`` cycle) when the merge pops the
 entry into the log. A credit spent in ``clk`` cycle t can be spent again in cycle
 t + R at the earliest, where R = 2L + 6 is the credit round trip of
-``gmb_pkg::fail_round_trip``. The figure keeps one cycle for a register at the
-wrapper's input of the down word.
+``gmb_pkg::fail_round_trip``, the wrapper's down stage included.
 
 .. list-table::
    :header-rows: 1
