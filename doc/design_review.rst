@@ -357,7 +357,10 @@ controllers built from the table was reviewed before its RTL was written, in the
        wrapper, so every field takes the same latency, and every figure derived from
        ``LINK_STAGES`` (fail FIFO margin, weight return, abort window, stall, fuse and
        power-up holds) counts that stage.
-     - TIMING_TESTS
+     - suites ``log_stop`` (L = 0), ``run_control`` (L = 2), ``sched``, ``fail_credit`` and
+       ``online`` (L = 3) and every other suite at L = 1, the lane unit bench at L = 0 to 3,
+       the fail FIFO proofs at L = 0, 1 and 3 (``make formal``) and ``dv/protocol/lane_pipe.m``.
+       Not every suite was run at both L = 0 and L = 3.
    * - A fail credit pool shared by a controller's lanes deadlocks when one lane takes the
        whole pool. Another lane's single fail waits for a credit, its mark holds the merge,
        nothing pops and no credit returns, and draining the log does not help.
