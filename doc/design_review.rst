@@ -358,7 +358,7 @@ controllers built from the table was reviewed before its RTL was written, in the
        ``LINK_STAGES`` (fail FIFO margin, weight return, abort window, stall, fuse and
        power-up holds) counts that stage.
      - suites ``log_stop`` (L = 0), ``run_control`` (L = 2), ``sched``, ``fail_credit`` and
-       ``online`` (L = 3) and every other suite at L = 1, the lane unit bench at L = 0 to 3,
+       ``online`` (L = 3) and every other suite at L = 1, the lane unit bench,
        the fail FIFO proofs at L = 0, 1 and 3 (``make formal``) and ``dv/protocol/lane_pipe.m``.
        Not every suite was run at both L = 0 and L = 3.
    * - A fail credit pool shared by a controller's lanes deadlocks when one lane takes the
