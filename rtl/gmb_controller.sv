@@ -20,6 +20,7 @@ module gmb_controller
     output logic [LOAD_DATA_W-1:0] ctrl_wrap_load_data,
     output logic [NUM_MACROS-1:0] ctrl_wrap_fail_credit,
     output logic [NUM_MACROS-1:0] ctrl_wrap_pool_grant,
+    output logic [NUM_MACROS-1:0] ctrl_wrap_pool_wait,
     // every macro's word arrives here, but only the fail path fields of this
     // controller's own macros are read
     /* verilator lint_off UNUSEDSIGNAL */
@@ -105,8 +106,10 @@ module gmb_controller
   logic [LANES_PER_CTRL-1:0][STAMP_W-1:0] wrap_log_mark;
   logic [LANES_PER_CTRL-1:0] wrap_log_mark_inf;
   logic [LANES_PER_CTRL-1:0] wrap_log_busy;
+  logic [LANES_PER_CTRL-1:0] wrap_log_want;
   logic [LANES_PER_CTRL-1:0] wrap_log_release;
   logic [LANES_PER_CTRL-1:0] log_wrap_pool_grant;
+  logic [LANES_PER_CTRL-1:0] log_wrap_pool_wait;
   logic [LANES_PER_CTRL-1:0] log_wrap_fail_credit;
 
   // program store
@@ -206,9 +209,11 @@ module gmb_controller
     wrap_log_mark = '0;
     wrap_log_mark_inf = '1;
     wrap_log_busy = '0;
+    wrap_log_want = '0;
     wrap_log_release = '0;
     for (int lane = 0; lane < int'(LANE_COUNT); lane++) begin
       wrap_log_busy[lane] = wrap_ctrl_link[LANE_MACRO[lane]].lane_busy;
+      wrap_log_want[lane] = wrap_ctrl_link[LANE_MACRO[lane]].pool_want;
       wrap_log_release[lane] = wrap_ctrl_link[LANE_MACRO[lane]].pool_release;
       wrap_log_fail_valid[lane] = wrap_ctrl_link[LANE_MACRO[lane]].fail_valid;
       wrap_log_fail[lane] = wrap_ctrl_link[LANE_MACRO[lane]].fail;
@@ -223,16 +228,18 @@ module gmb_controller
         ) < LANES_PER_CTRL)) begin : g_own
       assign ctrl_wrap_fail_credit[macro] = log_wrap_fail_credit[macro_lane(macro)];
       assign ctrl_wrap_pool_grant[macro]  = log_wrap_pool_grant[macro_lane(macro)];
+      assign ctrl_wrap_pool_wait[macro]   = log_wrap_pool_wait[macro_lane(macro)];
     end else begin : g_other
       assign ctrl_wrap_fail_credit[macro] = 1'b0;
       assign ctrl_wrap_pool_grant[macro]  = 1'b0;
+      assign ctrl_wrap_pool_wait[macro]   = 1'b0;
     end
   end
 
   // credits of lanes that no macro of the table uses
   logic unused_credit;
 
-  assign unused_credit = ^{log_wrap_fail_credit, log_wrap_pool_grant};
+  assign unused_credit = ^{log_wrap_fail_credit, log_wrap_pool_grant, log_wrap_pool_wait};
 
   // fail merge and log
   gmb_diag_log #(
@@ -250,9 +257,11 @@ module gmb_controller
       .wrap_log_mark(wrap_log_mark),
       .wrap_log_mark_inf(wrap_log_mark_inf),
       .wrap_log_busy(wrap_log_busy),
+      .wrap_log_want(wrap_log_want),
       .wrap_log_release(wrap_log_release),
       .log_wrap_fail_credit(log_wrap_fail_credit),
       .log_wrap_pool_grant(log_wrap_pool_grant),
+      .log_wrap_pool_wait(log_wrap_pool_wait),
       .log_sched_drained(ctrl_sched_drained),
       .access_log_pop(access_ctrl_log_pop),
       .log_access_head(ctrl_access_log_head),

@@ -18,9 +18,11 @@ module gmb_diag_log
     input logic [LANES_PER_CTRL-1:0] wrap_log_mark_inf,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [LANES_PER_CTRL-1:0] wrap_log_busy,
+    input logic [LANES_PER_CTRL-1:0] wrap_log_want,
     input logic [LANES_PER_CTRL-1:0] wrap_log_release,
     output logic [LANES_PER_CTRL-1:0] log_wrap_fail_credit,
     output logic [LANES_PER_CTRL-1:0] log_wrap_pool_grant,
+    output logic [LANES_PER_CTRL-1:0] log_wrap_pool_wait,
     output logic log_sched_drained,
     input logic access_log_pop,
     output gmb_log_head_t log_access_head,
@@ -130,6 +132,7 @@ module gmb_diag_log
       .sched_pool_clear(sched_log_clear),
       .sched_pool_clear_next(sched_log_clear_next),
       .wrap_pool_busy(wrap_log_busy),
+      .wrap_pool_want(wrap_log_want),
       .wrap_pool_release(wrap_log_release),
       .wrap_pool_fail(wrap_log_fail),
       .slots_pool_push(slots_pool_push),
@@ -137,7 +140,8 @@ module gmb_diag_log
       .pool_slots_held(pool_slots_held),
       .pool_slots_filled(pool_slots_filled),
       .pool_slots_head(pool_slots_head),
-      .pool_wrap_grant(log_wrap_pool_grant)
+      .pool_wrap_grant(log_wrap_pool_grant),
+      .pool_wrap_wait(log_wrap_pool_wait)
   );
 
   // first merge stage, one minimum per group of lanes

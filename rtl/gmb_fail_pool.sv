@@ -9,6 +9,7 @@ module gmb_fail_pool
     input logic sched_pool_clear,
     input logic sched_pool_clear_next,
     input logic [LANES_PER_CTRL-1:0] wrap_pool_busy,
+    input logic [LANES_PER_CTRL-1:0] wrap_pool_want,
     input logic [LANES_PER_CTRL-1:0] wrap_pool_release,
     // lanes past the controller's own macros are tied off and leave these unread
     /* verilator lint_off UNUSEDSIGNAL */
@@ -19,7 +20,8 @@ module gmb_fail_pool
     output logic [LANES_PER_CTRL-1:0] pool_slots_held,
     output logic [LANES_PER_CTRL-1:0] pool_slots_filled,
     output gmb_fail_t pool_slots_head,
-    output logic [LANES_PER_CTRL-1:0] pool_wrap_grant
+    output logic [LANES_PER_CTRL-1:0] pool_wrap_grant,
+    output logic [LANES_PER_CTRL-1:0] pool_wrap_wait
 );
 
   localparam int unsigned PTR_W = clog2_min1(DEPTH);
@@ -30,6 +32,10 @@ module gmb_fail_pool
   logic [LANES_PER_CTRL-1:0] holder_q;
   logic [LANES_PER_CTRL-1:0] grant_pick;
   logic [LANES_PER_CTRL-1:0] grant_q;
+  logic [LANES_PER_CTRL-1:0] want_lanes;
+  logic [LANES_PER_CTRL-1:0] busy_lanes;
+  logic other_wants;
+  logic [LANES_PER_CTRL-1:0] wait_q;
   logic release_take;
   logic push;
   logic pop;
@@ -48,18 +54,35 @@ module gmb_fail_pool
     end
   end
 
-  // holder, lowest busy lane when the pool is free
+  // holder, lowest wanting lane when the pool is free, else the lowest busy lane
+  assign want_lanes = wrap_pool_want & LANE_USED;
+  assign busy_lanes = wrap_pool_busy & LANE_USED;
+
   always_comb begin
     grant_pick = '0;
     if ((holder_q == '0) && !clear_q) begin
       for (int lane = LANES_PER_CTRL - 1; lane >= 0; lane--) begin
-        if (LANE_USED[lane] && wrap_pool_busy[lane]) begin
+        if (busy_lanes[lane]) begin
           grant_pick = '0;
           grant_pick[lane] = 1'b1;
         end
       end
+      if (want_lanes != '0) begin
+        grant_pick = '0;
+        for (int lane = LANES_PER_CTRL - 1; lane >= 0; lane--) begin
+          if (want_lanes[lane]) begin
+            grant_pick = '0;
+            grant_pick[lane] = 1'b1;
+          end
+        end
+      end
     end
   end
+
+  // The holder is told while another lane wants the pool, so that it gives the pool back
+  // once it is idle. The word follows the grant down the same stages, so a holder never
+  // sees the wait of an earlier holding after its grant.
+  assign other_wants = (want_lanes & ~holder_q) != '0;
 
   // A release is taken from the holder only. One from an earlier run arrives before that
   // lane's busy of the next run, so it never meets a holder it does not belong to.
@@ -69,11 +92,14 @@ module gmb_fail_pool
     if (!rst_n) begin
       holder_q <= '0;
       grant_q  <= '0;
+      wait_q   <= '0;
     end else if (clear_q) begin
       holder_q <= '0;
       grant_q  <= '0;
+      wait_q   <= '0;
     end else begin
       grant_q <= grant_pick;
+      wait_q  <= other_wants ? holder_q : '0;
       if (release_take) begin
         holder_q <= '0;
       end else if (holder_q == '0) begin
@@ -85,6 +111,7 @@ module gmb_fail_pool
   // A grant that meets the clear would come on top of the own credits the wrapper takes
   // at run_clear, so it is dropped like a credit.
   assign pool_wrap_grant = sched_pool_clear ? '0 : grant_q;
+  assign pool_wrap_wait  = sched_pool_clear ? '0 : wait_q;
 
   // fifo of the holder's entries beyond its two slots
   assign push = |(slots_pool_push & holder_q) && !clear_q;

@@ -9,6 +9,8 @@ module gmb_fail_pool_chk
     input logic clear_q,
     input logic [LANES_PER_CTRL-1:0] holder_q,
     input logic [LANES_PER_CTRL-1:0] grant_q,
+    input logic [LANES_PER_CTRL-1:0] want_lanes,
+    input logic [LANES_PER_CTRL-1:0] wait_q,
     input logic [LANES_PER_CTRL-1:0] wrap_pool_release,
     input logic [LANES_PER_CTRL-1:0] slots_pool_push,
     input logic [LANES_PER_CTRL-1:0] slots_pool_pop,
@@ -27,6 +29,14 @@ module gmb_fail_pool_chk
 
   pool_grant_to_holder :
   assert property (@(posedge clk) disable iff (!rst_n) grant_q != '0 |-> grant_q == holder_q);
+
+  pool_grant_to_wanting :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      holder_q == '0 && !clear_q && want_lanes != '0 |=> (holder_q & $past(want_lanes)) != '0);
+
+  pool_wait_to_holder :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $onehot0(wait_q) && (wait_q & ~$past(holder_q)) == '0);
 
   pool_count_bound :
   assert property (@(posedge clk) disable iff (!rst_n) count <= COUNT_FULL);
@@ -56,6 +66,8 @@ bind gmb_fail_pool gmb_fail_pool_chk #(
     .clear_q(clear_q),
     .holder_q(holder_q),
     .grant_q(grant_q),
+    .want_lanes(want_lanes),
+    .wait_q(wait_q),
     .wrap_pool_release(wrap_pool_release),
     .slots_pool_push(slots_pool_push),
     .slots_pool_pop(slots_pool_pop),

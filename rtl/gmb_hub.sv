@@ -258,6 +258,7 @@ module gmb_hub
   logic [NUM_CTRLS-1:0][LOAD_DATA_W-1:0] ctrl_wrap_load_data;
   logic [NUM_CTRLS-1:0][NUM_MACROS-1:0] ctrl_wrap_fail_credit;
   logic [NUM_CTRLS-1:0][NUM_MACROS-1:0] ctrl_wrap_pool_grant;
+  logic [NUM_CTRLS-1:0][NUM_MACROS-1:0] ctrl_wrap_pool_wait;
   logic [NUM_CTRLS-1:0] ctrl_hub_log_write;
   gmb_log_t [NUM_CTRLS-1:0] ctrl_hub_log_entry;
 
@@ -282,6 +283,7 @@ module gmb_hub
         .ctrl_wrap_load_data(ctrl_wrap_load_data[ctrl]),
         .ctrl_wrap_fail_credit(ctrl_wrap_fail_credit[ctrl]),
         .ctrl_wrap_pool_grant(ctrl_wrap_pool_grant[ctrl]),
+        .ctrl_wrap_pool_wait(ctrl_wrap_pool_wait[ctrl]),
         .wrap_ctrl_link(wrap_hub_link),
         .ctrl_sched_drained(ctrl_sched_drained[ctrl]),
         .access_ctrl_prog_wr(access_ctrl_prog_wr),
@@ -488,6 +490,7 @@ module gmb_hub
       hub_wrap_link[macro].load_data = ctrl_wrap_load_data[CTRL];
       hub_wrap_link[macro].fail_credit = ctrl_wrap_fail_credit[CTRL][macro];
       hub_wrap_link[macro].pool_grant = ctrl_wrap_pool_grant[CTRL][macro];
+      hub_wrap_link[macro].pool_wait = ctrl_wrap_pool_wait[CTRL][macro];
       hub_wrap_link[macro].repair_shift = fuse_wrap_shift[macro];
       hub_wrap_link[macro].repair_capture = fuse_wrap_capture[macro];
       hub_wrap_link[macro].repair_update = fuse_wrap_update[macro];

@@ -117,6 +117,7 @@ module gmb_mem_wrap
   logic [CREDIT_W-1:0] credit_gain;
   logic [CREDIT_W-1:0] credit_loss;
   logic pool_held_q;
+  logic pool_want_q;
   logic pool_release;
   logic pool_release_q;
   logic fail_send;
@@ -284,10 +285,11 @@ module gmb_mem_wrap
   // credits and the fail word
   assign fail_send = !lane_wrap_fifo_empty && (credit_q != '0) && !run_clear && !run_abort;
 
-  // The pool goes back once the lane has finished and every credit is home, so no entry
-  // of the holder can still be in the controller's pool slots.
-  assign pool_release = pool_held_q && !lane_busy_q && lane_wrap_fifo_empty &&
-      (credit_q == CREDIT_W'(ROUND_TRIP)) && !run_clear && !run_abort;
+  // The pool goes back with every credit home, so no entry of the holder can still be in
+  // the controller's pool slots. A busy holder keeps it until another lane waits for it.
+  assign pool_release = pool_held_q && lane_wrap_fifo_empty &&
+      (credit_q == CREDIT_W'(ROUND_TRIP)) && (!lane_busy_q || hub_wrap_link.pool_wait) &&
+      !run_clear && !run_abort;
 
   always_comb begin
     credit_gain = CREDIT_W'(hub_wrap_link.fail_credit);
@@ -324,6 +326,18 @@ module gmb_mem_wrap
       pool_release_q <= 1'b0;
     end else begin
       pool_release_q <= pool_release;
+    end
+  end
+
+  // pool wanted once an own credit is out and another entry waits
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pool_want_q <= 1'b0;
+    end else if (run_clear || run_abort || !lane_busy_q || pool_held_q ||
+                 hub_wrap_link.pool_grant) begin
+      pool_want_q <= 1'b0;
+    end else if (!lane_wrap_fifo_empty && (credit_q < CREDIT_W'(FAIL_CREDITS))) begin
+      pool_want_q <= 1'b1;
     end
   end
 
@@ -500,6 +514,7 @@ module gmb_mem_wrap
     wrap_hub_link.mark_inf = mark_inf_q;
     wrap_hub_link.fifo_low = lane_wrap_fifo_low;
     wrap_hub_link.lane_busy = lane_busy_q;
+    wrap_hub_link.pool_want = pool_want_q;
     wrap_hub_link.pool_release = pool_release_q;
     wrap_hub_link.lane_finish = lane_finish_q;
     wrap_hub_link.finish_low = lane_finish_q ? run_count_q[STAMP_LOW_W-1:0] : '0;

@@ -42,6 +42,15 @@ module gmb_mem_wrap_chk
   assert property (@(posedge clk) disable iff (!rst_n) hub_wrap_link.pool_grant |-> !pool_held_q)
   else $error("pool granted to a lane that holds it");
 
+  pool_want_without_pool :
+  assert property (@(posedge clk) disable iff (!rst_n) wrap_hub_link.pool_want |-> !pool_held_q)
+  else $error("pool wanted by the lane that holds it");
+
+  pool_release_busy_on_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wrap_hub_link.pool_release && $past(wrap_hub_link.lane_busy) |-> $past(hub_wrap_link.pool_wait))
+  else $error("pool released by a busy lane that no other lane waits for");
+
   pool_release_with_all_credits :
   assert property (@(posedge clk) disable iff (!rst_n)
       wrap_hub_link.pool_release |-> !pool_held_q && $past(

@@ -48,6 +48,8 @@ type
     fifo_count: fifo_count_t;
     credits: credit_t;
     pool_held: boolean;
+    -- the hub's word that the other lane wants the pool, kept until the release
+    pool_wait: boolean;
     pushes: push_count_t;
     -- link, both directions
     link: array [0..LINK_WORDS-1] of word_t;
@@ -72,6 +74,7 @@ var
   has_written: boolean;
   last_written: entry_t;
   holder: holder_t;
+  released_early: boolean;
 
 -- lane 1 is one run cycle shorter, so the lanes finish apart
 function run_len(lane: lane_t): cycle_t;
@@ -113,6 +116,14 @@ begin
   endif;
 end;
 
+-- A lane without the pool that has spent its own credit with an entry still waiting. The
+-- wrapper's lane_busy outlasts the last run cycle, so the model does not ask for it.
+function pool_want(lane: lane_t): boolean;
+begin
+  return !lanes[lane].pool_held & lanes[lane].fifo_count > 0
+    & lanes[lane].credits < OWN_CREDITS;
+end;
+
 function entry_before(a: entry_t; b: entry_t): boolean;
 begin
   return a.stamp < b.stamp | (a.stamp = b.stamp & a.macro < b.macro);
@@ -145,6 +156,7 @@ end;
 procedure clear_run();
 begin
   holder := NO_LANE;
+  released_early := false;
   for lane: lane_t do
     lanes[lane].cycle := 0;
     lanes[lane].has_pushed := false;
@@ -153,6 +165,7 @@ begin
     lanes[lane].fifo_count := 0;
     lanes[lane].credits := OWN_CREDITS;
     lanes[lane].pool_held := false;
+    lanes[lane].pool_wait := false;
     lanes[lane].pushes := 0;
     undefine lanes[lane].link;
     lanes[lane].link_count := 0;
@@ -281,9 +294,11 @@ ruleset lane: lane_t do
     endif;
   end;
 
-  -- hub takes the oldest word of the link
+  -- The hub takes the oldest word of the link. The release and the entries share the up
+  -- link, so an entry sent after a release waits for it.
   rule "receive word"
     lanes[lane].link_count > 0
+    & !(lanes[lane].release_in_flight & lanes[lane].link[0].has_entry)
   ==>
   var word: word_t;
   begin
@@ -363,8 +378,8 @@ ruleset lane: lane_t do
     lanes[lane].credits_back := lanes[lane].credits_back + 1;
   end;
 
-  -- The hub lends the free pool to a busy lane. It sees lane_busy late, so the model
-  -- lets it lend the pool to any lane at any time.
+  -- The hub lends the free pool to the lowest wanting lane, else to the lowest busy one.
+  -- It sees both late, so the model lets it lend the pool to any lane at any time.
   rule "grant pool"
     holder = NO_LANE
   ==>
@@ -383,13 +398,27 @@ ruleset lane: lane_t do
     lanes[lane].credits := lanes[lane].credits + POOL_CREDITS;
   end;
 
-  -- the holder gives the pool back once it has finished and every credit is home
-  rule "release pool"
-    lanes[lane].pool_held & lane_done(lane) & lanes[lane].fifo_count = 0
-    & lanes[lane].credits = SLOTS
+  -- the hub tells the holder that the other lane wants the pool
+  rule "wait for pool"
+    holder = lane & !lanes[lane].pool_wait
+    & (exists other: lane_t do other != lane & pool_want(other) endexists)
   ==>
   begin
+    lanes[lane].pool_wait := true;
+  end;
+
+  -- The holder gives the pool back once every credit is home and its FIFO is empty, and
+  -- either it has finished or the other lane waits.
+  rule "release pool"
+    lanes[lane].pool_held & (lane_done(lane) | lanes[lane].pool_wait)
+    & lanes[lane].fifo_count = 0 & lanes[lane].credits = SLOTS
+  ==>
+  begin
+    if !lane_done(lane) then
+      released_early := true;
+    endif;
     lanes[lane].pool_held := false;
+    lanes[lane].pool_wait := false;
     lanes[lane].credits := OWN_CREDITS;
     lanes[lane].release_in_flight := true;
   end;
@@ -482,6 +511,9 @@ invariant "one holder of the pool"
 -- one lane fails on every read of its run while the other fails once
 cover "one lane failing on every read, the other once"
   run_finished() & lanes[0].pushes = RUN_LEN_MAX & lanes[1].pushes = 1;
+
+cover "pool given back before its holder finished"
+  released_early;
 
 liveness "run finishes"
   run_finished();

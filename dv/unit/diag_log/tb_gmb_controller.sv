@@ -44,6 +44,7 @@ module tb_gmb_controller;
   logic [LOAD_DATA_W-1:0] ctrl_wrap_load_data;
   logic [NUM_MACROS-1:0] ctrl_wrap_fail_credit;
   logic [NUM_MACROS-1:0] ctrl_wrap_pool_grant;
+  logic [NUM_MACROS-1:0] ctrl_wrap_pool_wait;
   gmb_link_up_t [NUM_MACROS-1:0] wrap_ctrl_link;
   logic ctrl_sched_drained;
   gmb_prog_wr_t access_ctrl_prog_wr = '0;
@@ -86,6 +87,7 @@ module tb_gmb_controller;
       .ctrl_wrap_load_data(ctrl_wrap_load_data),
       .ctrl_wrap_fail_credit(ctrl_wrap_fail_credit),
       .ctrl_wrap_pool_grant(ctrl_wrap_pool_grant),
+      .ctrl_wrap_pool_wait(ctrl_wrap_pool_wait),
       .wrap_ctrl_link(wrap_ctrl_link),
       .ctrl_sched_drained(ctrl_sched_drained),
       .access_ctrl_prog_wr(access_ctrl_prog_wr),
@@ -100,11 +102,13 @@ module tb_gmb_controller;
   gmb_link_up_t [LINK_STAGES:0][NUM_MACROS-1:0] up_pipe;
   logic [LINK_STAGES:0][NUM_MACROS-1:0] credit_pipe;
   logic [LINK_STAGES:0][NUM_MACROS-1:0] grant_pipe;
+  logic [LINK_STAGES:0][NUM_MACROS-1:0] wait_pipe;
   logic [LINK_STAGES:0] clear_pipe;
 
   assign up_pipe[0] = wrap_word_q;
   assign credit_pipe[0] = ctrl_wrap_fail_credit;
   assign grant_pipe[0] = ctrl_wrap_pool_grant;
+  assign wait_pipe[0] = ctrl_wrap_pool_wait;
   assign clear_pipe[0] = sched_ctrl_run_clear;
   assign wrap_ctrl_link = up_pipe[LINK_STAGES];
 
@@ -113,6 +117,7 @@ module tb_gmb_controller;
       up_pipe[stage] <= up_pipe[stage-1];
       credit_pipe[stage] <= credit_pipe[stage-1];
       grant_pipe[stage] <= grant_pipe[stage-1];
+      wait_pipe[stage] <= wait_pipe[stage-1];
       clear_pipe[stage] <= clear_pipe[stage-1];
     end
   end
@@ -235,10 +240,14 @@ module tb_gmb_controller;
       end
 
       word.lane_busy = lane_active[lane] && !lane_idle[lane];
+      word.pool_want = word.lane_busy && !held && (sent < fail_count[lane]) &&
+          (credit < FAIL_CREDITS);
 
-      // the pool goes back once the lane is idle and every credit is home
-      if (held && !word.lane_busy && (sent >= fail_count[lane]) && (credit == ROUND_TRIP) &&
-          !clear_pipe[LINK_STAGES]) begin
+      // The pool goes back with every credit home, once the lane is idle or another lane
+      // waits in a cycle that sends nothing.
+      if (held && (credit == ROUND_TRIP) && !word.fail_valid && !clear_pipe[LINK_STAGES] &&
+          ((!word.lane_busy && (sent >= fail_count[lane])) || wait_pipe[LINK_STAGES][macro]))
+      begin
         word.pool_release = 1'b1;
         credit -= POOL_CREDITS;
         held = 1'b0;

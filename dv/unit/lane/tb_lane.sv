@@ -226,6 +226,9 @@ module tb_lane;
           errors++;
         end
         pool_out_q <= 1'b0;
+      end else if (pool_out_q) begin
+        // another lane's wait for the pool, now and then
+        hub_down_q.pool_wait <= ($urandom_range(1, 100) <= 5);
       end else if (!pool_out_q && hub_up.lane_busy && phase == PHASE_RUN) begin
         if (grant_wait_q == 0) begin
           hub_down_q.pool_grant <= 1'b1;
