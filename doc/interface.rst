@@ -460,11 +460,15 @@ credit returns (see Fail credits) and the FIFO of a failing lane fills.
 
 A lane that holds its controller's credit pool sends one fail entry in every ``clk``
 cycle, so one macro per controller that fails on every read never stops the run clock
-before its controller's log is full. The run clock can still stop in these cases:
+before its controller's log is full once its lane holds the pool. The lowest busy lane
+of a controller holds the pool from its start, and another lane that fails takes it over
+at its first fails, with the bound of lost cycles given in Fail credits. The run clock
+can still stop in these cases:
 
 - several macros of one controller fail in the same cycles, because the log takes one
   entry per ``clk`` cycle;
-- a lane without the pool fails in more than two run cycles within a credit round trip;
+- a lane without the pool fails in more than two run cycles within a credit round trip,
+  for example at its first fails while the pool is handed over to it (see Fail credits);
 - the log is full.
 
 Run results
@@ -1191,11 +1195,28 @@ wrapper's input of the down word.
 
 A lane's own two credits are never lent. The pool is held by at most one lane of a
 controller at a time, and a lane that holds it has R credits, enough for one entry in
-every ``clk`` cycle. When no lane holds the pool, the controller grants it
-(``pool_grant``, which adds R - 2 to the wrapper's count) to the lowest lane of the
-controller whose ``lane_busy`` it sees. The holder gives it back (``pool_release``) once
-its lane has finished, its fail FIFO is empty and all R credits are back, and the pool
-can then go to another busy lane.
+every ``clk`` cycle.
+
+A busy lane without the pool raises ``pool_want`` once it has spent an own credit while
+its fail FIFO still holds an entry. The level stays high until the pool is granted to it
+or its lane finishes, and START and ABORT clear it. When no lane holds the pool, the
+controller grants it (``pool_grant``, which adds R - 2 to the wrapper's count) to the
+lowest lane whose ``pool_want`` it sees, or to the lowest lane whose ``lane_busy`` it
+sees when no lane wants it. While another lane wants the pool the controller holds
+``pool_wait`` high to the holder. The holder gives the pool back (``pool_release``) once
+its fail FIFO is empty and all R credits are back, and either its lane has finished or
+it sees ``pool_wait``. Every grant and every release is a single pulse, and a lane that
+holds the pool never raises ``pool_want``.
+
+A holder that keeps failing keeps the pool, so a second failing lane of the controller
+runs on its own credits and can stop the run clock. When only one lane of a controller
+fails and the pool sits on an idle lane, the pool is handed over at the failing lane's
+first fails. From the push of its first fail the failing lane has its pool credits after
+at most 4L + 10 ``clk`` cycles: ``pool_want`` goes up, ``pool_wait`` comes down, the
+release goes up and the grant comes down, each with its register. The run clock can
+stop in that time, and until the fail FIFO of 2L + 3 entries has drained, so such a run
+loses at most 6L + 13 ``clk`` cycles against the same run without fails, and none after
+the hand-over. The release can be delayed further while the holder fails itself.
 
 The own credits keep the merge from a deadlock. Without them a lane that fails on every
 read would hold every credit of the controller, another lane's single fail would wait
@@ -1219,12 +1240,18 @@ holds the pool. ``rst_n`` clears both sides.
    * - ``gmb_link_down_t``
      - ``pool_grant``
      - the controller's pool granted to this lane
+   * - ``gmb_link_down_t``
+     - ``pool_wait``
+     - another lane of the controller wants the pool that this lane holds
    * - ``gmb_link_up_t``
      - ``pool_release``
      - the pool given back, with all of its credits
    * - ``gmb_link_up_t``
      - ``lane_busy``
      - the lane has started and not finished, so it can take the pool
+   * - ``gmb_link_up_t``
+     - ``pool_want``
+     - the lane has spent an own credit with an entry still waiting and asks for the pool
 
 Redundancy analysis
 -------------------

@@ -84,3 +84,15 @@ async def one_lane_failing_on_every_read(dut):
     for case in CASES:
         await credit_reserve(bench, *case)
     bench.finish()
+
+
+@cocotb.test()
+async def pool_to_failing_lane(dut):
+    """Both macros of controller 0 run one row, and only the one on the higher lane fails on
+    every read. The pool must go to it from the lower lane."""
+    from test_fail_margin import pool_hand_over
+
+    bench = Bench(dut, TABLE, watchdog_cycles=1_200_000)
+    await bench.start()
+    await pool_hand_over(bench, 0, 0)
+    bench.finish()

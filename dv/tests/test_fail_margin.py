@@ -63,6 +63,34 @@ def bit_line_faults(bench, macro, rows, data_bit, column):
             for row, col, address in config.order(0, rows - 1, False) if col == column]
 
 
+def pool_lost_bound(link_stages):
+    """clk cycles that a lane failing on every read may lose at its first fails while the
+    pool is handed over to it, as doc/interface.rst gives them."""
+    return 6 * link_stages + 13
+
+
+async def pool_hand_over(bench, ctrl, row_last, fault_limit=16):
+    """March C- over every macro of one controller, the macro of its highest lane failing on
+    every read. The pool starts on the lowest busy lane, which never fails, and must go to
+    the failing lane, so that only its first fails can stop the run clock."""
+    macros = sorted(bench.table.ctrl_macros(ctrl))
+    assert len(macros) > 1, f"controller {ctrl} has a single macro"
+    failing = macros[-1]
+    rows = row_last + 1
+    while rows > 1 and 2 * len(bench.addresses(failing, 0, rows - 1)) > fault_limit:
+        rows -= 1
+    faults = {failing: every_read_faults(bench, failing, rows)}
+    settings = RunSettings(algo=0, bg=0, row_last=rows - 1, select=frozenset(macros))
+    fails = len(bench.predict(settings, faults).logs[ctrl])
+    assert fails <= bench.log_depth, f"{fails} fails do not fit LOG_DEPTH {bench.log_depth}"
+    what = f"macros {macros} running, macro {failing} failing on every read"
+    lost, _ = await measure(bench, what, macros, rows - 1, faults)
+    bound = pool_lost_bound(bench.link_stages)
+    if lost > bound:
+        bench.scoreboard.error(f"{what}, L {bench.link_stages}: {lost} clk cycles lost, bound {bound}")
+    return lost
+
+
 @cocotb.test()
 async def fail_fifo_margin(dut):
     """March C- on a macro failing on every read and on a stuck bit line, at read latency 1
@@ -104,4 +132,14 @@ async def one_lane_failing_on_every_read(dut):
     for case in ((1, 3, 7, "every read"), (0, 2, 3, "every read"), (1, 3, 15, "every r0 read"),
                  (0, 2, 7, "every r0 read")):
         await credit_reserve(bench, *case)
+    bench.finish()
+
+
+@cocotb.test()
+async def pool_to_failing_lane(dut):
+    """Every macro of controller 0 runs and only the one on its highest lane fails on every
+    read."""
+    bench = Bench(dut, TABLE, watchdog_cycles=1_200_000)
+    await bench.start()
+    await pool_hand_over(bench, 0, 15)
     bench.finish()
