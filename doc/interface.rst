@@ -461,7 +461,7 @@ credit returns (see Fail credits) and the FIFO of a failing lane fills.
 A lane that holds its controller's credit pool sends one fail entry in every ``clk``
 cycle, so one macro per controller that fails on every read never stops the run clock
 before its controller's log is full once its lane holds the pool. The lowest busy lane
-of a controller holds the pool from its start, and another lane that fails takes it over
+of a controller is granted the pool when its run starts, and another lane that fails takes it over
 at its first fails, with the bound of lost cycles given in Fail credits. The run clock
 can still stop in these cases:
 
@@ -1211,12 +1211,13 @@ holds the pool never raises ``pool_want``.
 A holder that keeps failing keeps the pool, so a second failing lane of the controller
 runs on its own credits and can stop the run clock. When only one lane of a controller
 fails and the pool sits on an idle lane, the pool is handed over at the failing lane's
-first fails. From the push of its first fail the failing lane has its pool credits after
-at most 4L + 10 ``clk`` cycles: ``pool_want`` goes up, ``pool_wait`` comes down, the
-release goes up and the grant comes down, each with its register. The run clock can
-stop in that time, and until the fail FIFO of 2L + 3 entries has drained, so such a run
-loses at most 6L + 13 ``clk`` cycles against the same run without fails, and none after
-the hand-over. The release can be delayed further while the holder fails itself.
+first fails. The failing lane can spend its pool credits 4L + 7 ``clk`` cycles after its
+``pool_want`` rises, which is a few cycles after its first fail when it fails on every
+read: ``pool_want`` goes up, ``pool_wait`` comes down, the release goes up and the grant
+comes down, each with its register. The run clock can stop in that time, and until the
+fail FIFO of 2L + 3 entries has drained, so such a run loses at most 6L + 13 ``clk``
+cycles against the same run without fails, and none after the hand-over. The release can
+be delayed further while the holder fails itself.
 
 The own credits keep the merge from a deadlock. Without them a lane that fails on every
 read would hold every credit of the controller, another lane's single fail would wait
