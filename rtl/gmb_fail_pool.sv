@@ -82,7 +82,7 @@ module gmb_fail_pool
   // The holder is told while another lane wants the pool, so that it gives the pool back
   // once it is idle. The word follows the grant down the same stages, so a holder never
   // sees the wait of an earlier holding after its grant.
-  assign other_wants = (want_lanes & ~holder_q) != '0;
+  assign other_wants  = (want_lanes & ~holder_q) != '0;
 
   // A release is taken from the holder only. One from an earlier run arrives before that
   // lane's busy of the next run, so it never meets a holder it does not belong to.
@@ -111,7 +111,7 @@ module gmb_fail_pool
   // A grant that meets the clear would come on top of the own credits the wrapper takes
   // at run_clear, so it is dropped like a credit.
   assign pool_wrap_grant = sched_pool_clear ? '0 : grant_q;
-  assign pool_wrap_wait  = sched_pool_clear ? '0 : wait_q;
+  assign pool_wrap_wait = sched_pool_clear ? '0 : wait_q;
 
   // fifo of the holder's entries beyond its two slots
   assign push = |(slots_pool_push & holder_q) && !clear_q;

@@ -32,11 +32,16 @@ module gmb_fail_pool_chk
 
   pool_grant_to_wanting :
   assert property (@(posedge clk) disable iff (!rst_n)
-      holder_q == '0 && !clear_q && want_lanes != '0 |=> (holder_q & $past(want_lanes)) != '0);
+      holder_q == '0 && !clear_q && want_lanes != '0 |=> (holder_q & $past(
+      want_lanes
+  )) != '0);
 
   pool_wait_to_holder :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $onehot0(wait_q) && (wait_q & ~$past(holder_q)) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      wait_q
+  ) && (wait_q & ~$past(
+      holder_q
+  )) == '0);
 
   pool_count_bound :
   assert property (@(posedge clk) disable iff (!rst_n) count <= COUNT_FULL);

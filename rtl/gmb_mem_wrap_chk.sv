@@ -47,8 +47,11 @@ module gmb_mem_wrap_chk
   else $error("pool wanted by the lane that holds it");
 
   pool_release_busy_on_wait :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      wrap_hub_link.pool_release && $past(wrap_hub_link.lane_busy) |-> $past(hub_wrap_link.pool_wait))
+  assert property (@(posedge clk) disable iff (!rst_n) wrap_hub_link.pool_release && $past(
+      wrap_hub_link.lane_busy
+  ) |-> $past(
+      hub_wrap_link.pool_wait
+  ))
   else $error("pool released by a busy lane that no other lane waits for");
 
   pool_release_with_all_credits :
