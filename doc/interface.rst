@@ -1215,7 +1215,7 @@ first fails. The failing lane can spend its pool credits 4L + 7 ``clk`` cycles a
 ``pool_want`` rises, which is a few cycles after its first fail when it fails on every
 read: ``pool_want`` goes up, ``pool_wait`` comes down, the release goes up and the grant
 comes down, each with its register. The run clock can stop in that time, and until the
-fail FIFO of 2L + 3 entries has drained, so such a run loses at most 6L + 13 ``clk``
+fail FIFO of 2L + 4 entries has drained, so such a run loses at most 6L + 13 ``clk``
 cycles against the same run without fails, and none after the hand-over. The release can
 be delayed further while the holder fails itself.
 
