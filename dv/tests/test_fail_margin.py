@@ -101,7 +101,7 @@ def pool_lost_bound(link_stages):
     return 6 * link_stages + 13
 
 
-async def pool_hand_over(bench, ctrl, row_last, fault_limit=16):
+async def pool_hand_over(bench, ctrl, row_last, fault_limit=16, stalls=None):
     """March C- over every macro of one controller, the macro of its highest lane failing on
     every read. The pool starts on the lowest busy lane, which never fails, and must go to
     the failing lane, so that only its first fails can stop the run clock."""
@@ -116,7 +116,9 @@ async def pool_hand_over(bench, ctrl, row_last, fault_limit=16):
     fails = len(bench.predict(settings, faults).logs[ctrl])
     assert fails <= bench.log_depth, f"{fails} fails do not fit LOG_DEPTH {bench.log_depth}"
     what = f"macros {macros} running, macro {failing} failing on every read"
-    lost, _ = await measure(bench, what, macros, rows - 1, faults)
+    if stalls is None:
+        stalls = StallEvents(bench)
+    lost, _ = await measure(bench, stalls, what, macros, rows - 1, faults)
     bound = pool_lost_bound(bench.link_stages)
     if lost > bound:
         bench.scoreboard.error(f"{what}, L {bench.link_stages}: {lost} clk cycles lost, bound {bound}")
