@@ -25,9 +25,33 @@ Missed targets and weaknesses
    * - Item
      - Reason and state
    * - 425 MHz with 100 ps of wire margin on the full table
-     - SYNTH_FIGURES
+     - ``make synth`` of both tops with the full table at seeds 0 and 1 (commit ``93f9ae3``)
+       misses the 100 ps margin before buffering in the sequencer (production -43 and
+       -110 ps, safety -46 and -42 ps, from ``active_q`` through the successor table into the
+       element slot selects) and the analyzer (production -121 and -85 ps), and at one seed
+       in the scheduler, the registers, the fuse controller, the online engine's
+       ``win_gnt`` input path and the fail pool (-87 ps to -7 ps). Without the margin the
+       production top misses 425 MHz by 21 ps at seed 0. The synthesis tool's layout estimate
+       meets the clock by 103 ps to 127 ps. Two attempts were made in this round: the
+       wrapper's downlink stage with per-unit copies of the run controls, and the sequencer's
+       first element taken in its start cycle (sequencer -12 ps on the ``ctrl1`` table
+       after the second). Seed 2 was not run, and no attempt has been made on the analyzer
+       loop, the scheduler or the register read path in this round. The reduced layout
+       build meets both corners (``make pnr``).
    * - Fail credit pool
-     - POOL_FIGURES
+     - Every lane keeps two own credits and each controller lends a pool of R - 2 credits
+       (R = 2L + 6) to one lane at a time, a lane that wants it first. One macro failing on
+       every read loses no ``clk`` cycle at L = 0 to 3 (suites ``fail_margin_l0`` to
+       ``fail_margin_l3``). Where the pool sits on an idle lane when another lane starts to
+       fail, the hand-over costs 3, 6, 13 and 18 ``clk`` cycles at L = 0 to 3 (bound 6L + 13,
+       worked out from the register chain, not proved). A holder that keeps failing keeps
+       the pool, so a second failing lane of the controller runs on its own two credits, and
+       four macros of one controller failing on every read lose 11, 20, 37 and 47 ``clk``
+       cycles over a run of about 60 run cycles, which the specification allows because the
+       log takes one entry per cycle. The log and ``RUN_CYCLES`` are those of the model in
+       every case. No mutant shows that suite ``fail_credit`` fails on a design without the
+       own credits; the deadlock without them is shown by ``make model`` on a copy of the
+       model.
    * - CI time on two cores
      - Not measured on this release. One whole ``.ci/run`` restricted to two cores
        (``taskset``) on an earlier tree took 4,542 s (76 minutes) while other work loaded
@@ -81,7 +105,15 @@ Missed targets and weaknesses
        The layout bench matches each macro model to its table entry by size, so a table
        with two entries on the same platform macro stops elaboration.
    * - Layout sign-off
-     - LAYOUT_FIGURES
+     - The grid step of ``make pnr`` reports nothing and every supply shape is joined after
+       routing. No DRC beyond the router's own check and no LVS have been run, and the IR
+       drop is that of the flow's default activity. The timer drops the unconditional
+       A-to-Y arc that only the fast-corner Liberty gives XOR2 and XNOR2. It is never faster
+       than the faster conditional arc but up to 6.2 ps (x2 cells) and 32.3 ps (XOR2x1)
+       faster than the slower one, and the worst hold slack through these cells is 51 ps
+       against 19.6 ps for the design. The macro step leaves a macro in place where its
+       neighbours are too close, and a strap across its edge then stops the flow at the
+       grid check.
    * - Equivalence of the layout netlist
      - The first step of ``make equivalence`` (RTL against the synthesized netlist, registers
        free) has not been shown to find a planted difference. With registers paired it found
