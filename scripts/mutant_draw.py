@@ -39,6 +39,7 @@ UNITS = {
     "powerup": (("gmb_powerup", "gmb_fault_report"), "suite:powerup"),
     "core": (("gmb_core",), "suite:repair"),
     "shell": (("layout/gmb_repair_shell",), "unit:shell"),
+    "pool": (("gmb_fail_pool",), "unit:diag_log"),
 }
 
 
