@@ -370,13 +370,15 @@ controllers built from the table was reviewed before its RTL was written, in the
      - ``make model`` (``dv/protocol/fail_path.m``, with the case of one lane failing on
        every read and another failing once, and a deadlock found with the own credits
        removed in a copy), suite ``fail_credit`` and the same case in suites
-       ``fail_margin_l0`` to ``fail_margin_l3``
+       ``fail_margin_l0`` to ``fail_margin_l3``. No mutant shows that the top-level case
+       fails on a design without the own credits.
    * - Per-lane credits sized to the round trip, 2L + 5 slots of a full fail entry for each
        of 128 lanes, add about 140,000 to 260,000 flops and widen the merge's key select past
        the clock.
      - medium
-     - One pool per controller sized to the round trip, lent to one lane at a time. Each
-       lane's head and next keys stay in registers, so the merge compares are unchanged.
+     - One pool per controller sized to the round trip, lent to one lane at a time, a lane
+       that wants it first. Each lane's head and next keys stay in registers, so the merge
+       compares are unchanged.
      - ``make synth SYNTH_TABLE=ctrl1``: fail slots 2,707 to 4,357 um2 and pool 796 um2,
        slack 511 ps and 338 ps, the whole top 6.1 % larger
    * - With fewer controllers than eight, a select register (``LOG_SEL``, ``PROG_SEL``,
