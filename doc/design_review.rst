@@ -305,12 +305,13 @@ its RTL was written, by working its cases through the specification and the run 
        not measured.
      - medium
      - The end-of-run latency is a formula in the specification (verdict at t + 4 + Q).
-       The measured worst case misses by one cycle, because the lane's two fail credits stop
-       the run clock for five cycles when the last four reads fail back to back. Open, in
-       the known issues.
-     - suite ``cycles_end``, test ``march_cm_cycle_target_must_repair_at_end`` (673 of 672
-       ``clk`` cycles at N = 64), and unit bench ``dv/unit/bira``, tests
-       ``worst_end_of_run`` and ``last_reads_must_repair``
+       The lane's fail credits first stopped the run clock for five cycles when the last
+       four reads failed back to back, one cycle past the target. With the credit pool the
+       case meets it.
+     - suite ``cycles_end``, tests ``march_cm_cycle_target_must_repair_at_end`` and
+       ``march_cm_cycle_target_last_16_reads_failing`` (668 of 672 ``clk`` cycles at
+       N = 64), and unit bench ``dv/unit/bira``, tests ``worst_end_of_run`` and
+       ``last_reads_must_repair``
    * - Registering the fail slots' pop makes the merge name a lane whose head was just
        popped, so one entry is written twice and its credit returned twice.
      - high
@@ -332,6 +333,12 @@ its RTL was written, by working its cases through the specification and the run 
      - low
      - None. The specification states it, and the tests leave the case out.
      - unit bench ``dv/unit/shell``
+   * - The platform's macros have no write mask, so a functional write with a partial mask
+       to a layout macro changes every bit of the word, which corrupts the owner's data.
+     - high
+     - The layout top has no ``func_mask`` port, and every functional write stores the whole
+       word, as the specification states.
+     - suite ``layout``, test ``functional_whole_words``, and unit bench ``dv/unit/shell``
 
 Second closure review
 ---------------------
