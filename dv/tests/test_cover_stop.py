@@ -14,6 +14,7 @@ TABLE = "logstop"
 ALONE = 4
 ALGO_PROG = 2
 TAIL = 6
+LONG_TAILS = [10, 13, 16]
 
 
 async def bring_up(dut):
@@ -26,7 +27,8 @@ async def bring_up(dut):
 async def log_stops_at_a_pause(dut):
     """The lone macro fails on the last addresses of the element before a pause, so that the
     small log stops the run on the last addresses, on the element boundary and inside the
-    pause. The log is drained at random times and must equal the unbroken run."""
+    pause. The log is drained at random times and must equal the unbroken run. Up to 16
+    addresses fail, more than the fail credits of a lane with its controller's pool."""
     bench = await bring_up(dut)
     assert bench.log_depth <= 8, f"LOG_DEPTH {bench.log_depth}: this suite needs a small log"
     words = program("up(w0) up(r0,w1) pause(40) down(r1,w0) pause(3) up(r0)")
@@ -38,7 +40,9 @@ async def log_stops_at_a_pause(dut):
     width = bench.table[ALONE]["width"]
     settings = RunSettings(algo=ALGO_PROG, bg=0, select=frozenset({ALONE}), programs=programs)
     stops = 0
-    for tail in range(1, TAIL + 1):
+    # the longer tails outrun the lane's own credits and the pool as well, so that the small
+    # log stops the run inside the pause
+    for tail in list(range(1, TAIL + 1)) + LONG_TAILS:
         # stuck at 1 fails every r0 of the last tail addresses and no r1
         faults = {ALONE: [Fault(FaultKind.STUCK, order[-p], bench.rng.randrange(width), value=1)
                           for p in range(1, tail + 1)]}
