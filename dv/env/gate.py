@@ -2,14 +2,12 @@ import random
 
 from cocotb.triggers import FallingEdge, First, Lock, ReadOnly, Timer, ValueChange
 
+from .apb import ALL_BYTES, ApbPins
 from .bench import Bench
 from .clocks import CLK_PERIOD_PS
 from .regs import RegError, RegStatus
 from .safety import Granter, SafetyBench
 
-ALL_BYTES = 0xF
-DATA_MASK = 0xFFFF_FFFF
-APB_PINS = ("PSEL", "PENABLE", "PWRITE", "PADDR", "PWDATA", "PSTRB", "PPROT")
 
 
 class ApbPinMaster:
@@ -19,25 +17,12 @@ class ApbPinMaster:
 
     def __init__(self, dut, ready_limit=1000):
         self.dut = dut
+        self.pins = ApbPins(dut)
         self.ready_limit = ready_limit
         self.lock = Lock()
         self.transfers = 0
         self.wait_states = 0
-        self._idle()
-
-    def _idle(self):
-        for name in APB_PINS:
-            getattr(self.dut, name).value = 0
-
-    def _setup(self, write, address, data, strb, prot):
-        dut = self.dut
-        dut.PSEL.value = 1
-        dut.PENABLE.value = 0
-        dut.PWRITE.value = int(write)
-        dut.PADDR.value = address
-        dut.PWDATA.value = data & DATA_MASK if write else 0
-        dut.PSTRB.value = strb if write else 0
-        dut.PPROT.value = prot
+        self.pins.idle()
 
     async def _access(self, address):
         dut = self.dut
@@ -63,11 +48,11 @@ class ApbPinMaster:
             results = []
             await FallingEdge(self.dut.clk)
             for write, address, data, strb, prot in transfers:
-                self._setup(write, address, data, strb, prot)
+                self.pins.setup(write, address, data, strb, prot)
                 await FallingEdge(self.dut.clk)
                 results.append(await self._access(address))
                 self.transfers += 1
-            self._idle()
+            self.pins.idle()
             return results
 
     async def access(self, address, write=False, data=0, strb=ALL_BYTES, prot=0):
