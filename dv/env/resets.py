@@ -111,3 +111,15 @@ async def cut_register_write(bench, address, value, offset, park_tck=False, hold
         restart_clock(dut, "tck")
     status, _ = await bench.reg.poll()
     return in_flight, status
+
+
+async def check_cut_register_write(bench, what, in_flight, status, address, reset_value):
+    """Checks a register write cut by rst_n: ABORTED if its request was high at the reset and
+    READY if it had completed, the register back at its reset value either way, and the next
+    access READY. Returns 1 for a cut write."""
+    bench.log.info("%s: %s, %s", what, "in flight" if in_flight else "completed", status.name)
+    expected = RegStatus.ABORTED if in_flight else RegStatus.READY
+    bench.scoreboard.check_equal(f"{what}: status", status, expected)
+    bench.scoreboard.check_equal(f"{what}: register", await bench.reg.read(address), reset_value)
+    bench.scoreboard.check_equal(f"{what}: next access", bench.reg.last_status, RegStatus.READY)
+    return int(in_flight)

@@ -9,7 +9,7 @@ from cocotb.triggers import FallingEdge, RisingEdge, Timer  # noqa: E402
 from env import RegStatus  # noqa: E402
 from env.apb import ApbPins, ApbTrace  # noqa: E402
 from env.faults import Fault, FaultKind  # noqa: E402
-from env.resets import ALL_CTRL, cut_register_write, set_func_rst  # noqa: E402
+from env.resets import ALL_CTRL, check_cut_register_write, cut_register_write, set_func_rst  # noqa: E402
 from env.safety import (  # noqa: E402
     ERR_BAD_VALUE,
     ERR_FUSE_BUSY,
@@ -560,14 +560,7 @@ async def tap_request_across_rst_n(dut):
         bench.forget_settings()
         parked = " with tck parked" if park else ""
         what = f"TAP write of {value:#x}, rst_n {offset + 1} clk cycles after its request{parked}"
-        bench.log.info("%s: %s, %s", what, "in flight" if in_flight else "completed", status.name)
-        if in_flight:
-            cut += 1
-            bench.scoreboard.check_equal(f"{what}: status", status, RegStatus.ABORTED)
-        else:
-            bench.scoreboard.check_equal(f"{what}: status", status, RegStatus.READY)
-        bench.scoreboard.check_equal(f"{what}: BUDGET", await bench.reg.read(address("BUDGET")), budget_reset)
-        bench.scoreboard.check_equal(f"{what}: next access", bench.reg.last_status, RegStatus.READY)
+        cut += await check_cut_register_write(bench, what, in_flight, status, address("BUDGET"), budget_reset)
         bench.scoreboard.check_equal(f"{what}: PSLVERR of the APB write across rst_n", error, False)
         bench.scoreboard.check_equal(f"{what}: ONLINE_TIMEOUT", await bench.read(address("ONLINE_TIMEOUT")), timeout)
     if cut < 6:

@@ -9,7 +9,7 @@ from cocotb.triggers import FallingEdge, RisingEdge, Timer  # noqa: E402
 from env import Bench, Reg, RegStatus  # noqa: E402
 from env.faults import Fault, FaultKind  # noqa: E402
 from env.regs import IR_IDCODE  # noqa: E402
-from env.resets import cut_register_write, set_func_rst  # noqa: E402
+from env.resets import check_cut_register_write, cut_register_write, set_func_rst  # noqa: E402
 from model import RunSettings  # noqa: E402
 
 TABLE = "small"
@@ -116,14 +116,7 @@ async def rst_n_across_a_register_request(dut):
         bench.forget_settings()
         parked = " with tck parked" if park else ""
         what = f"write of {value:#x}, rst_n {offset} clk cycles after its request{parked}"
-        bench.log.info("%s: %s, %s", what, "in flight" if in_flight else "completed", status.name)
-        if in_flight:
-            cut += 1
-            bench.scoreboard.check_equal(f"{what}: status", status, RegStatus.ABORTED)
-        else:
-            bench.scoreboard.check_equal(f"{what}: status", status, RegStatus.READY)
-        bench.scoreboard.check_equal(f"{what}: BUDGET", await bench.reg.read(Reg.BUDGET), 0xFFFF)
-        bench.scoreboard.check_equal(f"{what}: next access", bench.reg.last_status, RegStatus.READY)
+        cut += await check_cut_register_write(bench, what, in_flight, status, Reg.BUDGET, 0xFFFF)
     if cut < 8:
         bench.scoreboard.error(f"only {cut} requests were high at rst_n")
     bench.finish()
