@@ -66,6 +66,18 @@ module gmb_sequencer
     return index;
   endfunction
 
+  // the elements of mask after its lowest one
+  function automatic logic [PROG_ELEMS-1:0] above_lowest(logic [PROG_ELEMS-1:0] mask);
+    logic [PROG_ELEMS-1:0] rest;
+    logic seen;
+    seen = 1'b0;
+    for (int unsigned elem = 0; elem < PROG_ELEMS; elem++) begin
+      rest[elem] = mask[elem] && seen;
+      seen = seen || mask[elem];
+    end
+    return rest;
+  endfunction
+
   function automatic successor_t [PROG_ELEMS-1:0] successor_table(logic [PROG_ELEMS-1:0] issuing);
     successor_t [PROG_ELEMS-1:0] successor;
     logic [PROG_ELEMS-1:0] later;
@@ -99,19 +111,6 @@ module gmb_sequencer
     return slot;
   endfunction
 
-  // slot of the element that issues after index, in the pass in which it does
-  function automatic slot_t next_slot(logic [ELEM_IDX_W-1:0] index, logic [WALK_W-1:0] pass,
-                                      successor_t [PROG_ELEMS-1:0] successor,
-                                      slot_t [PROG_ELEMS-1:0] slots, logic [WALK_W-1:0] pass_last);
-    successor_t step;
-    slot_t slot;
-    step = successor[index];
-    slot = slots[step.index];
-    slot.state.pass = pass + WALK_W'(step.wrap);
-    slot.state.final_elem = slot.state.pass == pass_last && successor[step.index].wrap;
-    return slot;
-  endfunction
-
   // start stage, run cycle s
   logic prepare_q;
   (* keep *) logic prepare_addr_q;
@@ -119,9 +118,11 @@ module gmb_sequencer
   logic first_down_q;
   logic [ELEM_IDX_W-1:0] start_index;
   gmb_dir_e start_dir;
+  logic [PROG_ELEMS-1:0] start_rest;
   logic either_down_q;
   logic [WALK_W-1:0] pass_last_q;
-  logic [PROG_ELEMS-1:0] active_q;
+  logic nothing_q;
+  successor_t [PROG_ELEMS-1:0] successor_q;
   logic [ELEM_IDX_W-1:0] first_index_q;
   logic walking;
   logic [WALK_W-1:0] walk_passes;
@@ -185,41 +186,31 @@ module gmb_sequencer
     end
   end
 
+  // The successor table and the step to the second element are taken with the first index,
+  // so that the preparation stage selects its slots by registers alone.
+  assign start_rest = above_lowest(active_next);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       either_down_q <= 1'b0;
       pass_last_q   <= '0;
-      active_q      <= '0;
+      nothing_q     <= 1'b1;
+      successor_q   <= '0;
       first_index_q <= '0;
     end else if (run_en && issue_seq_start) begin
       either_down_q <= issue_seq_either_down;
       pass_last_q   <= walking ? walk_passes - WALK_W'(1) : '0;
-      active_q      <= active_next;
+      nothing_q     <= ~|active_next;
+      successor_q   <= successor_table(active_next);
       first_index_q <= start_index;
     end
   end
 
-  // preparation stage, run cycle s + 1
-  successor_t [PROG_ELEMS-1:0] successor_prepare;
-  logic nothing;
-  slot_t first_slot;
-  slot_t second_slot;
-
-  assign successor_prepare = successor_table(active_q);
-  assign nothing = ~|active_q;
-  // first two elements of the run
-  always_comb begin
-    first_slot = elem_slot[first_index_q];
-    first_slot.state.final_elem = pass_last_q == '0 && successor_prepare[first_index_q].wrap;
-  end
-
-  assign second_slot = next_slot(first_index_q, '0, successor_prepare, elem_slot, pass_last_q);
-
-  // issue stage, run cycles s + 2 to e
+  // preparation stage, run cycle s + 1, and issue stage, run cycles s + 2 to e
   logic run_q;
-  successor_t [PROG_ELEMS-1:0] successor_q;
   elem_state_t elem_q;
   slot_t next_elem_q;
+  successor_t next_step_q;
   logic [OP_IDX_W-1:0] op_q;
   logic [OPS_W-1:0] ops_q;
   logic op_is_last_q;
@@ -229,17 +220,32 @@ module gmb_sequencer
   logic elem_done;
   logic elem_load;
   logic lane_end;
+  slot_t first_slot;
   slot_t elem_source;
   logic source_down_unused;
+  logic [WALK_W-1:0] pass_base;
   slot_t next_source;
+
+  // next_step_q leads next_elem_q by one element (in the preparation stage it is the step
+  // from the first element), which keeps the successor lookup off the slot select.
+  always_comb begin
+    first_slot = elem_slot[first_index_q];
+    first_slot.state.final_elem = pass_last_q == '0 && next_step_q.wrap;
+  end
+
+  assign pass_base = prepare_q ? '0 : next_elem_q.state.pass;
+
+  always_comb begin
+    next_source = elem_slot[next_step_q.index];
+    next_source.state.pass = pass_base + WALK_W'(next_step_q.wrap);
+    next_source.state.final_elem = next_source.state.pass == pass_last_q
+        && successor_q[next_step_q.index].wrap;
+  end
 
   assign elem_done = elem_q.pause ? pause_last_q : op_is_last_q && addr_seq_elem_end;
   assign lane_end = run_q && elem_done && elem_q.final_elem;
-  assign elem_load = (prepare_q && !nothing) || (run_q && elem_done && !elem_q.final_elem);
+  assign elem_load = (prepare_q && !nothing_q) || (run_q && elem_done && !elem_q.final_elem);
   assign elem_source = prepare_q ? first_slot : next_elem_q;
-  assign next_source = prepare_q ? second_slot : next_slot(
-      next_elem_q.state.index, next_elem_q.state.pass, successor_q, elem_slot, pass_last_q
-  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -250,18 +256,10 @@ module gmb_sequencer
       if (issue_seq_start) begin
         run_q <= 1'b0;
       end else if (prepare_q) begin
-        run_q <= !nothing;
+        run_q <= !nothing_q;
       end else if (lane_end) begin
         run_q <= 1'b0;
       end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      successor_q <= '0;
-    end else if (run_en && prepare_q) begin
-      successor_q <= successor_prepare;
     end
   end
 
@@ -272,6 +270,17 @@ module gmb_sequencer
     end else if (run_en && elem_load) begin
       elem_q <= elem_source.state;
       next_elem_q <= next_source;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_step_q <= '0;
+    end else if (run_en && issue_seq_start) begin
+      next_step_q.wrap  <= ~|start_rest;
+      next_step_q.index <= |start_rest ? lowest_set(start_rest) : start_index;
+    end else if (run_en && elem_load) begin
+      next_step_q <= successor_q[next_step_q.index];
     end
   end
 
@@ -325,6 +334,6 @@ module gmb_sequencer
   assign seq_issue_op = op_q;
   assign seq_issue_walk = elem_q.pass;
   assign seq_issue_busy = prepare_q || run_q;
-  assign seq_issue_last = lane_end || (prepare_q && nothing);
+  assign seq_issue_last = lane_end || (prepare_q && nothing_q);
 
 endmodule
