@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Writes a copy of a flat netlist with one deliberate test bug of dv/gate/netlist_bugs.tsv
-planted in it, for the equivalence check to find. The product is never changed."""
+planted in it, for the equivalence check to find, or lists the rows planted in one of the two
+netlists. The product is never changed."""
 
 import argparse
 import re
@@ -15,6 +16,9 @@ INSTANCE = re.compile(r"^\s*([A-Za-z_][A-Za-z0-9_]*)\s+(\\\S+|[A-Za-z_][A-Za-z0-
 PIN = re.compile(r"\.([A-Za-z_][A-Za-z0-9_]*)\s*\(\s*([^()]*?)\s*\)")
 PLANTED_NET = "planted_bug_net"
 PLANTED_CELL = "planted_bug_inverter"
+# the netlist whose copy a row is planted in: the routed one for equivalence-route, the
+# synthesized one for the paired job of equivalence-rtl
+NETLISTS = ("routed", "synthesized")
 
 
 class Instance:
@@ -81,18 +85,29 @@ def plant_port_buffer(text, instances, port):
 
 
 def plant_register_cone(text, instances, register, depth):
-    """The gate depth levels up the data cone of a register gets its output inverted. From
-    the gate that drives the D pin, each level follows the first input, by pin name, that a
-    gate drives."""
+    """The gate depth levels up the data cone of a register gets its output inverted."""
     flops = [i for i in instances if REGISTER_CELL.match(i.cell) and i.name.lstrip("\\").startswith(register + "$")]
     if len(flops) != 1:
         raise SystemExit(f"netlist_bug: {len(flops)} flip-flops named {register}, expected one")
+    return plant_cone(text, instances, flops[0].pins.get("D"), depth, f"the cone of {register}")
+
+
+def plant_port_cone(text, instances, port, depth):
+    """The gate depth levels up the cone of an output port gets its output inverted."""
+    if not re.search(r"^\s*output\s+(\[[^]]*\]\s*)?" + re.escape(port) + r"\s*;", text, re.M):
+        raise SystemExit(f"netlist_bug: no output port {port}")
+    return plant_cone(text, instances, port, depth, f"the cone of port {port}")
+
+
+def plant_cone(text, instances, net, depth, cone):
+    """From the gate that drives the net, each level follows the first input, by pin name,
+    that a gate drives; the gate at the last level gets an inverter behind its output."""
     table = drivers(instances)
-    gate = table.get(flops[0].pins.get("D"))
+    gate = table.get(net)
     path = []
     for level in range(1, depth + 1):
         if gate is None or REGISTER_CELL.match(gate.cell) or len(gate.outputs()) != 1:
-            raise SystemExit(f"netlist_bug: no single-output gate at level {level} of the cone of {register}")
+            raise SystemExit(f"netlist_bug: no single-output gate at level {level} of {cone}")
         path.append(f"{gate.cell} {gate.name}")
         if level == depth:
             break
@@ -115,7 +130,7 @@ def plant_register_cone(text, instances, register, depth):
     if declaration is None:
         raise SystemExit("netlist_bug: no wire declaration in the netlist")
     text = text[:declaration.start()] + f" wire {PLANTED_NET};\n" + text[declaration.start():]
-    note = f"output {pin} of {gate.cell} {gate.name} inverted, level {depth} of the cone of {register}: " + " <- ".join(path)
+    note = f"output {pin} of {gate.cell} {gate.name} inverted, level {depth} of {cone}: " + " <- ".join(path)
     return text, note
 
 
@@ -135,12 +150,22 @@ def read_table(path):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("table")
-    parser.add_argument("bug")
-    parser.add_argument("netlist")
-    parser.add_argument("output")
+    parser.add_argument("--list", metavar="NETLIST", choices=NETLISTS,
+                        help="only print the ids of the rows planted in this netlist")
+    parser.add_argument("bug", nargs="?")
+    parser.add_argument("netlist", nargs="?")
+    parser.add_argument("output", nargs="?")
     args = parser.parse_args()
 
     rows = read_table(args.table)
+    for row in rows.values():
+        if row.get("netlist") not in NETLISTS:
+            raise SystemExit(f"netlist_bug: row {row['id']} names no netlist of {', '.join(NETLISTS)}")
+    if args.list:
+        print(" ".join(bug for bug, row in rows.items() if row["netlist"] == args.list))
+        return 0
+    if args.output is None:
+        parser.error("BUG, NETLIST and OUTPUT are needed unless --list is given")
     if args.bug not in rows:
         raise SystemExit(f"netlist_bug: no row {args.bug} in {args.table}")
     row = rows[args.bug]
@@ -152,6 +177,8 @@ def main():
         text, note = plant_port_buffer(text, instances, row["target"])
     elif row["kind"] == "register_cone":
         text, note = plant_register_cone(text, instances, row["target"], int(row["depth"]))
+    elif row["kind"] == "port_cone":
+        text, note = plant_port_cone(text, instances, row["target"], int(row["depth"]))
     else:
         raise SystemExit(f"netlist_bug: unknown kind {row['kind']}")
     Path(args.output).write_text(text)
