@@ -3,6 +3,8 @@
 # the step rtl), judged against what the caller expects:
 #   equivalence.sh DIR STEP EXPECT BUDGET THREADS TOP CLOCKS LIB...
 # STEP rtl: golden.v is gatesyn's reference of the RTL, registers free (mode replace).
+# STEP rtl-paired: golden.v is that reference as scripts/paired_reference.py writes it, with
+#   a gate-level register named as each flip-flop of the netlist, registers paired by name.
 # STEP paired: golden.v is a netlist, registers paired by name with the same polarity.
 # EXPECT equal passes on exit 0 alone. EXPECT different passes on exit 1 with a difference,
 # its witness and a trace. No verdict within BUDGET seconds of wall time fails either way.
@@ -39,6 +41,13 @@ rm -f eq.out eq.log report.json trace.vcd result.txt
       echo "golden_x: free"
       echo "coarse_cells: true"
       echo "hints: ['in/stages']"
+      ;;
+    rtl-paired)
+      echo "registers: paired"
+      echo "polarity: same"
+      echo "golden_x: free"
+      echo "coarse_cells: true"
+      echo "fine_cells: golden"
       ;;
     paired)
       echo "registers: paired"

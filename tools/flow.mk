@@ -159,70 +159,128 @@ pnr-report:
 	  $(PNR_DIR)/logs/asap7/$(PNR_TOP)/base | tee $(PNR_DIR)/figures.txt
 
 # Equivalence of the routed netlist with the RTL, in two steps that meet at the synthesized
-# netlist from which the router started. The reference of the RTL, written by gatesyn ref,
-# is proved against the synthesized netlist with registers free and the stages as hints,
-# then the synthesized netlist against the routed one with registers paired by name, which
-# --same-polarity allows. eqcheck refuses inputs in its working folder, so every job keeps
-# them in in/ below it, and tools/equivalence.sh writes and judges each job.
+# netlist from which the router started. gatesyn ref writes the reference of the RTL, and
+# scripts/paired_reference.py a copy of it whose registers pair by name with the flip-flops of
+# the synthesized netlist, by the record of the synthesis (stages/ladder.txt). equivalence-rtl
+# proves the synthesized netlist against both: the reference with registers free and the
+# stages as hints, which proves but cannot show a difference, and the copy with registers
+# paired, which decides either way. equivalence-route proves the synthesized netlist against
+# the routed one with registers paired by name, which --same-polarity allows. eqcheck refuses
+# inputs in its working folder, so every job keeps them in in/ below it, and
+# tools/equivalence.sh writes and judges each job. equivalence-rtl needs only make pnr-synth.
 
 EQ_DIR ?= $(abspath $(BUILD_DIR))/eq
 EQ_NETLIST ?= $(PNR_RESULTS)/6_final.v
 EQ_SYNTH_NETLIST := $(PNR_RESULTS)/1_2_yosys.v
+EQ_LADDER := $(PNR_SYNTH_DIR)/stages/ladder.txt
 EQ_BUDGET_RTL ?= 3600
 EQ_BUDGET_PAIRED ?= 900
 EQ_THREADS ?= $(PNR_CORES)
 EQ_CLOCKS := clk tck
 EQ_BUGS := dv/gate/netlist_bugs.tsv
-EQ_BUG_IDS = $(shell awk -F'\t' '!/^#/ && NF && $$1 != "id" {print $$1}' $(EQ_BUGS))
+EQ_RTL_BUGS := dv/gate/rtl_bugs.tsv
 EQ_JOB = tools/equivalence.sh $(1) $(2) $(3) $(4) $(EQ_THREADS) $(PNR_TOP) '$(EQ_CLOCKS)' $(PNR_LIBS)
+# the reference of the sources of file list $(2) and its paired copy, into folder $(1)
+EQ_REF = { gatesyn --run-record $(1)/run.json ref --top $(PNR_TOP) \
+  $(foreach lib,$(PNR_LIBS),--lib $(lib)) $(foreach define,$(PNR_DEFINES),-D $(define)) \
+  --findings $(1)/ref.findings -o $(1)/ref.v -f $(2) > $(1)/ref.log 2>&1 \
+  || { tail -n 20 $(1)/ref.log; false; }; } && $(PYTHON) scripts/paired_reference.py $(1)/ref.v $(EQ_LADDER) $(1)/paired.v > $(1)/paired.log \
+  && cat $(1)/paired.log
 
-.PHONY: equivalence equivalence-ref equivalence-rtl equivalence-route equivalence-bugs
+.PHONY: equivalence equivalence-ref equivalence-layout equivalence-rtl equivalence-route \
+  equivalence-bugs equivalence-bugs-rtl equivalence-bugs-route
 
-equivalence: equivalence-rtl equivalence-route
-	@cat $(EQ_DIR)/rtl/result.txt $(EQ_DIR)/route/result.txt
+equivalence: equivalence-layout equivalence-rtl equivalence-route
+	@cat $(EQ_DIR)/rtl/result.txt $(EQ_DIR)/rtl-paired/result.txt $(EQ_DIR)/route/result.txt
+
+# the routed netlist exists and the layout started from the synthesized netlist
+equivalence-layout:
+	@test -s $(EQ_NETLIST) || { echo "equivalence: no netlist $(EQ_NETLIST), run make pnr"; exit 1; }
+	@cmp -s $(PNR_NETLIST) $(EQ_SYNTH_NETLIST) || { echo "equivalence: the layout did not start from $(PNR_NETLIST)"; exit 1; }
 
 equivalence-ref:
-	@test -s $(EQ_NETLIST) || { echo "equivalence: no netlist $(EQ_NETLIST), run make pnr"; exit 1; }
-	@test -d $(PNR_SYNTH_DIR)/stages || { echo "equivalence: no stages in $(PNR_SYNTH_DIR)"; exit 1; }
-	@cmp -s $(PNR_NETLIST) $(EQ_SYNTH_NETLIST) || { echo "equivalence: the layout did not start from $(PNR_NETLIST)"; exit 1; }
+	@test -s $(PNR_NETLIST) || { echo "equivalence: no netlist $(PNR_NETLIST), run make pnr-synth"; exit 1; }
+	@test -s $(EQ_LADDER) || { echo "equivalence: no stages in $(PNR_SYNTH_DIR)"; exit 1; }
 	rm -rf $(EQ_DIR)
 	mkdir -p $(EQ_DIR)/ref
-	gatesyn --run-record $(EQ_DIR)/ref/run.json ref --top $(PNR_TOP) \
-	  $(foreach lib,$(PNR_LIBS),--lib $(lib)) $(foreach define,$(PNR_DEFINES),-D $(define)) \
-	  --findings $(EQ_DIR)/ref/ref.findings -o $(EQ_DIR)/ref/ref.v -f $(PNR_FILES) 2>&1 \
-	  | tee $(EQ_DIR)/ref/ref.log
+	$(call EQ_REF,$(EQ_DIR)/ref,$(PNR_FILES))
 
-# the RTL against the synthesized netlist
+# The RTL against the synthesized netlist, in two jobs that must both end equal: rtl with
+# registers free, rtl-paired with registers paired. Both run, whatever the first gives.
 equivalence-rtl: equivalence-ref
-	mkdir -p $(EQ_DIR)/rtl/in
+	mkdir -p $(EQ_DIR)/rtl/in $(EQ_DIR)/rtl-paired/in
 	cp $(EQ_DIR)/ref/ref.v $(EQ_DIR)/rtl/in/golden.v
 	cp $(EQ_DIR)/ref/ref.v.boxes $(EQ_DIR)/rtl/in/golden.v.boxes
-	cp $(EQ_SYNTH_NETLIST) $(EQ_DIR)/rtl/in/net.v
+	cp $(PNR_NETLIST) $(EQ_DIR)/rtl/in/net.v
 	cp -r $(PNR_SYNTH_DIR)/stages $(EQ_DIR)/rtl/in/stages
-	$(call EQ_JOB,$(EQ_DIR)/rtl,rtl,equal,$(EQ_BUDGET_RTL))
+	cp $(EQ_DIR)/ref/paired.v $(EQ_DIR)/rtl-paired/in/golden.v
+	cp $(EQ_DIR)/ref/ref.v.boxes $(EQ_DIR)/rtl-paired/in/golden.v.boxes
+	cp $(PNR_NETLIST) $(EQ_DIR)/rtl-paired/in/net.v
+	@status=0; \
+	$(call EQ_JOB,$(EQ_DIR)/rtl,rtl,equal,$(EQ_BUDGET_RTL)) || status=1; \
+	$(call EQ_JOB,$(EQ_DIR)/rtl-paired,rtl-paired,equal,$(EQ_BUDGET_PAIRED)) || status=1; \
+	exit $$status
 
 # the synthesized netlist against the routed one
-equivalence-route: equivalence-ref
+equivalence-route: equivalence-layout equivalence-ref
 	mkdir -p $(EQ_DIR)/route/in
 	cp $(EQ_SYNTH_NETLIST) $(EQ_DIR)/route/in/golden.v
 	cp $(EQ_DIR)/ref/ref.v.boxes $(EQ_DIR)/route/in/golden.v.boxes
 	cp $(EQ_NETLIST) $(EQ_DIR)/route/in/net.v
 	$(call EQ_JOB,$(EQ_DIR)/route,paired,equal,$(EQ_BUDGET_PAIRED))
 
-# The deliberate test bugs of dv/gate/netlist_bugs.tsv, each planted in a copy of the routed
-# netlist and checked as equivalence-route checks the real one: every copy must end not
-# equivalent, with a counterexample, within the same budget.
+# The deliberate test bugs of dv/gate/rtl_bugs.tsv and dv/gate/netlist_bugs.tsv, each planted
+# in a copy under build/eq/bugs/<id>/ and checked as the job that checks the real design
+# checks it, within the same budget: a copy of the RTL and a copy of the synthesized netlist
+# as equivalence-rtl's paired job, a copy of the routed netlist as equivalence-route. Every
+# copy must end not equivalent with a counterexample. Both halves run, whatever the first
+# gives; each needs the reference of make equivalence-ref (or make equivalence).
 equivalence-bugs:
-	@test -s $(EQ_NETLIST) || { echo "equivalence-bugs: no netlist $(EQ_NETLIST), run make pnr"; exit 1; }
-	@test -s $(EQ_DIR)/ref/ref.v.boxes || { echo "equivalence-bugs: no $(EQ_DIR)/ref, run make equivalence"; exit 1; }
-	@test -n "$(EQ_BUG_IDS)" || { echo "equivalence-bugs: no rows in $(EQ_BUGS)"; exit 1; }
 	@rm -rf $(EQ_DIR)/bugs; status=0; \
-	for bug in $(EQ_BUG_IDS); do \
-	  folder=$(EQ_DIR)/bugs/$$bug; mkdir -p $$folder/in; \
+	$(MAKE) --no-print-directory equivalence-bugs-rtl || status=1; \
+	$(MAKE) --no-print-directory equivalence-bugs-route || status=1; \
+	echo "equivalence-bugs:"; cat $(EQ_DIR)/bugs/*/result.txt 2>/dev/null; exit $$status
+
+EQ_BUGS_READY = @test -s $(EQ_DIR)/ref/paired.v || { echo "$@: no $(EQ_DIR)/ref, run make equivalence-ref"; exit 1; }
+
+equivalence-bugs-rtl:
+	$(EQ_BUGS_READY)
+	@test -s $(PNR_NETLIST) || { echo "$@: no netlist $(PNR_NETLIST), run make pnr-synth"; exit 1; }
+	@rtl_bugs="$$($(PYTHON) scripts/rtl_bug.py $(EQ_RTL_BUGS) --list)" && \
+	netlist_bugs="$$($(PYTHON) scripts/netlist_bug.py $(EQ_BUGS) --list synthesized)" || exit 1; \
+	test -n "$$rtl_bugs" && test -n "$$netlist_bugs" || { echo "$@: no rows in $(EQ_RTL_BUGS) or for the synthesized netlist in $(EQ_BUGS)"; exit 1; }; \
+	status=0; \
+	for bug in $$rtl_bugs; do \
+	  folder=$(EQ_DIR)/bugs/$$bug; rm -rf $$folder; mkdir -p $$folder/in; \
+	  if ! $(PYTHON) scripts/rtl_bug.py $(EQ_RTL_BUGS) $$bug $(PNR_FILES) $$folder/src; then \
+	    echo "$$bug: FAIL the bug could not be planted" | tee $$folder/result.txt; status=1; continue; fi; \
+	  if ! { $(call EQ_REF,$$folder,$$folder/src/files.f); }; then \
+	    echo "$$bug: FAIL no reference of the copy, see $$folder/ref.log" | tee $$folder/result.txt; status=1; continue; fi; \
+	  cp $$folder/paired.v $$folder/in/golden.v; \
+	  cp $$folder/ref.v.boxes $$folder/in/golden.v.boxes; \
+	  cp $(PNR_NETLIST) $$folder/in/net.v; \
+	  $(call EQ_JOB,$$folder,rtl-paired,different,$(EQ_BUDGET_PAIRED)) || status=1; \
+	done; \
+	for bug in $$netlist_bugs; do \
+	  folder=$(EQ_DIR)/bugs/$$bug; rm -rf $$folder; mkdir -p $$folder/in; \
+	  cp $(EQ_DIR)/ref/paired.v $$folder/in/golden.v; \
+	  cp $(EQ_DIR)/ref/ref.v.boxes $$folder/in/golden.v.boxes; \
+	  if ! $(PYTHON) scripts/netlist_bug.py $(EQ_BUGS) $$bug $(PNR_NETLIST) $$folder/in/net.v; then \
+	    echo "$$bug: FAIL the bug could not be planted" | tee $$folder/result.txt; status=1; continue; fi; \
+	  $(call EQ_JOB,$$folder,rtl-paired,different,$(EQ_BUDGET_PAIRED)) || status=1; \
+	done; exit $$status
+
+equivalence-bugs-route: equivalence-layout
+	$(EQ_BUGS_READY)
+	@netlist_bugs="$$($(PYTHON) scripts/netlist_bug.py $(EQ_BUGS) --list routed)" || exit 1; \
+	test -n "$$netlist_bugs" || { echo "$@: no rows for the routed netlist in $(EQ_BUGS)"; exit 1; }; \
+	status=0; \
+	for bug in $$netlist_bugs; do \
+	  folder=$(EQ_DIR)/bugs/$$bug; rm -rf $$folder; mkdir -p $$folder/in; \
 	  cp $(EQ_SYNTH_NETLIST) $$folder/in/golden.v; \
 	  cp $(EQ_DIR)/ref/ref.v.boxes $$folder/in/golden.v.boxes; \
 	  if ! $(PYTHON) scripts/netlist_bug.py $(EQ_BUGS) $$bug $(EQ_NETLIST) $$folder/in/net.v; then \
-	    echo "$$bug: FAIL the bug could not be planted"; status=1; continue; fi; \
+	    echo "$$bug: FAIL the bug could not be planted" | tee $$folder/result.txt; status=1; continue; fi; \
 	  $(call EQ_JOB,$$folder,paired,different,$(EQ_BUDGET_PAIRED)) || status=1; \
 	done; exit $$status
 
