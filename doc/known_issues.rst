@@ -115,14 +115,18 @@ Missed targets and weaknesses
        neighbours are too close, and a strap across its edge then stops the flow at the
        grid check.
    * - Equivalence of the layout netlist
-     - The first step of ``make equivalence`` (RTL against the synthesized netlist, registers
-       free) has not been shown to find a planted difference. With registers paired it found
-       no verdict within 1,200 s on the earlier eight-controller netlist, because the RTL
-       holds registers that synthesis removes as constant or unread. The second step
-       (synthesized against routed netlist, registers paired by name) finds both deliberate
-       netlist bugs of ``dv/gate/netlist_bugs.tsv`` with a counterexample
-       (``make equivalence-bugs``). Glitches on clocks and resets and the crossings between
-       ``clk`` and ``tck`` are not checked.
+     - ``make equivalence`` proves the RTL against the synthesized netlist twice, with
+       registers free and with registers paired by name against the RTL rewritten from the
+       register record of synthesis, and the synthesized against the routed netlist with
+       registers paired. The paired jobs find every deliberate bug of
+       ``dv/gate/rtl_bugs.tsv`` and ``dv/gate/netlist_bugs.tsv`` with a counterexample
+       (``make equivalence-bugs``: two in copies of the RTL, two in copies of the
+       synthesized netlist, two in copies of the routed netlist). The job with registers
+       free did not decide the one such copy that it was run on (``synth_inverted_gate``,
+       no verdict at its 900 s budget), so only its pass on the real netlist counts. The paired RTL job takes the 5,941 register bits that
+       synthesis removed as constant or unused on the word of synthesis, which the free job
+       covers. Glitches on clocks and resets and the crossings between ``clk`` and ``tck``
+       are not checked, and the free job says nothing about power-up values.
    * - Gate-level test length
      - ``make gatesim`` runs suite ``gate`` on the synthesized netlist to its end, but the
        four-state simulator runs the netlist at about 3 to 12 ``clk`` cycles a second with
