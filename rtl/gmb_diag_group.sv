@@ -25,13 +25,15 @@ module gmb_diag_group
   localparam int unsigned CHOICES = GROUP_LANES + 1;
   localparam int unsigned CHOICE_NONE = GROUP_LANES;
 
+  // one exit, because the simulator's coverage loses the count of an arm that returns
   function automatic logic lower_wins(input logic lower_inf, input logic [STAMP_W-1:0] lower_stamp,
                                       input logic higher_inf,
                                       input logic [STAMP_W-1:0] higher_stamp);
     if (lower_inf) begin
-      return higher_inf;
+      lower_wins = higher_inf;
+    end else begin
+      lower_wins = higher_inf || (lower_stamp <= higher_stamp);
     end
-    return higher_inf || (lower_stamp <= higher_stamp);
   endfunction
 
   logic [GROUP_LANES-1:0][GROUP_LANES-1:0] base_lower_wins;

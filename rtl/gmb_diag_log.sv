@@ -33,13 +33,15 @@ module gmb_diag_log
   localparam int unsigned GROUP_LANES = 4;
   localparam int unsigned GROUPS = LANES_PER_CTRL / GROUP_LANES;
 
+  // one exit, because the simulator's coverage loses the count of an arm that returns
   function automatic logic lower_wins(input logic lower_inf, input logic [STAMP_W-1:0] lower_stamp,
                                       input logic higher_inf,
                                       input logic [STAMP_W-1:0] higher_stamp);
     if (lower_inf) begin
-      return higher_inf;
+      lower_wins = higher_inf;
+    end else begin
+      lower_wins = higher_inf || (lower_stamp <= higher_stamp);
     end
-    return higher_inf || (lower_stamp <= higher_stamp);
   endfunction
 
   localparam int unsigned POOL_DEPTH = fail_pool_credits(LINK_STAGES);
