@@ -5,6 +5,8 @@ const
   LANES: 2;
   NO_LANE: LANES;
   RUN_LEN_MAX: 3;
+  -- lane 1 is one run cycle shorter, so the lanes finish apart
+  RUN_LEN_SHORT: RUN_LEN_MAX - 1;
   STAMP_MAX: RUN_LEN_MAX;
   FIFO_DEPTH: 2;
   -- OWN_CREDITS 0 is the pool without a reserve, which deadlocks
@@ -76,13 +78,12 @@ var
   holder: holder_t;
   released_early: boolean;
 
--- lane 1 is one run cycle shorter, so the lanes finish apart
 function run_len(lane: lane_t): cycle_t;
 begin
   if lane = 0 then
     return RUN_LEN_MAX;
   else
-    return RUN_LEN_MAX - 1;
+    return RUN_LEN_SHORT;
   endif;
 end;
 
@@ -239,7 +240,7 @@ ruleset lane: lane_t do
     assert lanes[lane].link_count < LINK_WORDS "up link overrun";
     word.has_entry := true;
     word.stamp := lanes[lane].fifo[0];
-    for index: 0..FIFO_DEPTH-2 do
+    for index: 0..FIFO_DEPTH-1 do
       if index + 1 < lanes[lane].fifo_count then
         lanes[lane].fifo[index] := lanes[lane].fifo[index+1];
       else
@@ -514,6 +515,18 @@ cover "one lane failing on every read, the other once"
 
 cover "pool given back before its holder finished"
   released_early;
+
+-- the run clock stopped by a lane that has spent its own credits, and a holder that has
+-- spent the whole pool
+cover "run clock stopped by a lane without the pool"
+  exists lane: lane_t do
+    fifo_low(lane) & !lanes[lane].pool_held & lanes[lane].credits = 0
+  endexists;
+
+cover "holder with every credit out"
+  exists lane: lane_t do
+    lanes[lane].pool_held & lanes[lane].credits = 0
+  endexists;
 
 liveness "run finishes"
   run_finished();
