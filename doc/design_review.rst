@@ -377,8 +377,9 @@ controllers built from the table was reviewed before its RTL was written, in the
      - ``make model`` (``dv/protocol/fail_path.m``, with the case of one lane failing on
        every read and another failing once, and a deadlock found with the own credits
        removed in a copy), suite ``fail_credit`` and the same case in suites
-       ``fail_margin_l0`` to ``fail_margin_l3``. No mutant shows that the top-level case
-       fails on a design without the own credits.
+       ``fail_margin_l0`` to ``fail_margin_l3``. Mutant 34 (every lane starts a run without
+       its own credits) is killed by suite ``fail_credit``, whose first case finds controller
+       0 not done after 50,048 cycles (``python3 scripts/mutants.py run 34``).
    * - Per-lane credits sized to the round trip, 2L + 5 slots of a full fail entry for each
        of 128 lanes, add about 140,000 to 260,000 flops and widen the merge's key select past
        the clock.

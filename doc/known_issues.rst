@@ -49,9 +49,15 @@ Missed targets and weaknesses
        four macros of one controller failing on every read lose 11, 20, 37 and 47 ``clk``
        cycles over a run of about 60 run cycles, which the specification allows because the
        log takes one entry per cycle. The log and ``RUN_CYCLES`` are those of the model in
-       every case. No mutant shows that suite ``fail_credit`` fails on a design without the
-       own credits; the deadlock without them is shown by ``make model`` on a copy of the
-       model.
+       every case. Mutant 34 of ``dv/mutants/mutants.tsv`` starts every lane with no credit of
+       its own, and suite ``fail_credit`` kills it: the first case of
+       ``one_lane_failing_on_every_read`` finds controller 0 not done after 50,048 cycles
+       (``python3 scripts/mutants.py run 34``). The pool's worst path runs from the group keys
+       through the final merge compare and the holder's slot push into the write select of the
+       pool's entries. On the ``ctrl1`` table it meets 425 MHz with the 100 ps margin by
+       409 ps, 256 ps and 412 ps at safety seeds 0, 1 and 2 (``make synth SYNTH_TABLE=ctrl1
+       SYNTH_TOPS=gmb_top_safety``, commit ``501d429``), so it was left as it is. The -7 ps of
+       the full table at one seed was not run again.
    * - CI time on two cores
      - Not measured on this release. One whole ``.ci/run`` restricted to two cores
        (``taskset``) on an earlier tree took 4,542 s (76 minutes) while other work loaded
@@ -135,15 +141,25 @@ Missed targets and weaknesses
        of address order and both FIFOs read the units' own registers, so a rename of those
        registers stops ``make formal`` until the harness follows it. The collar is proved at
        one geometry (12 words x 8 bits, mux 2, read latency 2). Four of the six deliberate
-       bugs of ``dv/formal/bugs.tsv`` fail first on a helper assertion. The Murphi model of
-       the fail path gives each lane one own credit and a pool of two, not the design's
-       counts.
+       bugs of ``dv/formal/bugs.tsv`` fail first on a helper assertion. ``make model`` runs
+       the Murphi model of the fail path with one own credit per lane and a pool of two, not
+       the design's counts. At the counts of L = 0 (two and four) it was run by editing the
+       constants only with lane 0 running six cycles and lane 1 one, which holds the case of
+       the design review (6,496,158 states in 246 s on two threads, no error), because runs in
+       which both lanes can want the pool did not finish in five minutes. Why the smaller
+       counts carry over is argued in ``dv/protocol/README.rst``, not proved.
    * - Coverage points not analysed
      - Whether the unreached ``unrepairable`` and ``scan_fatal`` arms of ``gmb_bira_loop``
        can be reached was not analysed, and no suite or unit bench hits them.
        ``gmb_apb.sv`` is the one file under 90 % of its branches (77.8 %), from the listed
        ``APB_HELD`` points. The lane unit bench leaves the wrapper's window reset
-       unconnected, so its collar checker sees it asserted.
+       unconnected, so its collar checker sees it asserted. The arm of an infinite lower key
+       in the merge compares of ``gmb_diag_group`` and ``gmb_diag_log`` had no count because
+       the simulator places the count of an ``if`` arm after its statements, and a ``return``
+       there becomes a jump past it. With one exit the arm counts 1,512,516 in
+       ``gmb_diag_group`` and 75,683 in ``gmb_diag_log`` in the run at depth 4, link 0 and
+       seed 1 of the ``diag_log`` unit bench with coverage, and its two rows left the list of
+       unreached points. ``make coverage`` was not run again after that change.
    * - Suite run times
      - On the full table one ``clk`` cycle costs about 5 to 8 ms of simulation with the
        design idle, so ``full`` takes most of its time in the TAP traffic of its setup and
