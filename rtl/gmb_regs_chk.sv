@@ -10,11 +10,13 @@ module gmb_regs_chk
     input logic [HOSTS-1:0] host_regs_valid,
     input logic [HOSTS-1:0] regs_host_ready,
     input logic [HOSTS-1:0] regs_host_rsp_valid,
+    input logic regs_host_rsp_error,
+    input logic [REG_DATA_W-1:0] regs_host_rsp_rdata,
     input logic exec_valid_q,
-    input logic exec_write_q,
-    input logic exec_log_pop_q,
-    input logic [REG_ADDR_W-1:0] exec_addr_q,
-    input logic exec_repair_sel_write_q,
+    input logic [2:0] area_valid_q,
+    input logic [2:0] area_hit,
+    input logic [2:0][REG_DATA_W-1:0] area_rdata,
+    input logic repair_sel_write,
     input logic [ERR_W-1:0] fail,
     input logic start_q,
     input logic abort_q,
@@ -42,10 +44,19 @@ module gmb_regs_chk
   assert property (@(posedge clk) disable iff (!rst_n) effect |-> $past(exec_valid_q));
   assert property (@(posedge clk) disable iff (!rst_n) effect |=> !effect);
 
-  // the early decode of a REPAIR_SEL write agrees with the register decode
+  // every area executes the same access, at most one area decodes it, and an area that
+  // does not hold the register read answers 0
+  assert property (@(posedge clk) disable iff (!rst_n) area_valid_q == {3{exec_valid_q}});
+  assert property (@(posedge clk) disable iff (!rst_n) exec_valid_q |-> $onehot0(area_hit));
+  for (genvar area = 0; area < 3; area++) begin : g_area
+    assert property (@(posedge clk) disable iff (!rst_n)
+        exec_valid_q && !area_hit[area] |=> area_rdata[area] == '0);
+  end
   assert property (@(posedge clk) disable iff (!rst_n)
-      (exec_valid_q && exec_repair_sel_write_q) == (exec_valid_q && exec_write_q &&
-      !exec_log_pop_q && (exec_addr_q == REG_REPAIR_SEL) && (fail == '0)));
+      (regs_host_rsp_valid != '0) && regs_host_rsp_error |-> regs_host_rsp_rdata == '0);
+
+  // a REPAIR_SEL write, which the hub sees at once, is never a failed access
+  assert property (@(posedge clk) disable iff (!rst_n) exec_valid_q && repair_sel_write |-> fail == '0);
 
   // a pop only removes a valid head
   for (genvar ctrl = 0; ctrl < CTRL_MAX; ctrl++) begin : g_pop
@@ -96,23 +107,25 @@ bind gmb_regs gmb_regs_chk #(
     .host_regs_valid(host_regs_valid),
     .regs_host_ready(regs_host_ready),
     .regs_host_rsp_valid(regs_host_rsp_valid),
+    .regs_host_rsp_error(regs_host_rsp_error),
+    .regs_host_rsp_rdata(regs_host_rsp_rdata),
     .exec_valid_q(exec_valid_q),
-    .exec_write_q(exec_write_q),
-    .exec_log_pop_q(exec_log_pop_q),
-    .exec_addr_q(exec_addr_q),
-    .exec_repair_sel_write_q(exec_repair_sel_write_q),
+    .area_valid_q({u_run_regs.exec_valid_q, u_log_regs.exec_valid_q, u_safety_regs.exec_valid_q}),
+    .area_hit({run_regs_hit, log_regs_hit, safety_regs_hit}),
+    .area_rdata({run_regs_rdata, log_regs_rdata, safety_regs_rdata}),
+    .repair_sel_write(u_log_regs.write_repair_sel),
     .fail(fail),
-    .start_q(start_q),
-    .abort_q(abort_q),
-    .prog_wr_valid_q(prog_wr_valid_q),
-    .log_pop_q(log_pop_q),
+    .start_q(regs_sched_cmd.start),
+    .abort_q(regs_sched_cmd.run_abort),
+    .prog_wr_valid_q(regs_ctrl_prog_wr.valid),
+    .log_pop_q(regs_ctrl_log_pop),
     .ctrl_regs_log_head(ctrl_regs_log_head),
-    .prog_sel_ctrl_q(prog_sel_ctrl_q),
-    .log_sel_q(log_sel_q),
-    .fault_sel_q(fault_sel_q),
-    .online_sel_q(online_sel_q),
-    .safety_clear_q(safety_clear_q),
-    .online_enable_q(online_cfg_q.enable),
+    .prog_sel_ctrl_q(regs_ctrl_prog_sel_ctrl),
+    .log_sel_q(u_log_regs.log_sel_q),
+    .fault_sel_q(regs_hub_fault_sel),
+    .online_sel_q(regs_hub_online_sel),
+    .safety_clear_q(regs_safety_clear),
+    .online_enable_q(regs_online_cfg.enable),
     .sched_regs_status(sched_regs_status),
     .hub_regs_safety(hub_regs_safety)
 );

@@ -29,6 +29,10 @@ SOURCES = [
         "gmb_tdr_reg_access.sv",
         "gmb_tdr_log.sv",
         "gmb_tck_bridge.sv",
+        "gmb_regs_pkg.sv",
+        "gmb_regs_run.sv",
+        "gmb_regs_log.sv",
+        "gmb_regs_safety.sv",
         "gmb_regs.sv",
         "gmb_access.sv",
         "gmb_sync_chk.sv",
@@ -46,7 +50,15 @@ RATIOS = {
 }
 
 
-REGS_SOURCES = [SOURCES[0], SOURCES[8], RTL / "gmb_regs_chk.sv", HERE / "tb_regs.sv"]
+REGS_SOURCES = [RTL / name for name in (
+    "gmb_pkg.sv",
+    "gmb_regs_pkg.sv",
+    "gmb_regs_run.sv",
+    "gmb_regs_log.sv",
+    "gmb_regs_safety.sv",
+    "gmb_regs.sv",
+    "gmb_regs_chk.sv",
+)] + [HERE / "tb_regs.sv"]
 
 
 def build(toplevel, sources, build_dir, parameters=None):
