@@ -838,7 +838,9 @@ same bridge, one transfer at a time.
      - the four-phase handshake, the pending requests and the held response
    * - ``gmb_regs``
      - ``clk``
-     - the register map, the error checks and the side effects
+     - the register map, the error checks and the side effects, in three areas: run and
+       program (``gmb_regs_run``), log and repair (``gmb_regs_log``), safety and online
+       (``gmb_regs_safety``)
 
 TAP
 ~~~
@@ -1053,7 +1055,9 @@ port at index 0 and the bridge at index 1, which gives the order of "Requests th
 meet".
 
 An accepted access is executed in the next cycle and its response (error and read
-data) is returned in the cycle after that. One access is accepted per cycle. After an
+data) is returned in the cycle after that. Each area of the block registers its own read
+word at the end of the execute cycle, 0 unless it holds the register read, and the
+response read data is the OR of the three words. One access is accepted per cycle. After an
 access that starts or aborts a run, writes the program store or pops a log, no access
 is accepted in the two cycles after its acceptance, so the next access sees the store, the log head and the
 run state that the effect left.
