@@ -1540,8 +1540,8 @@ An enabled engine waits ``ONLINE_INTERVAL`` ``clk`` cycles, then takes the next 
 macro after the previous one in macro index order and that macro's next window. Each
 macro's windows start at position 0 and follow each other. The last window of a macro
 whose depth is not a multiple of W is shorter, and the window after it starts again at
-position 0. The engine raises ``win_req[m]`` and waits for ``win_gnt[m]``. If the grant
-is not seen within ``ONLINE_TIMEOUT`` cycles, ``win_req[m]`` falls, the window is
+position 0. The engine raises ``win_req[m]`` and waits for ``win_gnt[m]``. If no grant
+counts (see below) within ``ONLINE_TIMEOUT`` cycles, ``win_req[m]`` falls, the window is
 skipped, ``ONLINE_COUNT.TIMEOUTS`` counts it, and the engine waits its interval again.
 A timeout is not a fault.
 
@@ -1567,17 +1567,31 @@ no request and takes again two cycles later.
 A request not yet granted is withdrawn when ``ENABLE`` is cleared, when a run is
 active, or when ``rst_n`` or ``func_rst_n[c]`` is asserted, and no window is requested
 while any of these holds. ``win_req[m]`` falls in the third cycle after ``ENABLE``
-reads 0 or ``RUN_STATUS.ACTIVE`` reads 1, and a grant seen before then still opens the
-window. The engine sees both resets through a synchronizer, so a grant that
+reads 0 or ``RUN_STATUS.ACTIVE`` reads 1, and a grant that counts before then still opens
+the window. The engine sees both resets through a synchronizer, so a grant that
 arrives in the first cycles of a reset can still open the window. Such a window is
 restored and released as for a reset during an open window.
 
-The owner raises ``win_gnt[m]`` when it has no request outstanding. A functional
-request in the cycle in which ``win_gnt[m]`` is first high is still performed.
-``func_stall[m]`` rises in the next cycle and stays high until the window is released.
-``win_gnt[m]`` is read only while the window is requested, so its value after that
-does not matter. While the window is open the macro pins come from the engine and no
-functional request reaches the macro.
+The owner raises ``win_gnt[m]`` when it has no request outstanding. ``win_gnt[m]`` enters
+the design through a flop, so the engine and the collar act on a grant one cycle after the
+owner drives it. The grant counts in the first cycle g in which ``win_gnt[m]`` is high and
+after which ``win_req[m]`` is still high in cycle g + 1, and the window is then granted in
+cycle g + 1. For the owner:
+
+* a functional request in cycle g or in cycle g + 1 is still performed;
+* ``func_stall[m]`` rises in cycle g + 2 and stays high until the window is released;
+* ``win_gnt[m]`` may fall in any cycle after g: one cycle high is enough, and its value
+  while the window is open does not matter.
+
+A grant in a cycle after which ``win_req[m]`` is low does not count. A grant first high in
+the last cycle of a request, in which the request times out or is withdrawn, therefore
+opens no window, and ``func_stall[m]`` does not rise for it. A request of one cycle
+(``ONLINE_TIMEOUT`` 0 or 1) is granted only by a grant already high in the cycle before
+``win_req[m]`` rises: a grant left high while no window is requested counts in the first
+cycle of the next request, so an owner that keeps ``win_gnt[m]`` high is granted every
+window at once, with ``func_stall[m]`` high from the request's second cycle. While the
+window is open the macro pins come from the engine and no functional request reaches the
+macro.
 
 A window runs:
 
@@ -1595,7 +1609,8 @@ nothing else. Signature aliasing, with a probability of about 2^-32 per element,
 the only way a wrong read can go unreported. The online test writes nothing into the
 fail log. ``ONLINE_COUNT.WINDOWS`` counts the windows that completed.
 
-A window of W words keeps ``func_stall[m]`` high for at most 16W + 32 ``clk`` cycles.
+A window of W words keeps ``func_stall[m]`` high for at most 16W + 32 ``clk`` cycles,
+counted from the rise of ``func_stall[m]``.
 The signatures are compared before the release, so that the window is counted and a
 mismatch reaches the fault report in the cycle in which ``win_req[m]`` falls.
 

@@ -95,21 +95,25 @@ module gmb_collar
   assign collar_wrap_test_mode = test_mode_q;
   assign func_stall = test_mode_q | test_wait_q | win_stall | wrap_collar_hold;
 
-  // Online window. The stall follows win_req and win_gnt at the ports, while the window
-  // bus, LINK_STAGES behind the engine, opens inside the stall and closes with it at the
-  // latest. The window flops are on win_rst_n so that a window outlives either reset.
+  // Online window. The stall follows win_req and win_gnt as registered where it enters,
+  // as the engine sees it, while the window bus, LINK_STAGES behind the engine, opens
+  // inside the stall and closes with it at the latest. The window flops are on win_rst_n
+  // so that a window outlives either reset.
   if (SAFETY) begin : g_window
+    logic win_gnt_q;
     logic [READ_LAT-1:0] win_read_q;
 
     assign win_open  = win_collar.open;
-    assign win_hold  = win_req & (win_gnt | win_stall_q);
+    assign win_hold  = win_req & (win_gnt_q | win_stall_q);
     assign win_stall = win_stall_q & win_req;
 
     always_ff @(posedge clk or negedge win_rst_n) begin
       if (!win_rst_n) begin
+        win_gnt_q   <= 1'b0;
         win_stall_q <= 1'b0;
         win_read_q  <= '0;
       end else begin
+        win_gnt_q     <= win_gnt;
         win_stall_q   <= win_hold;
         win_read_q[0] <= win_open & win_collar.ce & ~win_collar.we;
         for (int unsigned stage = 1; stage < READ_LAT; stage++) begin

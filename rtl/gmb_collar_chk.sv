@@ -61,14 +61,18 @@ module gmb_collar_chk
       mem_wdata == test_wdata_q && mem_mask == WIDTH_MASK)
   else $error("functional input reaches the macro pins in test mode");
 
-  // the owner waits in test mode and in a granted window, and passes otherwise
+  // the owner waits in test mode and in a granted window, and passes otherwise; a grant
+  // counts a cycle after the owner drives it, while the request is up then
+  logic win_gnt_q;
   logic win_held_q;
 
   always_ff @(posedge clk or negedge win_rst_n) begin
     if (!win_rst_n) begin
+      win_gnt_q  <= 1'b0;
       win_held_q <= 1'b0;
     end else begin
-      win_held_q <= win_req && (win_gnt || win_held_q);
+      win_gnt_q  <= win_gnt;
+      win_held_q <= win_req && (win_gnt_q || win_held_q);
     end
   end
 
@@ -114,9 +118,9 @@ module gmb_collar_chk
       test_valid_q && run_en && !lane_collar_ce |=> !test_valid_q)
   else $error("test operation repeated");
 
-  // online window: stall from the cycle after the grant until the release, pins from
-  // the window bus only while its open bit is set
-  assert property (@(posedge clk) disable iff (!win_rst_n) win_req && win_gnt |=> win_stall_q)
+  // online window: stall from the second cycle after the grant until the release, pins
+  // from the window bus only while its open bit is set
+  assert property (@(posedge clk) disable iff (!win_rst_n) win_req && win_gnt_q |=> win_stall_q)
   else $error("granted window does not stall the owner");
 
   assert property (@(posedge clk) disable iff (!win_rst_n)

@@ -213,17 +213,27 @@ module gmb_online
 
   settings_t settings_q;
   logic [SLOTS-1:0] slot_free;
-  logic [SLOTS-1:0] slot_gnt;
+  logic [SLOTS-1:0] slot_gnt_q;
   logic [WINDOW_W-1:0] words_set;
 
   always_comb begin
     slot_free = '0;
-    slot_gnt  = '0;
     for (int slot = 0; slot < int'(SLOTS_USED); slot++) begin
       // a macro without its repair or held for its power-up test gets no window
       slot_free[slot] = access_online_cfg.macro_en[SLOT_MACRO[slot]] &&
           !hub_online_held[SLOT_MACRO[slot]];
-      slot_gnt[slot] = win_gnt[SLOT_MACRO[slot]];
+    end
+  end
+
+  // win_gnt is registered where it enters, with no logic before the flop, so the engine
+  // acts on the grant a cycle after the owner drives it, as the collar does
+  always_ff @(posedge clk or negedge win_rst_n) begin
+    if (!win_rst_n) begin
+      slot_gnt_q <= '0;
+    end else begin
+      for (int slot = 0; slot < int'(SLOTS_USED); slot++) begin
+        slot_gnt_q[slot] <= win_gnt[SLOT_MACRO[slot]];
+      end
     end
   end
 
@@ -314,7 +324,7 @@ module gmb_online
       (state_q == WIN_RESTORE) || (state_q == WIN_CLOSE);
   assign interval_load = (state_q == WIN_IDLE) && enable_sync && !enable_seen_q && live_ok;
   assign take = (state_q == WIN_IDLE) && enable_seen_q && (interval_q == '0) && !blocked && live_ok;
-  assign grant = (state_q == WIN_REQ) && (|(req_slot_q & slot_gnt));
+  assign grant = (state_q == WIN_REQ) && (|(req_slot_q & slot_gnt_q));
   assign timed_out = (state_q == WIN_REQ) && !grant && !blocked && (req_age_q == timeout_last_q);
   assign seq_start = grant;
   assign seq_stop = ((state_q == WIN_RUN) || (state_q == WIN_DRAIN)) && reset_seen;

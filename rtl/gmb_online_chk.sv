@@ -52,14 +52,24 @@ module gmb_online_chk
 
   gmb_macro_cfg_t cfg;
   logic req_any;
+  logic [NUM_MACROS-1:0] gnt_q;
   logic gnt_now;
   logic withdraw;
   logic granted_q;
   logic [AGE_W-1:0] age_q;
 
+  // the owner's grant counts a cycle after it is driven, while the request is up then
+  always_ff @(posedge clk or negedge win_rst_n) begin
+    if (!win_rst_n) begin
+      gnt_q <= '0;
+    end else begin
+      gnt_q <= win_gnt;
+    end
+  end
+
   assign cfg = MACRO_CFG[online_hub_win_macro];
   assign req_any = |online_win_req;
-  assign gnt_now = |(online_win_req & win_gnt);
+  assign gnt_now = |(online_win_req & gnt_q);
   assign withdraw = !enable_sync || active_sync || reset_seen;
 
   always_ff @(posedge clk or negedge win_rst_n) begin

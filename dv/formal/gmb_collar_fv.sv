@@ -124,14 +124,18 @@ module gmb_collar_fv
     end
   end
 
-  // the window holds the macro from the cycle after the grant until the request falls
+  // A grant counts a cycle after the owner drives it, while the request is up then. The
+  // window holds the macro from the cycle after that until the request falls.
+  logic win_gnt_q;
   logic win_held_q;
 
   always_ff @(posedge clk or negedge win_rst_n) begin
     if (!win_rst_n) begin
+      win_gnt_q  <= 1'b0;
       win_held_q <= 1'b0;
     end else begin
-      win_held_q <= win_req && (win_gnt || win_held_q);
+      win_gnt_q  <= win_gnt;
+      win_held_q <= win_req && (win_gnt_q || win_held_q);
     end
   end
 

@@ -469,9 +469,10 @@ async def functional_burst_in_window(dut):
 
 @cocotb.test()
 async def grants(dut):
-    """A grant that never comes is a counted timeout and no fault; a late grant and a grant
-    dropped in mid-window give normal windows; func_stall rises in the cycle after the
-    grant is first high."""
+    """A grant that never comes, or comes first in the last cycle of a request, is a counted
+    timeout and no fault; a late grant, a grant dropped in mid-window and a grant high for one
+    cycle give normal windows; func_stall rises two cycles after the grant is first high, and
+    functional writes in the grant's cycle and the next are performed."""
     bench = await bring_up(dut)
     online = Online(bench)
     macro = 4
@@ -501,7 +502,33 @@ async def grants(dut):
     for _ in requests:
         online.engines[ctrl].take({macro}, 16)
 
-    for delay, drop in ((timeout - 6, None), (2, 30)):
+    # The engine and the collar see win_gnt a cycle after the owner drives it, so a grant
+    # first high in the last cycle of a request comes too late: the request falls, is counted
+    # as a timeout, and the owner is not stalled.
+    bench.granter.set_delay(macro, timeout - 1)
+    before = len(online.tracker.traces)
+    await bench.online_setup(enable=1 << ctrl, words=16, interval=INTERVAL, timeout=timeout, macros=(macro,))
+    await bench.clk_cycles(2 * (timeout + INTERVAL) + 60)
+    await bench.write(REG["ONLINE_CTRL"], 0)
+    await bench.clk_cycles(timeout + 10)
+    late = [t for t in online.tracker.traces[before:] if t.macro == macro]
+    full = [t for t in late if t.req_fall is not None and t.req_fall - t.req == timeout]
+    granted = {c for kind, m, c in bench.granter.events if kind == "gnt" and m == macro}
+    count, late_timeouts = await bench.online_count(ctrl)
+    if not full:
+        bench.scoreboard.error("no request lasted its timeout with a grant in its last cycle")
+    bench.scoreboard.check_equal("grants in the last cycle of each request",
+                                 [t.req_fall - 1 in granted for t in full], [True] * len(full))
+    bench.scoreboard.check_equal("windows with a grant in the last cycle of the request", count, 0)
+    bench.scoreboard.check_equal("timeouts with a grant in the last cycle of the request",
+                                 late_timeouts - timeouts, len(full))
+    bench.scoreboard.check_equal("stall with a grant in the last cycle of the request",
+                                 [t.stall_rise for t in late], [None] * len(late))
+    bench.log.info("%d requests granted in their last cycle timed out", len(full))
+    for _ in late:
+        online.engines[ctrl].take({macro}, 16)
+
+    for delay, drop in ((timeout - 6, None), (timeout - 2, None), (2, 30), (2, 1)):
         bench.granter.set_delay(macro, delay)
         if drop is not None:
             bench.granter.drop_after[macro] = drop
@@ -516,24 +543,23 @@ async def grants(dut):
         online.check_ops(trace, macro, expected, outcome, what)
         granted = [c for kind, m, c in bench.granter.events if kind == "gnt" and m == macro]
         if granted and trace.stall_rise is not None:
-            bench.scoreboard.check_equal(f"{what}: stall rise after the grant", trace.stall_rise - granted[-1], 1)
+            bench.scoreboard.check_equal(f"{what}: stall rise after the grant", trace.stall_rise - granted[-1], 2)
         await online.check_contents(macro, addresses, what)
         bench.scoreboard.check_equal(f"{what}: safety_error", int(dut.safety_error.value), 0)
     count, timeouts = await bench.online_count(ctrl)
-    bench.scoreboard.check_equal("windows after the late and dropped grants", count, 2)
+    bench.scoreboard.check_equal("windows after the late, dropped and one-cycle grants", count, 4)
 
-    # a functional write presented in the cycle in which the grant is first high is performed
+    # functional writes presented in the cycle in which the grant is first high and in the
+    # cycle after it are performed, and the stall rises in the cycle after those
     bench.granter.set_delay(macro, 3)
     start = online.engines[ctrl].positions.get(macro, 0)
     addresses = window_addresses(bench.mtable[macro], start, min(16, bench.table[macro]["depth"] - start))
-    target = addresses[5]
-    value = bench.rng.getrandbits(bench.table[macro]["width"])
+    writes = [(addresses[5], bench.rng.getrandbits(bench.table[macro]["width"])),
+              (addresses[9], bench.rng.getrandbits(bench.table[macro]["width"]))]
     func = bench.func
     presented = []
 
-    def present(granted_macro):
-        if granted_macro != macro or presented:
-            return
+    def drive(target, value):
         func.ce |= 1 << macro
         func.we |= 1 << macro
         func.addr[macro] = target
@@ -542,25 +568,39 @@ async def grants(dut):
         func._drive()
         presented.append(bench.cycle())
 
-    async def withdraw():
-        while not presented:
-            await FallingEdge(dut.clk)
+    async def follow():
+        # one falling edge after the grant's, then the next: the second write, then none
+        await FallingEdge(dut.clk)
+        drive(*writes[1])
         await FallingEdge(dut.clk)
         func.ce &= ~(1 << macro)
         func.we &= ~(1 << macro)
         func._drive()
 
+    following = []
+
+    def present(granted_macro):
+        if granted_macro != macro or presented:
+            return
+        drive(*writes[0])
+        following.append(cocotb.start_soon(follow()))
+
     bench.granter.on_grant = present
-    withdrawing = cocotb.start_soon(withdraw())
     memory = online.memories[macro]
-    memory.write(target, value)
+    for target, value in writes:
+        memory.write(target, value)
     outcome = transparent_window(memory, addresses)
     trace, expected = await online.window(macro, 16)
-    await withdrawing
+    for task in following:
+        await task
     bench.granter.on_grant = None
+    what = "writes in the grant cycle and the next"
     if trace is not None:
-        online.check_ops(trace, macro, expected, outcome, "write in the grant cycle")
-        await online.check_contents(macro, addresses, "write in the grant cycle")
+        bench.scoreboard.check_equal(f"{what}: cycles of the writes and of the stall rise from the grant",
+                                     [c - presented[0] for c in presented] + [trace.stall_rise - presented[0]],
+                                     [0, 1, 2])
+        online.check_ops(trace, macro, expected, outcome, what)
+        await online.check_contents(macro, addresses, what)
     online.tracker.stop()
     bench.finish()
 
@@ -1157,6 +1197,12 @@ def window_ops(outcome):
     return [(a.write, a.addr, a.data if a.write else None) for a in outcome.accesses]
 
 
+def grant_met(samples):
+    """True when a grant counted: the engine and the collar take win_gnt through a flop, so a
+    grant counts when win_req is still high in the cycle after the one in which it is high."""
+    return any(a.gnt and b.req and b.cycle == a.cycle + 1 for a, b in zip(samples, samples[1:]))
+
+
 def first_difference(seen, expected):
     index = next((i for i, (s, e) in enumerate(zip(seen, expected)) if s != e), min(len(seen), len(expected)))
     return (f"{len(seen)} operations, expected {len(expected)}, first difference at {index}: seen "
@@ -1196,7 +1242,7 @@ async def start_while_request_waits(dut):
     """START written over APB while a window request waits for its grant, with the grant
     raised from three cycles before the START's setup phase to eight after it, on a run that
     tests the requested macro and one of another controller. The window opens exactly when the
-    grant is seen with the request up. The requested macro's pins carry the model's complete
+    request is still up in the cycle after a cycle in which the grant is high. The requested macro's pins carry the model's complete
     window followed by the model's March C-, or the March C- alone when the request was
     withdrawn, never the two interleaved. func_stall stays high from the window into test mode,
     or, where the START was held for the window, falls with the request and rises LINK_STAGES + 3
@@ -1268,8 +1314,8 @@ async def start_while_request_waits(dut):
             bench.scoreboard.error(f"{what}: macro {other} pins: "
                                    f"{first_difference([op for _, op in other_ops], lane_ops(result, other))}")
         req_fall = next((c for c, v in recorder.edges(macro, "req") if v == 0), None)
-        # win_gnt is read while the window is requested, so a grant seen with the request up opens it
-        met = any(s.req and s.gnt for s in recorder.samples[macro])
+        # a grant opens the window when the request is still up in the cycle after it
+        met = grant_met(recorder.samples[macro])
         bench.scoreboard.check_equal(f"{what}: window opened exactly when the grant met the request", opened,
                                      int(met))
         other_rise = next((c for c, v in recorder.edges(other, "stall") if v == 1), None)
@@ -1373,7 +1419,7 @@ async def rst_n_during_settings_writes(dut):
             req_fall = next((c for c, v in recorder.edges(macro, "req") if v == 0), None)
             stall_rise = next((c for c, v in recorder.edges(macro, "stall") if v == 1), None)
             opened = stall_rise is not None
-            met = any(s.req and s.gnt for s in recorder.samples[macro])
+            met = grant_met(recorder.samples[macro])
             bench.scoreboard.check_equal(f"{what}: window opened exactly when the grant met the request", opened,
                                          met)
             if req_fall is None:

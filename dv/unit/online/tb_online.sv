@@ -378,6 +378,8 @@ module tb_online
   bit check_order = 1'b1;
 
   logic [NUM_MACROS-1:0] req_prev = '0;
+  // win_gnt as the engine and the collars see it, a cycle after the owner drives it
+  logic [NUM_MACROS-1:0] gnt_prev = '0;
   logic win_active = 1'b0;
   int unsigned win_macro;
   int unsigned win_base;
@@ -496,7 +498,7 @@ module tb_online
           fail("ONLINE_STATUS.MACRO is not the window's");
       end
 
-      if (win_active && !granted && win_req[win_macro] && win_gnt[win_macro]) begin
+      if (win_active && !granted && win_req[win_macro] && gnt_prev[win_macro]) begin
         granted = 1'b1;
         grant_cycle = cycle;
         snapshot_due = 1'b1;
@@ -606,6 +608,7 @@ module tb_online
     if (win_req[1]) fail("request for a macro of another controller");
 
     req_prev = win_req;
+    gnt_prev = win_rst_n ? win_gnt : '0;
     blocked_prev = !cfg.enable[CTRL] || active;
     cause_age = (blocked_prev || !hub_rst_n || !hub_func_rst_n) ? 0 : cause_age + 1;
     timeouts_prev = status.timeouts;
@@ -649,6 +652,17 @@ module tb_online
       @(negedge clk);
       if (cycle - start > WATCHDOG) begin
         fail($sformatf("%0d of %0d windows completed", completed, target));
+        return;
+      end
+    end
+  endtask
+
+  task automatic wait_timeouts(int unsigned target);
+    int unsigned start = cycle;
+    while (timeouts < target) begin
+      @(negedge clk);
+      if (cycle - start > WATCHDOG) begin
+        fail($sformatf("%0d of %0d requests timed out", timeouts, target));
         return;
       end
     end
@@ -820,6 +834,7 @@ module tb_online
 
   // grant never, late, dropped and always high
   task automatic test_grant();
+    int unsigned done;
     traffic_pct = 30;
     gnt_mode = GNT_NEVER;
     configure(1'b1, 16, 5, 20, CTRL_MACROS);
@@ -841,6 +856,29 @@ module tb_online
     gnt_mode = GNT_ALWAYS;
     configure(1'b1, 64, 0, 40, CTRL_MACROS);
     wait_completed(completed + 6);
+    stop_engine();
+    // The engine acts on a grant a cycle after it is driven: a grant first high in the last
+    // cycle of a request comes too late, one a cycle earlier opens the window in that last
+    // cycle, and with requests of one cycle only a grant already high before them counts.
+    done = completed;
+    gnt_mode = GNT_LATE;
+    late_cycles = 29;
+    configure(1'b1, 16, 5, 30, CTRL_MACROS);
+    wait_timeouts(timeouts + 4);
+    stop_engine();
+    late_cycles = 28;
+    configure(1'b1, 16, 5, 30, CTRL_MACROS);
+    wait_completed(completed + 4);
+    stop_engine();
+    gnt_mode = GNT_EAGER;
+    configure(1'b1, 16, 5, 1, CTRL_MACROS);
+    wait_timeouts(timeouts + 4);
+    stop_engine();
+    if (completed != done + 4)
+      fail($sformatf("%0d windows opened by late grants", completed - done - 4));
+    gnt_mode = GNT_ALWAYS;
+    configure(1'b1, 16, 5, 1, CTRL_MACROS);
+    wait_completed(completed + 4);
     stop_engine();
     gnt_mode = GNT_NORMAL;
   endtask
