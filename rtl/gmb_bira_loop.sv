@@ -81,8 +81,6 @@ module gmb_bira_loop
   column_vec_t column_no_row_q;
   slot_vec_t row_open_q;
   slot_vec_t col_open_q;
-  entry_vec_t entry_over_cols_q;
-  column_vec_t column_over_rows_q;
   column_vec_t column_at_rows_q;
 
   column_vec_t column_live;
@@ -142,9 +140,13 @@ module gmb_bira_loop
   logic head_must_row;
   logic [1:0] head_must_col;
 
-  entry_vec_t scan_row;
-  column_vec_t scan_col;
+  // must-repair rows and columns of the table, registered from its next state
+  entry_vec_t scan_fatal_q;
+  entry_vec_t scan_row_q;
+  column_vec_t scan_col_q;
   logic scan_fatal;
+  logic scan_row_any;
+  logic scan_col_any;
   entry_vec_t scan_row_pick;
   column_vec_t scan_col_pick;
 
@@ -180,9 +182,13 @@ module gmb_bira_loop
   logic rows_two_next;
   logic cols_one_next;
   logic cols_two_next;
+  entry_vec_t entry_no_row_next;
   entry_vec_t entry_over_cols_next;
   column_vec_t column_over_rows_next;
   column_vec_t column_at_rows_next;
+  entry_vec_t scan_fatal_next;
+  entry_vec_t scan_row_next;
+  column_vec_t scan_col_next;
 
   function automatic entry_vec_t entry_first(entry_vec_t request);
     logic [ENTRY_N:0] below = {request, 1'b0};
@@ -284,17 +290,17 @@ module gmb_bira_loop
     end
   end
 
-  // must-repair found in the state
-  always_comb begin
-    scan_fatal = |(entry_live_q & entry_no_row_q & entry_over_cols_q);
-    scan_row   = entry_live_q & ~entry_no_row_q & (entry_must_q | entry_over_cols_q);
-    scan_col   = column_live & (column_over_rows_q | column_no_row_q);
-  end
+  assign scan_fatal = scan_fatal_q != '0;
+  assign scan_row_any = scan_row_q != '0;
+  assign scan_col_any = scan_col_q != '0;
+  assign scan_row_pick = entry_first(scan_row_q);
+  assign scan_col_pick = column_first(scan_col_q);
 
-  assign scan_row_pick = entry_first(scan_row);
-  assign scan_col_pick = column_first(scan_col);
-
-  // one action per clk cycle, and at most one allocation
+  // One action per clk cycle, and at most one allocation. A head that falls through to the
+  // scan is no must-repair, so a free row and a free column are left, and the scan with a
+  // head waiting has no arm for a missing spare. Without a free column every live entry is
+  // over the columns and is found as fatal or as a must-repair row, so a must-repair
+  // column is only ever found with a column free.
   always_comb begin
     action = ACT_IDLE;
     if (unrep_q) begin
@@ -305,7 +311,7 @@ module gmb_bira_loop
       end else if (head_fatal) begin
         action = ACT_UNREPAIRABLE;
       end else if (head_fit) begin
-        action = insert_fatal ? ACT_UNREPAIRABLE : ACT_INSERT;
+        action = ACT_INSERT;
       end else if (head_must_row) begin
         action = rows_one ? ACT_HEAD_ROW : ACT_UNREPAIRABLE;
       end else if (head_must_col[0]) begin
@@ -314,10 +320,10 @@ module gmb_bira_loop
         action = cols_one ? ACT_HEAD_COL1 : ACT_UNREPAIRABLE;
       end else if (scan_fatal) begin
         action = ACT_UNREPAIRABLE;
-      end else if (scan_row != '0) begin
-        action = rows_one ? ACT_SCAN_ROW : ACT_UNREPAIRABLE;
-      end else if (scan_col != '0) begin
-        action = cols_one ? ACT_SCAN_COL : ACT_UNREPAIRABLE;
+      end else if (scan_row_any) begin
+        action = ACT_SCAN_ROW;
+      end else if (scan_col_any) begin
+        action = ACT_SCAN_COL;
       end else begin
         // no must-repair left and the table is full, so the rows cannot be covered
         action = ACT_UNREPAIRABLE;
@@ -325,10 +331,10 @@ module gmb_bira_loop
     end else if (bira_loop_idle_en) begin
       if (scan_fatal) begin
         action = ACT_UNREPAIRABLE;
-      end else if (scan_row != '0) begin
+      end else if (scan_row_any) begin
         action = rows_one ? ACT_SCAN_ROW : ACT_UNREPAIRABLE;
-      end else if (scan_col != '0) begin
-        action = cols_one ? ACT_SCAN_COL : ACT_UNREPAIRABLE;
+      end else if (scan_col_any) begin
+        action = ACT_SCAN_COL;
       end
     end
   end
@@ -337,7 +343,7 @@ module gmb_bira_loop
   // action chain above reduced to its hold cases, so that the pop needs no overflow count.
   assign head_hold = !head_drop && !head_fatal && !head_fit && !head_must_row &&
       (head_must_col[0] ? (cols_one && bit_new[1]) : head_must_col[1] ? (cols_one && bit_new[0]) :
-      (!scan_fatal && ((scan_row != '0) ? rows_one : ((scan_col != '0) && cols_one))));
+      (!scan_fatal && (scan_row_any || scan_col_any)));
   assign loop_queue_pop = queue_loop_valid && !unrep_q && !head_hold;
 
   // allocation
@@ -402,7 +408,9 @@ module gmb_bira_loop
       if (col_write) begin
         new_col_en_q <= new_col_en_q | col_slot_pick;
       end
-      if (action == ACT_UNREPAIRABLE) begin
+      // a fail in a spare row in use with more bits than spare columns ends the run as an
+      // insert that writes nothing, so that the action waits for no overflow count
+      if ((action == ACT_UNREPAIRABLE) || ((action == ACT_INSERT) && insert_fatal)) begin
         unrep_q <= 1'b1;
       end
     end
@@ -420,7 +428,7 @@ module gmb_bira_loop
   end
 
   // table and summary updates, selected by the action from terms formed beside the decision
-  assign insert_any = (action == ACT_INSERT) && !hit_must;
+  assign insert_any = (action == ACT_INSERT) && !hit_must && !insert_fatal;
 
   // The head's row and new list positions are written whenever the head reaches the
   // insert, even when it turns out unrepairable or must-repair, so that these writes do
@@ -530,6 +538,19 @@ module gmb_bira_loop
     end
   end
 
+  // fatal entries, must-repair rows and must-repair list positions of the next state
+  always_comb begin
+    for (int unsigned entry = 0; entry < ENTRY_N; entry++) begin
+      entry_no_row_next[entry] = entry_insert[entry] ? queue_loop_row_used : entry_no_row_q[entry];
+    end
+    scan_fatal_next = entry_live_next & entry_no_row_next & entry_over_cols_next;
+    scan_row_next = entry_live_next & ~entry_no_row_next & (entry_must_next | entry_over_cols_next);
+    for (int unsigned column = 0; column < COLUMN_N; column++) begin
+      scan_col_next[column] = column_fill_next[column][0] &&
+          (column_over_rows_next[column] || column_no_row_next[column]);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       entry_must_q <= '0;
@@ -540,9 +561,10 @@ module gmb_bira_loop
       column_no_row_q <= '0;
       row_open_q <= '0;
       col_open_q <= '0;
-      entry_over_cols_q <= '0;
-      column_over_rows_q <= '0;
       column_at_rows_q <= '0;
+      scan_fatal_q <= '0;
+      scan_row_q <= '0;
+      scan_col_q <= '0;
     end else if (bira_loop_clear) begin
       entry_must_q <= '0;
       entry_cols_q <= '0;
@@ -552,9 +574,10 @@ module gmb_bira_loop
       column_no_row_q <= '0;
       row_open_q <= bira_loop_start_row_free;
       col_open_q <= bira_loop_start_col_free;
-      entry_over_cols_q <= '0;
-      column_over_rows_q <= '0;
       column_at_rows_q <= '0;
+      scan_fatal_q <= '0;
+      scan_row_q <= '0;
+      scan_col_q <= '0;
     end else begin
       entry_must_q <= entry_must_next;
       entry_cols_q <= entry_cols_next;
@@ -564,9 +587,10 @@ module gmb_bira_loop
       column_no_row_q <= column_no_row_next;
       row_open_q <= row_open_next;
       col_open_q <= col_open_next;
-      entry_over_cols_q <= entry_over_cols_next;
-      column_over_rows_q <= column_over_rows_next;
       column_at_rows_q <= column_at_rows_next;
+      scan_fatal_q <= scan_fatal_next;
+      scan_row_q <= scan_row_next;
+      scan_col_q <= scan_col_next;
     end
   end
 

@@ -1,6 +1,7 @@
 module tb_bira
   import gmb_pkg::*;
 #(
+    parameter int unsigned ARMS = 7,
     parameter int unsigned SPARE_ROWS = 2,
     parameter int unsigned SPARE_COLS = 2,
     parameter int unsigned WIDTH = 144,
@@ -33,6 +34,8 @@ module tb_bira
     output logic [SPARE_MAX-1:0][ROW_W-1:0] alloc_row_addr,
     output logic [SPARE_MAX-1:0] alloc_col_en,
     output logic [SPARE_MAX-1:0][BIT_IDX_W-1:0] alloc_col_addr,
+
+    output logic [ARMS-1:0][15:0] arm_hits,
 
     output logic [ 1:0] cfg_spare_rows,
     output logic [ 1:0] cfg_spare_cols,
@@ -137,15 +140,23 @@ module tb_bira
       logic live;
       logic two;
       logic over;
+      logic fatal;
+      logic must_row;
       cols = u_bira.u_loop.entry_cols_q[entry];
       live = u_bira.u_loop.entry_must_q[entry] || (cols != '0);
-      two  = $countones(cols) >= 2;
+      two = $countones(cols) >= 2;
       over = live && !u_bira.u_loop.entry_must_q[entry] && ($countones(cols) > cols_left);
+      fatal = live && u_bira.u_loop.entry_no_row_q[entry] &&
+          (u_bira.u_loop.entry_must_q[entry] || over);
+      must_row = live && !u_bira.u_loop.entry_no_row_q[entry] &&
+          (u_bira.u_loop.entry_must_q[entry] || over);
       if ({u_bira.u_loop.entry_live_q[entry], u_bira.u_loop.entry_two_q[entry],
-           u_bira.u_loop.entry_over_cols_q[entry]} != {live, two, over}) begin
-        $error("analyzer summary: entry %0d live, two, over %b%b%b, expected %b%b%b", entry,
-               u_bira.u_loop.entry_live_q[entry], u_bira.u_loop.entry_two_q[entry],
-               u_bira.u_loop.entry_over_cols_q[entry], live, two, over);
+           u_bira.u_loop.scan_fatal_q[entry], u_bira.u_loop.scan_row_q[entry]} !=
+          {live, two, fatal, must_row}) begin
+        $error("analyzer summary: entry %0d live, two, fatal, must row %b%b%b%b, expected %b%b%b%b",
+               entry, u_bira.u_loop.entry_live_q[entry], u_bira.u_loop.entry_two_q[entry],
+               u_bira.u_loop.scan_fatal_q[entry], u_bira.u_loop.scan_row_q[entry], live, two,
+               fatal, must_row);
       end
       if (u_bira.u_loop.head_row_match_q[entry] !=
           (u_bira.u_loop.entry_row_q[entry] == u_bira.head.row)) begin
@@ -169,9 +180,11 @@ module tb_bira
       end
       if (u_bira.u_loop.column_fill_q[column] != fill ||
           u_bira.u_loop.column_no_row_q[column] != no_row ||
-          u_bira.u_loop.column_over_rows_q[column] != (count > rows_left) ||
+          u_bira.u_loop.scan_col_q[column] != ((count != 0) && ((count > rows_left) || no_row)) ||
           u_bira.u_loop.column_at_rows_q[column] != ((count != 0) && (count >= rows_left))) begin
-        $error("analyzer summary: list position %0d of %0d entries", column, count);
+        $error("analyzer summary: list position %0d of %0d entries, fill %b, no row %b, scan %b",
+               column, count, u_bira.u_loop.column_fill_q[column],
+               u_bira.u_loop.column_no_row_q[column], u_bira.u_loop.scan_col_q[column]);
       end
       for (int unsigned index = 0; index < 2; index++) begin
         if (u_bira.u_loop.head_col_match_q[index][column] !=
@@ -193,6 +206,60 @@ module tb_bira
       end
     end
   endtask
+
+  // Cycles in which the loop declares the macro unrepairable, by arm: a must-repair row or
+  // column of the head without a spare of its kind, a fatal entry found while a head waits
+  // or while the queue is empty, a must-repair row found without a row, and a full table.
+  logic head_miss;
+  logic scan_turn;
+  logic [ARMS-1:0] arm;
+
+  assign head_miss = u_bira.u_loop.queue_loop_valid && !u_bira.u_loop.unrep_q &&
+      !u_bira.u_loop.head_drop && !u_bira.u_loop.head_fatal && !u_bira.u_loop.head_fit;
+  assign scan_turn = head_miss && !u_bira.u_loop.head_must_row &&
+      (u_bira.u_loop.head_must_col == '0);
+
+  always_comb begin
+    arm = '0;
+    arm[0] = head_miss && u_bira.u_loop.head_must_row && !u_bira.u_loop.rows_one;
+    arm[1] = head_miss && !u_bira.u_loop.head_must_row && u_bira.u_loop.head_must_col[0] &&
+        !u_bira.u_loop.cols_one;
+    arm[2] = head_miss && !u_bira.u_loop.head_must_row && !u_bira.u_loop.head_must_col[0] &&
+        u_bira.u_loop.head_must_col[1] && !u_bira.u_loop.cols_one;
+    arm[3] = scan_turn && u_bira.u_loop.scan_fatal;
+    arm[4] = !u_bira.u_loop.queue_loop_valid && !u_bira.u_loop.unrep_q &&
+        u_bira.u_loop.bira_loop_idle_en && u_bira.u_loop.scan_fatal;
+    arm[5] = !u_bira.u_loop.queue_loop_valid && !u_bira.u_loop.unrep_q &&
+        u_bira.u_loop.bira_loop_idle_en && !u_bira.u_loop.scan_fatal &&
+        u_bira.u_loop.scan_row_any && !u_bira.u_loop.rows_one;
+    arm[6] = scan_turn && !u_bira.u_loop.scan_fatal && !u_bira.u_loop.scan_row_any &&
+        !u_bira.u_loop.scan_col_any;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arm_hits <= '0;
+    end else begin
+      for (int unsigned index = 0; index < ARMS; index++) begin
+        if (arm[index] && (arm_hits[index] != '1)) begin
+          arm_hits[index] <= arm_hits[index] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // The loop has no unrepairable arm for a must-repair found by the scan while a head waits,
+  // nor for a column found without a free column. These are the facts it rests on.
+  always @(negedge clk) begin
+    if (rst_n && scan_turn && !(u_bira.u_loop.rows_one && u_bira.u_loop.cols_one)) begin
+      $error("analyzer: a head reaches the scan with rows %b and columns %b free",
+             u_bira.u_loop.row_open_q, u_bira.u_loop.col_open_q);
+    end
+    if (rst_n && u_bira.u_loop.scan_col_any && !u_bira.u_loop.scan_fatal &&
+        !u_bira.u_loop.scan_row_any && !u_bira.u_loop.cols_one) begin
+      $error("analyzer: a must-repair column without a free column and no entry over the columns");
+    end
+  end
 
   assign cfg_spare_rows = 2'(SPARE_ROWS);
   assign cfg_spare_cols = 2'(SPARE_COLS);
