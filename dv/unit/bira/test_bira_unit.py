@@ -642,3 +642,94 @@ async def last_reads_must_repair(dut):
         bench.check(what, bench.fails_of(stream), InUse(), result, latency, latency_limit=baseline)
         assert latency == baseline, f"{what}: done {latency} clk cycles after the finish, lone fail {baseline}"
     report(bench, "last_reads_must_repair")
+
+
+# unrepairable arms of the loop, in the order of tb_bira's arm_hits
+ARMS = ("must-repair row of the head without a free row",
+        "must-repair column of the head's low bit without a free column",
+        "must-repair column of the head's high bit without a free column",
+        "fatal entry found while a head waits",
+        "fatal entry found with the queue empty",
+        "must-repair row found with the queue empty and no free row",
+        "full table without a must-repair")
+
+
+def read_arm_hits(bench):
+    value = int(bench.dut.arm_hits.value)
+    return [(value >> (16 * arm)) & 0xFFFF for arm in range(len(ARMS))]
+
+
+def arm_cases(bench):
+    """Directed runs that end in each unrepairable arm this configuration can reach, as
+    (arm, in_use, stream). Back-to-back fails fill the table, so that the head in question
+    finds no room."""
+    sr, sc, width = bench.spare_rows, bench.spare_cols, bench.width
+    entries = sc if sr == 0 else sr * (1 + sc)
+    rows = bench.rng.sample(range(bench.rows), min(bench.rows, entries + 8))
+
+    def word(*bits):
+        return sum(1 << bit for bit in bits)
+
+    gap = [None] * 6
+    all_rows = {slot: rows[slot] for slot in range(sr)}
+    cases = []
+    # every spare row in use, then a new row with more bits than the spare columns
+    if width >= sc + 1:
+        fills = [Fail(row, word(0)) for row in rows[sr:sr + entries]]
+        head = Fail(rows[sr + entries], word(*range(width - sc - 1, width)))
+        cases.append((0, InUse(all_rows), gap + fills + [head]))
+    # every spare column in use, then a bit of a spare row in use
+    if sr >= 1 and sc >= 1 and width >= sc + 1:
+        used_cols = {slot: slot for slot in range(sc)}
+        fills = [Fail(row, word(sc)) for row in rows[1:1 + entries]]
+        cases.append((1, InUse({0: rows[0]}, used_cols), gap + fills + [Fail(rows[0], word(sc))]))
+    # the last free column taken by a must-repair column, then a spare row in use with that
+    # bit and a new one above it
+    if sr >= 1 and sc >= 1 and width >= sc + 2:
+        used_cols = {slot: slot for slot in range(sc - 1)}
+        low, fill_bit, high = sc - 1, sc, sc + 1
+        fills = [Fail(row, word(fill_bit)) for row in rows[sr + 1:sr + 1 + entries]]
+        stream = gap + [Fail(rows[sr], word(low))] + gap + fills + [Fail(rows[0], word(low, high))]
+        cases.append((2, InUse(all_rows, used_cols), stream))
+    # two bits of a spare row in use with one free column, found while a head with a bit of
+    # its own waits, or once the queue is empty
+    if sc == 2 and sr >= 1 and width >= 4:
+        used_cols = {0: width - 1}
+        low, high, other = 0, 1, 2
+        fills = [Fail(row, word(low)) for row in rows[1:entries]]
+        stream = gap + [Fail(rows[0], word(low))] + fills + [Fail(rows[0], word(high))]
+        if sr == 2:
+            cases.append((3, InUse({0: rows[0]}, used_cols), stream + [Fail(rows[entries], word(other))]))
+        cases.append((4, InUse({0: rows[0]}, used_cols), stream + gap))
+    # a bit of a spare row in use, whose only free column the scan gives to an earlier row
+    if sc == 1 and sr >= 1 and width >= 2:
+        stream = gap + [Fail(rows[sr], word(1)), Fail(rows[0], word(0))] + gap + gap
+        cases.append((4, InUse(all_rows), stream))
+    # a must-repair row without a free row, found once the queue is empty
+    if width >= sc + 1:
+        stream = gap + [Fail(rows[sr], word(*range(sc + 1)))] + gap
+        cases.append((5, InUse(all_rows), stream))
+    # a full table of rows each with a bit of its own, and one more
+    if sr >= 1 and sc >= 1 and width >= entries + 1:
+        stream = gap + [Fail(row, word(index)) for index, row in enumerate(rows[:entries + 1])]
+        cases.append((6, InUse(), stream))
+    return cases
+
+
+@cocotb.test()
+async def unrepairable_arms(dut):
+    """Each arm of the loop that declares the macro unrepairable, reached by a directed run
+    and checked against the model's exhaustive search."""
+    bench = await bring_up(dut)
+    hit = set()
+    for arm, in_use, stream in arm_cases(bench):
+        before = read_arm_hits(bench)
+        result, latency = await bench.run(stream, in_use)
+        plan = bench.check(f"arm {arm} ({ARMS[arm]})", bench.fails_of(stream), in_use, result, latency)
+        after = read_arm_hits(bench)
+        assert not plan.repairable, f"arm {arm}: the model repairs {plan}, the case is not for this arm"
+        assert after[arm] > before[arm], (
+            f"arm {arm} ({ARMS[arm]}) not reached, arm hits {before} then {after}")
+        hit.add(arm)
+    dut._log.info("unrepairable arms reached: %s", ", ".join(ARMS[arm] for arm in sorted(hit)) or "none")
+    report(bench, "unrepairable_arms")
