@@ -312,6 +312,36 @@ its RTL was written, by working its cases through the specification and the run 
        ``march_cm_cycle_target_last_16_reads_failing`` (668 of 672 ``clk`` cycles at
        N = 64), and unit bench ``dv/unit/bira``, tests ``worst_end_of_run`` and
        ``last_reads_must_repair``
+   * - The loop formed its must-repair scan from the summary registers in the decision
+       cycle: the fatal, must-repair row and must-repair column flags and their picks, then
+       the action, then the table's next state. With the full table the analyzer missed
+       the 100 ps margin by 121 ps and 85 ps at seeds 0 and 1.
+     - high
+     - The fatal entries, must-repair rows and must-repair list positions are registers
+       formed from the table's next state, so the decision only picks among flops. A fail
+       in a spare row in use with more bits than spare columns ends the run beside an
+       insert that writes nothing, so the action waits for no overflow count. The loop
+       still takes one head per ``clk`` and makes the same decisions in the same cycles.
+     - unit bench ``dv/unit/bira`` (the registered scan compared with the table in every
+       cycle, verdicts against the model), suite ``cycles_end`` (669 of 672 ``clk`` cycles
+       at N = 64 and 10,269 of 10,272 at N = 1,024, as before) and ``make synth`` of the
+       production top. The analyzer group ends at 310, 379 and 257 ps on the ``bira`` table
+       and 416, 525 and 481 ps on the ``ctrl1`` table at seeds 0, 1 and 2, against 287,
+       133 and 351 ps and 283, 212 and 323 ps before. Its worst path now runs from the
+       lane's compare stage through the encoder into the next head's matches at five of the
+       six runs. The full table was not synthesized on this change.
+   * - The arms of the loop that declare a must-repair unrepairable, at the queue head and
+       from the scan, and the fatal scan result while a fail waits, were reached by no test,
+       and whether they could be reached was not known.
+     - medium
+     - Each arm was worked through. A head that falls through to the scan is no
+       must-repair, so it leaves a free row and a free column, and without a free column
+       every live entry is found as fatal or as a must-repair row before any column. The
+       scan's arms for a missing spare while a head waits, and for a must-repair column
+       without a free column, cannot be reached and were removed.
+     - unit bench ``dv/unit/bira``, test ``unrepairable_arms`` (directed runs into each
+       remaining arm, its cycles counted, the verdict against the model's exhaustive
+       search), and checks of both facts in every cycle of the bench
    * - Registering the fail slots' pop makes the merge name a lane whose head was just
        popped, so one entry is written twice and its credit returned twice.
      - high

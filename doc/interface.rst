@@ -1298,12 +1298,13 @@ count bits, and no slot. A head read through the read pointer was not chosen, be
 pointer would then drive every bit of the head ahead of the loop's compares, which costs
 more than the head register's one select after the decision. The loop keeps the
 summaries of its table in registers updated with each table write: which entries are
-live, which hold two data bits, how many entries hold each data bit, which rows and data
-bits are over the free spares, and the free spares themselves. It also keeps the head's
-row and data bits matched against the table and the new spares. These matches are
-formed for the next head in the cycle before and corrected for that cycle's writes. The
-decision for a head therefore starts from registers, and the loop still takes one head
-per ``clk`` cycle.
+live, which hold two data bits, how many entries hold each data bit, and the free spares
+themselves. Its must-repair rows and data bits, and the entries of rows in a spare row in
+use that the free columns can no longer cover, are also registers, formed from the
+table's next state in the cycle of the write. It also keeps the head's row and data bits
+matched against the table and the new spares. These matches are formed for the next head
+in the cycle before and corrected for that cycle's writes. The decision for a head
+therefore starts from registers, and the loop still takes one head per ``clk`` cycle.
 
 Once the lane has finished, the search starts in the ``clk`` cycle after the queue has
 emptied and takes two cycles. When the last fail of a run leaves the lane's compare in
