@@ -1287,7 +1287,9 @@ in more rows than there are free spare rows takes a spare column) and keeps the 
 failing rows in a small content-addressed table. When the lane has finished it
 searches every assignment of the remaining free spares in a few pipelined cycles. It
 accepts one fail per run cycle, so the lane never waits for it, and it never drops a
-fail.
+fail. Where one failing cell makes its row and its data bit must-repair at the same time,
+the order in which the two are taken is not specified. The verdict does not depend on it,
+because every repair of the macro must then take both, whichever is taken first.
 
 Accepted fails wait in a queue of 1 + ``spare_rows`` + ``spare_cols`` entries. The
 analysis takes one fail from it in every ``clk`` cycle except a cycle in which it
