@@ -341,7 +341,14 @@ its RTL was written, by working its cases through the specification and the run 
        without a free column, cannot be reached and were removed.
      - unit bench ``dv/unit/bira``, test ``unrepairable_arms`` (directed runs into each
        remaining arm, its cycles counted, the verdict against the model's exhaustive
-       search), and checks of both facts in every cycle of the bench
+       search), checks of both facts in every cycle of the bench, and suite ``bira`` at the
+       top level (tests ``must_repair_row_with_no_spare_row``,
+       ``must_repair_row_after_the_last_spare_row``,
+       ``must_repair_column_with_no_spare_column``,
+       ``must_repair_column_after_the_last_spare_column``,
+       ``must_repair_beyond_the_spares_with_fails_waiting`` and
+       ``must_repair_with_the_spares_of_its_kind_in_use``, each with a repairable near miss,
+       log and verdict against the model)
    * - Registering the fail slots' pop makes the merge name a lane whose head was just
        popped, so one entry is written twice and its credit returned twice.
      - high
@@ -429,3 +436,75 @@ controllers built from the table was reviewed before its RTL was written, in the
        registers read 0, and their ``CTRL_STATUS`` registers are unmapped.
      - suites ``ctrl1``, ``ctrl3``, ``ctrl1_safety`` and ``ctrl3_safety`` (through the TAP
        and over APB), unit bench ``dv/unit/access``, test ``test_regs_ctrls``
+
+Timing closure review
+---------------------
+
+The redesigns for 425 MHz on the full table (the sequencer's successor table, the
+analyzer loop's scan, the register block's areas, the registered window grant, the
+scheduler's run enable and the fuse controller's strobes) were reviewed after their RTL
+was written, by comparing each changed module cycle by cycle with its earlier version
+under random stimulus and by working the cases below through the RTL. No case broke the
+changes. The window grant changes a rule of the specification, and its row says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 30 22
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - A window grant registered where it enters would be seen a cycle later by the engine
+       than by the collar if only one of them took the flop, so the stall could rise on a
+       request that the engine had already withdrawn, or miss a window the engine opened.
+     - high
+     - The engine and every collar each register ``win_gnt`` on the same window reset and
+       read the same ``win_req``. A grant counts in the first cycle g in which it is high
+       while the request is still high in g + 1, and ``func_stall`` rises in g + 2. A grant
+       first high in the last cycle of a request no longer opens the window, and the
+       specification's owner rule says so.
+     - suite ``online`` (tests ``grants``, ``reset_at_window_start``,
+       ``start_while_request_waits``, ``rst_n_during_settings_writes``,
+       ``functional_burst_in_window``), suite ``cover_online``, unit bench
+       ``dv/unit/online`` and the collar proof (``make formal``), whose grant model reads
+       the grant a cycle late
+   * - Request registers of the register block that load on any valid request, not on its
+       accept, could change under an access still in its execute cycle, or repeat a side
+       effect.
+     - high
+     - Every use of the request registers is gated by the execute valid, each area
+       registers its results at the end of the execute cycle, and two blocked cycles follow
+       each side effect as before.
+     - cycle-by-cycle comparison with the earlier block (2 million cycles each build, no
+       difference), unit bench ``dv/unit/access``, suites ``tap_regs``, ``apb``, ``jtag``,
+       ``resets``, ``ctrl1``, ``ctrl3``, ``ctrl1_safety`` and ``ctrl3_safety``, and the
+       checker's rules that all areas execute the same access and at most one decodes it
+   * - The sequencer's next step, loaded in the start cycle, could come from a stale
+       successor table where a start meets an element load, a program has one element or
+       only pauses, or the run enable is low in the start or preparation cycle.
+     - medium
+     - A start has priority over an element load, every new flop is gated by the run
+       enable as the preparation flag is, and after each element load the next step equals
+       the successor of the loaded element.
+     - cycle-by-cycle comparison with the earlier sequencer (4 million cycles at widths 1,
+       4 and 144, no difference), unit bench ``dv/unit/issue``, suites ``cycles``,
+       ``cycles_long``, ``march``, ``programs`` and ``run_control``
+   * - The analyzer's removed scan arms could be reachable after all, and a registered scan
+       flag could differ from the table it was formed from.
+     - medium
+     - None needed. The earlier loop never took the removed arms, and the registered flags
+       equal the earlier combinational ones in every cycle.
+     - comparison of the analyzer with the earlier loop over 300,000 random runs at each of
+       eight spare mixes (no difference), unit bench ``dv/unit/bira``
+   * - The scheduler's registered ORs of its pending, charged and due sets, and its weight
+       capped before its register, could lag a set or a budget change by a cycle.
+     - medium
+     - The ORs follow their sets under abort, clear, wait and drain, and the budget is fixed
+       during a run. The returned weight relies on the lane's finish reaching the scheduler
+       1 to 2L + 1 cycles after it happens, which the comparison assumed and did not check
+       against the link RTL.
+     - cycle-by-cycle comparison with the earlier scheduler (3 million cycles at
+       ``LINK_STAGES`` 1 and 3, no difference), suites ``sched``, ``powerup`` and
+       ``run_control``
+
