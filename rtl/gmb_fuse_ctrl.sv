@@ -174,7 +174,9 @@ module gmb_fuse_ctrl
 
   logic start_load;
   logic start_cmd;
-  logic record_col;
+  logic record_step;
+  logic record_col_q;
+  logic record_col_next_q;
   logic [SLOT_BIT_W-1:0] slot_width;
   logic step_fire;
   logic shift_fire;
@@ -273,8 +275,7 @@ module gmb_fuse_ctrl
   end
 
   // record under work
-  assign record_col = RECORD_IS_COL[record_q];
-  assign slot_width = record_col ? SLOT_BIT_W'(COL_SLOT_W) : SLOT_BIT_W'(ROW_SLOT_W);
+  assign slot_width = record_col_q ? SLOT_BIT_W'(COL_SLOT_W) : SLOT_BIT_W'(ROW_SLOT_W);
   assign last_record = (record_q == '0);
 
   assign step_fire = ((state_q == FUSE_SHIFT) || (state_q == FUSE_CAPTURE)) && (wait_q == '0);
@@ -299,7 +300,7 @@ module gmb_fuse_ctrl
   always_comb begin
     record_slot = '0;
     if (record_ok && port_rdata[0]) begin
-      record_slot = record_col ? ROW_SLOT_W'(port_rdata[COL_SLOT_W-1:0]) : port_rdata[ROW_SLOT_W-1:0];
+      record_slot = record_col_q ? ROW_SLOT_W'(port_rdata[COL_SLOT_W-1:0]) : port_rdata[ROW_SLOT_W-1:0];
     end
   end
 
@@ -307,7 +308,7 @@ module gmb_fuse_ctrl
   always_comb begin
     wanted = '0;
     if (slot_q[0]) begin
-      wanted[ROW_SLOT_W-1:0] = record_col ? ROW_SLOT_W'(slot_q[COL_SLOT_W-1:0]) : slot_q[ROW_SLOT_W-1:0];
+      wanted[ROW_SLOT_W-1:0] = record_col_q ? ROW_SLOT_W'(slot_q[COL_SLOT_W-1:0]) : slot_q[ROW_SLOT_W-1:0];
     end
     wanted[PARITY_BIT] = ^wanted[PARITY_BIT-1:0];
   end
@@ -452,16 +453,34 @@ module gmb_fuse_ctrl
   end
 
   // record index, counting down the chain from its far end
+  assign record_step = ((state_d == FUSE_SHIFT) && (state_q != FUSE_SHIFT) &&
+                        (op_q != FUSE_CMD_LOAD) && (state_q != FUSE_CAPTURE)) ||
+      (shift_done && (op_q == FUSE_CMD_LOAD) && !last_record);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       record_q <= '0;
     end else if (start_load || start_cmd) begin
       record_q <= RECORD_LAST;
-    end else if ((state_d == FUSE_SHIFT) && (state_q != FUSE_SHIFT) && (op_q != FUSE_CMD_LOAD) &&
-                 (state_q != FUSE_CAPTURE)) begin
+    end else if (record_step) begin
       record_q <= record_q - 1'b1;
-    end else if (shift_done && (op_q == FUSE_CMD_LOAD) && !last_record) begin
-      record_q <= record_q - 1'b1;
+    end
+  end
+
+  // The column flag of the record is a register, and so is the flag of the record below
+  // it, so the step decode and the shift strobe do not wait for the table lookup. Two
+  // steps of the record index are always many cycles apart.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      record_col_q <= RECORD_IS_COL[0];
+      record_col_next_q <= RECORD_IS_COL[FUSE_WORDS-1];
+    end else begin
+      record_col_next_q <= RECORD_IS_COL[record_q-1'b1];
+      if (start_load || start_cmd) begin
+        record_col_q <= RECORD_IS_COL[RECORD_LAST];
+      end else if (record_step) begin
+        record_col_q <= record_col_next_q;
+      end
     end
   end
 
@@ -604,19 +623,19 @@ module gmb_fuse_ctrl
     fuse_access_status.parity_errors = parity_errors_q;
   end
 
-  // Link strobes, one register per wrapper to keep the fan-out off the sequence logic.
-  // The first segment takes the image, every other one the serial output of the segment
-  // before it as the up link returns it.
-  for (genvar macro = 0; macro < NUM_MACROS; macro++) begin : g_link
-    if (has_spares(macro)) begin : g_segment
-      localparam int unsigned PREV_SEG = previous_segment(macro);
-      localparam int unsigned CTRL = int'(MACRO_CFG[macro].ctrl);
+  // Link strobes, one register of each per controller, so that the step decode drives a
+  // few flops and not one per segment.
+  logic [NUM_CTRLS-1:0] ctrl_shift;
+  logic [NUM_CTRLS-1:0] ctrl_capture;
+  logic [NUM_CTRLS-1:0] ctrl_update;
+  logic [NUM_CTRLS-1:0] ctrl_update_all;
 
+  for (genvar ctrl = 0; ctrl < NUM_CTRLS; ctrl++) begin : g_strobe
+    if (CTRL_SEG[ctrl]) begin : g_segments
       logic shift_q;
       logic capture_q;
       logic update_q;
       logic update_all_q;
-      logic si_q;
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -628,9 +647,30 @@ module gmb_fuse_ctrl
           shift_q <= shift_fire;
           capture_q <= capture_fire;
           update_q <= update_fire && !load_all_q && (op_q == FUSE_CMD_LOAD);
-          update_all_q <= update_fire && (load_all_q || ((op_q == FUSE_CMD_SOFT) && soft_ok[CTRL]));
+          update_all_q <= update_fire && (load_all_q || ((op_q == FUSE_CMD_SOFT) && soft_ok[ctrl]));
         end
       end
+
+      assign ctrl_shift[ctrl] = shift_q;
+      assign ctrl_capture[ctrl] = capture_q;
+      assign ctrl_update[ctrl] = update_q;
+      assign ctrl_update_all[ctrl] = update_all_q;
+    end else begin : g_no_segments
+      assign ctrl_shift[ctrl] = 1'b0;
+      assign ctrl_capture[ctrl] = 1'b0;
+      assign ctrl_update[ctrl] = 1'b0;
+      assign ctrl_update_all[ctrl] = 1'b0;
+    end
+  end
+
+  // The first segment takes the image, every other one the serial output of the segment
+  // before it as the up link returns it.
+  for (genvar macro = 0; macro < NUM_MACROS; macro++) begin : g_link
+    if (has_spares(macro)) begin : g_segment
+      localparam int unsigned PREV_SEG = previous_segment(macro);
+      localparam int unsigned CTRL = int'(MACRO_CFG[macro].ctrl);
+
+      logic si_q;
 
       if (macro == FIRST_SEG) begin : g_first
         always_ff @(posedge clk or negedge rst_n) begin
@@ -650,10 +690,10 @@ module gmb_fuse_ctrl
         end
       end
 
-      assign fuse_wrap_shift[macro] = shift_q;
-      assign fuse_wrap_capture[macro] = capture_q;
-      assign fuse_wrap_update[macro] = update_q;
-      assign fuse_wrap_update_all[macro] = update_all_q;
+      assign fuse_wrap_shift[macro] = ctrl_shift[CTRL];
+      assign fuse_wrap_capture[macro] = ctrl_capture[CTRL];
+      assign fuse_wrap_update[macro] = ctrl_update[CTRL];
+      assign fuse_wrap_update_all[macro] = ctrl_update_all[CTRL];
       assign fuse_wrap_si[macro] = si_q;
     end else begin : g_no_segment
       assign fuse_wrap_shift[macro] = 1'b0;

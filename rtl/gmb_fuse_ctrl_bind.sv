@@ -16,5 +16,7 @@ bind gmb_fuse_ctrl gmb_fuse_ctrl_chk #(
     .fuse_wrap_shift(fuse_wrap_shift),
     .fuse_wrap_capture(fuse_wrap_capture),
     .fuse_wrap_update(fuse_wrap_update),
-    .fuse_wrap_update_all(fuse_wrap_update_all)
+    .fuse_wrap_update_all(fuse_wrap_update_all),
+    .record_col(record_col_q),
+    .record_col_table(RECORD_IS_COL[record_q])
 );

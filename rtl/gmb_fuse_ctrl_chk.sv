@@ -20,7 +20,9 @@ module gmb_fuse_ctrl_chk
     input logic [NUM_MACROS-1:0] fuse_wrap_shift,
     input logic [NUM_MACROS-1:0] fuse_wrap_capture,
     input logic [NUM_MACROS-1:0] fuse_wrap_update,
-    input logic [NUM_MACROS-1:0] fuse_wrap_update_all
+    input logic [NUM_MACROS-1:0] fuse_wrap_update_all,
+    input logic record_col,
+    input logic record_col_table
 );
 
   localparam int unsigned STEP = 2 * LINK_STAGES + 3;
@@ -88,6 +90,10 @@ module gmb_fuse_ctrl_chk
 
   steps_paced :
   assert property (@(posedge clk) disable iff (!rst_n) step |-> (gap_q >= GAP_W'(STEP - 1)));
+
+  // the registered column flag of the record under work
+  record_col_current :
+  assert property (@(posedge clk) disable iff (!rst_n) record_col == record_col_table);
 
   update_apart_from_steps :
   assert property (@(posedge clk) disable iff (!rst_n)
