@@ -44,6 +44,7 @@ module gmb_scheduler
   localparam int unsigned ABORT_WAIT = 2 * LINK_STAGES + 5;
   localparam int unsigned ABORT_WAIT_W = $clog2(ABORT_WAIT + 1);
   localparam int unsigned RETURN_W = 4;
+  localparam int unsigned CYCLE_HIGH_W = STAMP_W - RETURN_W;
   localparam int unsigned AGE_READY = 2;
 
   typedef logic [NUM_MACROS-1:0] macro_vec_t;
@@ -113,6 +114,10 @@ module gmb_scheduler
   macro_vec_t charged_q;
   macro_vec_t finished_q;
   logic [NUM_MACROS-1:0][RETURN_W-1:0] return_wait_q;
+  logic [CYCLE_HIGH_W-1:0] cycle_high_next_q;
+  logic pending_any_q;
+  logic charged_any_q;
+  logic return_any_q;
   macro_vec_t macro_done_q;
   macro_vec_t macro_fail_q;
   logic [NUM_CTRLS-1:0] drained_q;
@@ -149,7 +154,9 @@ module gmb_scheduler
   macro_vec_t verdict_seen;
   macro_vec_t return_due;
   macro_vec_t return_pick;
+  macro_vec_t return_soon;
   logic [WEIGHT_W-1:0] return_pick_weight;
+  logic [WEIGHT_W-1:0] return_pick_eff;
   logic return_busy;
   logic decision_current;
   logic decision_ready;
@@ -280,7 +287,40 @@ module gmb_scheduler
   end
 
   assign return_pick = first_one(return_due);
-  assign return_busy = (|return_due) || return_valid_s1;
+  assign return_busy = return_any_q || return_valid_s1;
+
+  // The run clock enable reads registered ORs of the pending, charged and due sets, each
+  // formed one cycle ahead with the enable as a late select, so that no 128-input OR lies
+  // in front of the enable's fan-out. A lane that finishes is never due in the next cycle,
+  // because at least one run cycle of its wait remains.
+  always_comb begin
+    for (int unsigned macro = 0; macro < NUM_MACROS; macro++) begin
+      return_soon[macro] = charged_q[macro] && finished_q[macro] &&
+          (return_wait_q[macro] == RETURN_W'(1));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_any_q <= 1'b0;
+      charged_any_q <= 1'b0;
+      return_any_q  <= 1'b0;
+    end else if (cmd_abort) begin
+      pending_any_q <= 1'b0;
+      charged_any_q <= 1'b0;
+      return_any_q  <= 1'b0;
+    end else if (state_q == RUN_CLEAR) begin
+      pending_any_q <= |sel_q;
+      charged_any_q <= 1'b0;
+      return_any_q  <= 1'b0;
+    end else if (state_q == RUN_CYCLE) begin
+      if (start_fire) begin
+        pending_any_q <= |(pending_q & ~winner_s2);
+      end
+      charged_any_q <= start_fire || (|(charged_q & ~return_pick));
+      return_any_q  <= run_en ? (|return_soon) : (|(return_due & ~return_pick));
+    end
+  end
 
   always_comb begin
     return_pick_weight = '0;
@@ -289,23 +329,26 @@ module gmb_scheduler
     end
   end
 
+  // the effective weight is taken before the register, off the path into the free budget
+  assign return_pick_eff = (BUDGET_W'(return_pick_weight) > budget_q) ?
+      WEIGHT_W'(budget_q) : return_pick_weight;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       return_valid_s1  <= 1'b0;
       return_weight_s1 <= '0;
     end else begin
       return_valid_s1  <= |return_due;
-      return_weight_s1 <= return_pick_weight;
+      return_weight_s1 <= return_pick_eff;
     end
   end
 
-  assign return_weight_eff = (BUDGET_W'(return_weight_s1) > budget_q) ?
-      budget_q : BUDGET_W'(return_weight_s1);
+  assign return_weight_eff = BUDGET_W'(return_weight_s1);
 
   // run clock enable
   assign decision_current = (decision_age_q == AGE_READY[1:0]);
-  assign decision_ready = decision_current || !(|pending_q);
-  assign run_over = !(|pending_q) && !(|charged_q) && !return_valid_s1;
+  assign decision_ready = decision_current || !pending_any_q;
+  assign run_over = !pending_any_q && !charged_any_q && !return_valid_s1;
   assign run_en = (state_q == RUN_CYCLE) && !cmd_abort && !stop_seen && !return_busy &&
       decision_ready && !run_over && !online_sched_busy;
   assign start_fire = run_en && decision_current && winner_valid_s2;
@@ -414,14 +457,23 @@ module gmb_scheduler
     end
   end
 
-  // run cycle count
+  // Run cycle count. Only the low bits count with the run clock enable. The high bits
+  // take an increment registered one cycle before, which holds because they change at
+  // most once in 2 ** RETURN_W run cycles.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       run_cycle_q <= '0;
-    end else if (state_q == RUN_CLEAR) begin
-      run_cycle_q <= '0;
-    end else if (run_en) begin
-      run_cycle_q <= run_cycle_q + 1'b1;
+      cycle_high_next_q <= '0;
+    end else begin
+      cycle_high_next_q <= run_cycle_q[STAMP_W-1:RETURN_W] + 1'b1;
+      if (state_q == RUN_CLEAR) begin
+        run_cycle_q <= '0;
+      end else if (run_en) begin
+        run_cycle_q[RETURN_W-1:0] <= run_cycle_q[RETURN_W-1:0] + 1'b1;
+        if (&run_cycle_q[RETURN_W-1:0]) begin
+          run_cycle_q[STAMP_W-1:RETURN_W] <= cycle_high_next_q;
+        end
+      end
     end
   end
 

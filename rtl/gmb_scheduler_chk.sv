@@ -18,9 +18,15 @@ module gmb_scheduler_chk
     input logic [NUM_MACROS-1:0] pending,
     input logic [NUM_MACROS-1:0] charged,
     input logic [NUM_MACROS-1:0] finished,
+    input logic [NUM_MACROS-1:0] return_due,
+    input logic pending_any,
+    input logic charged_any,
+    input logic return_any,
     input logic [NUM_MACROS-1:0] finish_seen,
     input logic [NUM_MACROS-1:0][STAMP_LOW_W-1:0] finish_low,
     input logic [STAMP_LOW_W-1:0] run_cycle_low,
+    input logic [STAMP_W-1:0] run_cycle,
+    input logic [STAMP_W-STAMP_LOW_W-1:0] cycle_high_next,
     input logic [BUDGET_W-1:0] free,
     input logic [BUDGET_W-1:0] budget,
     input logic [BUDGET_W-1:0] winner_weight,
@@ -78,6 +84,22 @@ module gmb_scheduler_chk
   // run clock stop
   run_en_low_on_stop :
   assert property (@(posedge clk) disable iff (!rst_n) stop_seen |-> !run_en);
+
+  // registered ORs that the run clock enable reads
+  pending_any_equal :
+  assert property (@(posedge clk) disable iff (!rst_n) pending_any == (|pending));
+
+  charged_any_equal :
+  assert property (@(posedge clk) disable iff (!rst_n) charged_any == (|charged));
+
+  return_any_equal :
+  assert property (@(posedge clk) disable iff (!rst_n) return_any == (|return_due));
+
+  // run cycle count
+  cycle_high_next_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (run_en && (&run_cycle[STAMP_LOW_W-1:0])) |->
+      (cycle_high_next == (run_cycle[STAMP_W-1:STAMP_LOW_W] + 1'b1)));
 
   // starts
   one_start_per_run_cycle :
@@ -150,9 +172,15 @@ bind gmb_scheduler gmb_scheduler_chk #(
     .pending(pending_q),
     .charged(charged_q),
     .finished(finished_q),
+    .return_due(return_due),
+    .pending_any(pending_any_q),
+    .charged_any(charged_any_q),
+    .return_any(return_any_q),
     .finish_seen(finish_seen),
     .finish_low(finish_low_seen),
     .run_cycle_low(run_cycle_q[STAMP_LOW_W-1:0]),
+    .run_cycle(run_cycle_q),
+    .cycle_high_next(cycle_high_next_q),
     .free(free_q),
     .budget(budget_q),
     .winner_weight(winner_weight_s2),
