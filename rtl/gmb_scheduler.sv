@@ -157,6 +157,7 @@ module gmb_scheduler
   macro_vec_t return_soon;
   logic [WEIGHT_W-1:0] return_pick_weight;
   logic [WEIGHT_W-1:0] return_pick_eff;
+  logic return_pick_heavy;
   logic return_busy;
   logic decision_current;
   logic decision_ready;
@@ -329,9 +330,17 @@ module gmb_scheduler
     end
   end
 
-  // the effective weight is taken before the register, off the path into the free budget
-  assign return_pick_eff = (BUDGET_W'(return_pick_weight) > budget_q) ?
-      WEIGHT_W'(budget_q) : return_pick_weight;
+  // The effective weight is taken before the register, off the path into the free budget.
+  // Each macro's weight is compared with the budget beside the pick, not after it.
+  always_comb begin
+    return_pick_heavy = 1'b0;
+    for (int unsigned macro = 0; macro < NUM_MACROS; macro++) begin
+      return_pick_heavy = return_pick_heavy ||
+          (return_pick[macro] && (BUDGET_W'(MACRO_CFG[macro].weight) > budget_q));
+    end
+  end
+
+  assign return_pick_eff = return_pick_heavy ? WEIGHT_W'(budget_q) : return_pick_weight;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
