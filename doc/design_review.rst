@@ -443,8 +443,9 @@ Timing closure review
 The redesigns for 425 MHz on the full table (the sequencer's successor table, the
 analyzer loop's scan, the register block's areas, the registered window grant, the
 scheduler's run enable and the fuse controller's strobes) were reviewed after their RTL
-was written, by comparing each changed module cycle by cycle with its earlier version
-under random stimulus and by working the cases below through the RTL. No case broke the
+was written, by comparing each changed module except the fuse controller cycle by cycle
+with its earlier version under random stimulus and by working the cases below through the
+RTL. No case broke the
 changes. The window grant changes a rule of the specification, and its row says so.
 
 .. list-table::
@@ -505,6 +506,17 @@ changes. The window grant changes a rule of the specification, and its row says 
        1 to 2L + 1 cycles after it happens, which the comparison assumed and did not check
        against the link RTL.
      - cycle-by-cycle comparison with the earlier scheduler (3 million cycles at
-       ``LINK_STAGES`` 1 and 3, no difference), suites ``sched``, ``powerup`` and
-       ``run_control``
+       ``LINK_STAGES`` 1 and 3, no difference), made before the last change, which compares
+       each macro's weight with the budget beside the return pick, the checker's assertions
+       that each flag equals its OR, and suites ``sched``, ``powerup``, ``run_control``,
+       ``fail_credit`` and ``fail_margin_l0``
+   * - The fuse controller's strobes taken from one register per controller, and the
+       record's column flag taken from a register, could reach a segment in another cycle
+       than before or name the column flag of another record.
+     - medium
+     - The strobes reach the segments in the same cycle as before. The column flag loads from
+       a register that holds the flag of the record below, and steps are at least two cycles
+       apart, so it always names the current record.
+     - checker assertion ``record_col_current`` (the register against the table in every
+       cycle), unit bench ``dv/unit/repair``, suites ``repair`` and ``repair_stall``
 
