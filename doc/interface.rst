@@ -772,7 +772,8 @@ the safety build), sets its ``ERR`` bit and changes nothing else.
      - ``BAD_VALUE``
 
 A write of ``RUN_CTRL`` with both ``START`` and ``ABORT`` set acts as ``ABORT``. ``ABORT``
-without an active run does nothing and is no error. A read of a write-only register
+without an active run does nothing and is no error, and neither does a write with neither
+bit set. A read of a write-only register
 returns 0.
 
 Requests that meet

@@ -309,6 +309,15 @@ async def test_register_errors(dut):
     assert bench.count("start_count") == 1
     dut.status_active.value = 0
 
+    # neither START nor ABORT
+    for active in (1, 0):
+        dut.status_active.value = active
+        await bench.write(RUN_CTRL, 0)
+        await bench.clk_cycles(4)
+        assert bench.count("abort_count") == 1
+        assert bench.count("start_count") == 1
+    dut.status_active.value = 0
+
     # program store
     await bench.write(PROG_SEL, 0x20)
     for index, word in enumerate(MARCH_CM):
