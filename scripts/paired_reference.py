@@ -14,8 +14,11 @@ register bit of the RTL. The copy differs from the reference in three ways, and 
   computes what the reference computes.
 * A bit that synthesis removed has no register in the copy. Its readers read the constant of
   the record ("constant 0", "constant 1") or, for a bit removed as "unused", 0.
+* A bit that synthesis merged into an equal register ("merged", such as the copies of one
+  request that each register area keeps) has no register in the copy either. Its readers read
+  the bit that it was merged into.
 
-The first two change nothing that the copy computes. The third takes the record on trust:
+The first two change nothing that the copy computes. The last two take the record on trust:
 the free job of equivalence-rtl, which proves the reference itself against the netlist,
 covers it. Every register bit of the reference must be in the record and every kept bit of
 the record must be a register bit of the reference, or the script stops; a removed bit that
@@ -98,7 +101,7 @@ def read_ladder(path):
     fates = {}
     for line in Path(path).read_text().splitlines():
         fields = line.split("\t")
-        if line.startswith("#") or len(fields) < 6 or fields[1] not in ("kept", "removed"):
+        if line.startswith("#") or len(fields) < 6 or fields[1] not in ("kept", "removed", "merged"):
             continue
         fates[fields[0]] = fields
     return fates
@@ -150,7 +153,8 @@ def main():
         words[word.name] = word
 
     seen = set()
-    counts = {"kept": 0, "inverted": 0, "constant": 0, "unused": 0}
+    counts = {"kept": 0, "inverted": 0, "constant": 0, "unused": 0, "merged": 0}
+    bits = {word.bit_name(position): (word, position) for word in words.values() for position in range(word.width)}
     for word in words.values():
         for position in range(word.width):
             name = word.bit_name(position)
@@ -166,6 +170,11 @@ def main():
                     counts["inverted"] += 1
                 elif fields[4] != "same":
                     raise SystemExit(f"paired_reference: unknown polarity {fields[4]} of {name}")
+            elif fields[1] == "merged":
+                if fields[5] not in bits:
+                    raise SystemExit(f"paired_reference: {name} is merged into {fields[5]}, which is no register bit of the reference")
+                word.tied[position] = ("merged", fields[5])
+                counts["merged"] += 1
             elif fields[5] in ("constant 0", "constant 1"):
                 word.tied[position] = fields[5][-1]
                 counts["constant"] += 1
@@ -220,6 +229,16 @@ def main():
         lines.append(IDENT.sub(redirect, line))
     text = "\n".join(lines)
 
+    def bit_value(word, position, depth=0):
+        tied = word.tied[position]
+        if tied is None:
+            return f"{escaped(word.name + '$true' + SUFFIX)}[{word.kept().index(position)}]"
+        if isinstance(tied, tuple):
+            if depth > len(bits):
+                raise SystemExit(f"paired_reference: {word.bit_name(position)} is merged in a loop")
+            return bit_value(*bits[tied[1]], depth + 1)
+        return f"1'b{tied}"
+
     tail = []
     for word in words.values():
         kept = word.kept()
@@ -227,17 +246,17 @@ def main():
         if kept:
             outputs = concatenation(word.bit(position) for position in reversed(kept))
             tail.append(xor(word.name + "$qxor" + SUFFIX, len(kept), outputs, word.mask(kept), true))
-        bits = []
+        values = []
         for position in reversed(range(word.width)):
-            bit = word.tied[position]
-            bits.append(f"1'b{bit}" if bit is not None else f"{true}[{kept.index(position)}]")
-        value = bits[0] if word.declared is None else concatenation(bits)
+            values.append(bit_value(word, position))
+        value = values[0] if word.declared is None else concatenation(values)
         tail.append(f"  assign {escaped(word.name + SUFFIX)}= {value};\n")
     end = text.rindex("endmodule")
     text = text[:end] + "".join(tail) + text[end:]
     Path(args.output).write_text(text)
     print(f"paired_reference: {counts['kept']} register bits kept ({counts['inverted']} held inverted), "
           f"{counts['constant']} removed as constant and {counts['unused']} as unused tied, "
+          f"{counts['merged']} merged into an equal bit, "
           f"{reads} reads redirected, {absent} removed bits not in the reference")
     return 0
 
