@@ -129,10 +129,15 @@ Missed targets and weaknesses
        (``make equivalence-bugs``: two in copies of the RTL, two in copies of the
        synthesized netlist, two in copies of the routed netlist). The job with registers
        free did not decide the one such copy that it was run on (``synth_inverted_gate``,
-       no verdict at its 900 s budget), so only its pass on the real netlist counts. The paired RTL job takes the 5,941 register bits that
-       synthesis removed as constant or unused on the word of synthesis, which the free job
-       covers. Glitches on clocks and resets and the crossings between ``clk`` and ``tck``
-       are not checked, and the free job says nothing about power-up values.
+       no verdict at its 900 s budget), so only its pass on the real netlist counts. The
+       paired RTL job takes on the word of synthesis the register bits that it removed as
+       constant or unused (5,965 on this version's netlist) and the 39 that it merged into
+       an equal bit, which the free job covers. Glitches on clocks and resets and the
+       crossings between ``clk`` and ``tck`` are not checked, and the free job says nothing
+       about power-up values. On this version's RTL the first step and its four deliberate
+       bugs were run (``make pnr-synth equivalence-rtl equivalence-bugs-rtl``), but not the
+       layout, so the second step and its two bugs ran only on the previous version's
+       netlists.
    * - Gate-level test length
      - ``make gatesim`` runs suite ``gate`` on the synthesized netlist to its end, but the
        four-state simulator runs the netlist at about 3 to 12 ``clk`` cycles a second with
