@@ -25,19 +25,21 @@ Missed targets and weaknesses
    * - Item
      - Reason and state
    * - 425 MHz with 100 ps of wire margin on the full table
-     - ``make synth`` of both tops with the full table at seeds 0 and 1 (commit ``93f9ae3``)
-       misses the 100 ps margin before buffering in the sequencer (production -43 and
-       -110 ps, safety -46 and -42 ps, from ``active_q`` through the successor table into the
-       element slot selects) and the analyzer (production -121 and -85 ps), and at one seed
-       in the scheduler, the registers, the fuse controller, the online engine's
-       ``win_gnt`` input path and the fail pool (-87 ps to -7 ps). Without the margin the
-       production top misses 425 MHz by 21 ps at seed 0. The synthesis tool's layout estimate
-       meets the clock by 103 ps to 127 ps. Two attempts were made in this round: the
-       wrapper's downlink stage with per-unit copies of the run controls, and the sequencer's
-       first element taken in its start cycle (sequencer -12 ps on the ``ctrl1`` table
-       after the second). Seed 2 was not run, and no attempt has been made on the analyzer
-       loop, the scheduler or the register read path in this round. The reduced layout
-       build meets both corners (``make pnr``).
+     - ``make synth`` with the full table on this version's RTL (production top at seeds 0
+       and 1, safety top at seed 0) keeps the 100 ps margin before buffering in every group
+       of the production top (worst 75 ps beyond it), and misses it in the safety top at
+       seed 0 by 17 ps in the analyzer, which still meets 425 MHz there by 83 ps. That path
+       runs from the lane's compare stage through the fail encoder into the queue head's
+       match against the new spare columns (``u_loop/head_col_spare_q``). One attempt was
+       made on the analyzer group in this version, on the loop's scan, which was the path
+       that missed before and now meets. The encoder path has had no attempt. Registering
+       the encoder's output ahead of the head match would cut it at the cost of one cycle of
+       the verdict, which the March C- target with spares leaves room for (669 of 672
+       ``clk`` cycles). Seed 2 of either top and seed 1 of the safety top were not run on
+       this RTL. The groups that missed before (sequencer, registers, scheduler, fuse
+       controller, the ``win_gnt`` input, fail pool) meet at every run made (``syn/README.rst``,
+       Results). The reduced layout build met both corners on the previous version's RTL
+       (``make pnr``) and was not run on this one.
    * - Fail credit pool
      - Every lane keeps two own credits and each controller lends a pool of R - 2 credits
        (R = 2L + 6) to one lane at a time, a lane that wants it first. One macro failing on
@@ -158,9 +160,7 @@ Missed targets and weaknesses
        which both lanes can want the pool did not finish in five minutes. Why the smaller
        counts carry over is argued in ``dv/protocol/README.rst``, not proved.
    * - Coverage points not analysed
-     - Whether the unreached ``unrepairable`` and ``scan_fatal`` arms of ``gmb_bira_loop``
-       can be reached was not analysed, and no suite or unit bench hits them.
-       ``gmb_apb.sv`` is the one file under 90 % of its branches (77.8 %), from the listed
+     - ``gmb_apb.sv`` is the one file under 90 % of its branches (77.8 %), from the listed
        ``APB_HELD`` points. The lane unit bench leaves the wrapper's window reset
        unconnected, so its collar checker sees it asserted. The arm of an infinite lower key
        in the merge compares of ``gmb_diag_group`` and ``gmb_diag_log`` had no count because
@@ -168,7 +168,25 @@ Missed targets and weaknesses
        there becomes a jump past it. With one exit the arm counts 1,512,516 in
        ``gmb_diag_group`` and 75,683 in ``gmb_diag_log`` in the run at depth 4, link 0 and
        seed 1 of the ``diag_log`` unit bench with coverage, and its two rows left the list of
-       unreached points. ``make coverage`` was not run again after that change.
+       unreached points. The arms of ``gmb_bira_loop`` that declare a must-repair
+       unrepairable are reached by the analyzer unit bench and suite ``bira``, and the two
+       that cannot be reached were removed (``dv/README.rst``). The last ``make coverage``
+       found one point neither hit nor listed, a ``RUN_CTRL`` write with neither ``START``
+       nor ``ABORT``. The access bench now makes that write, but ``make coverage`` has not
+       been run again since.
+   * - Proof of mutant 28 on the split register block
+     - Row 28 of ``dv/mutants/mutants.tsv`` keeps the eqy proof made on the register block
+       before it was split into its areas. Run again on the split block, the same command had
+       proved 7,967 of its 8,276 partitions when it was stopped after about 55 minutes, with
+       the APB outputs among those left open, and with the areas as black boxes it ended
+       without a proof. The row is not run. The rule the proof rests on, a response two
+       cycles after an accept, is checked by the access bench's ``test_regs``.
+   * - Scheduler flags
+     - The scheduler's registered flags of its pending, charged and due sets equal their ORs
+       only while a finishing lane has at least one run cycle of wait left (assertion
+       ``finish_in_time``). The checker asserts each flag against its OR in simulation, and a
+       cycle-by-cycle comparison with the earlier scheduler found no difference, but neither
+       is a proof.
    * - Suite run times
      - On the full table one ``clk`` cycle costs about 5 to 8 ms of simulation with the
        design idle, so ``full`` takes most of its time in the TAP traffic of its setup and
