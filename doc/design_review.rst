@@ -329,7 +329,8 @@ its RTL was written, by working its cases through the specification and the run 
        and 416, 525 and 481 ps on the ``ctrl1`` table at seeds 0, 1 and 2, against 287,
        133 and 351 ps and 283, 212 and 323 ps before. Its worst path now runs from the
        lane's compare stage through the encoder into the next head's matches at five of the
-       six runs. The full table was not synthesized on this change.
+       six runs. On the full table (``make synth``) the loop meets, and that encoder path
+       misses the margin by 17 ps at safety seed 0 (``doc/known_issues.rst``).
    * - The arms of the loop that declare a must-repair unrepairable, at the queue head and
        from the scan, and the fatal scan result while a fail waits, were reached by no test,
        and whether they could be reached was not known.

@@ -13,7 +13,8 @@ Failing tests
 -------------
 
 No test of ``make test`` fails. Every mutant row of ``dv/mutants/mutants.tsv`` is killed
-by its named test or proved equivalent by eqy, and none is waived.
+by its named test or proved equivalent by eqy, and none is waived. Row 28's proof was made
+before the register block was split (see below).
 
 Missed targets and weaknesses
 -----------------------------
