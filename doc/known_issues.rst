@@ -26,18 +26,17 @@ Missed targets and weaknesses
    * - Item
      - Reason and state
    * - 425 MHz with 100 ps of wire margin on the full table
-     - ``make synth`` with the full table on this version's RTL (production top at seeds 0
-       and 1, safety top at seed 0) keeps the 100 ps margin before buffering in every group
-       of the production top (worst 75 ps beyond it), and misses it in the safety top at
-       seed 0 by 17 ps in the analyzer, which still meets 425 MHz there by 83 ps. That path
+     - ``make synth`` with the full table on this version's RTL (production top at seeds 0,
+       1 and 2, safety top at seeds 0 and 1) keeps the 100 ps margin before buffering in
+       every group of four runs (worst 20 ps beyond it, the analyzer), and misses it in the
+       safety top at seed 0 by 17 ps in the analyzer, which still meets 425 MHz there by 83 ps. That path
        runs from the lane's compare stage through the fail encoder into the queue head's
        match against the new spare columns (``u_loop/head_col_spare_q``). One attempt was
        made on the analyzer group in this version, on the loop's scan, which was the path
        that missed before and now meets. The encoder path has had no attempt. Registering
        the encoder's output ahead of the head match would cut it at the cost of one cycle of
        the verdict, which the March C- target with spares leaves room for (669 of 672
-       ``clk`` cycles). Seed 2 of either top and seed 1 of the safety top were not run on
-       this RTL. The groups that missed before (sequencer, registers, scheduler, fuse
+       ``clk`` cycles). Seed 2 of the safety top was not run on this RTL. The groups that missed before (sequencer, registers, scheduler, fuse
        controller, the ``win_gnt`` input, fail pool) meet at every run made (``syn/README.rst``,
        Results). The reduced layout build met both corners on the previous version's RTL
        (``make pnr``) and was not run on this one.
