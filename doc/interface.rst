@@ -516,6 +516,11 @@ whole register, and reserved bits read 0.
      - RO
      - build
      - [7:0] number of macros, [11:8] number of controllers (``NUM_CTRLS``), [12] safety build, [23:16] ``LOG_DEPTH``, [27:24] ``LINK_STAGES``
+   * - 0x008
+     - ``VERSION``
+     - RO
+     - 0x00010000
+     - [15:0] ``MINOR``, [31:16] ``MAJOR`` of the release, 1.0 in this version
    * - 0x010
      - ``RUN_CTRL``
      - WO
@@ -1292,8 +1297,11 @@ fail. Where one failing cell makes its row and its data bit must-repair at the s
 the order in which the two are taken is not specified. The verdict does not depend on it,
 because every repair of the macro must then take both, whichever is taken first.
 
-Accepted fails wait in a queue of 1 + ``spare_rows`` + ``spare_cols`` entries. The
-analysis takes one fail from it in every ``clk`` cycle except a cycle in which it
+An accepted fail is first reduced to its row, up to two failing data bits outside the
+spare columns in use, a more-than-two flag and whether it lies in a spare in use. That
+form is registered, so a fail enters the queue one ``clk`` cycle after it leaves the
+lane's compare. Accepted fails wait in a queue of 1 + ``spare_rows`` + ``spare_cols``
+entries. The analysis takes one fail from it in every ``clk`` cycle except a cycle in which it
 allocates a must-repair spare and keeps the fail for the next cycle. A run has at most
 ``spare_rows`` + ``spare_cols`` such cycles, and one fail at most arrives per cycle, so
 the queue never holds more than one fail beyond them, even when every read fails.
@@ -1315,13 +1323,13 @@ therefore starts from registers, and the loop still takes one head per ``clk`` c
 
 Once the lane has finished, the search starts in the ``clk`` cycle after the queue has
 emptied and takes two cycles. When the last fail of a run leaves the lane's compare in
-``clk`` cycle t, the verdict is ready in cycle t + 4 + Q. Q counts the cycles in which
+``clk`` cycle t, the verdict is ready in cycle t + 5 + Q. Q counts the cycles in which
 the loop keeps its head for an allocation, from the last cycle in which the queue was
 empty before t until it is empty again, so Q is at most ``spare_rows`` + ``spare_cols``.
 Q is not the number of must-repair spares. An allocation that also places its head keeps
 no cycle, and a fail that finds room in the table is inserted, must-repair or not, and
 gets its spares from the search at no extra cycle. The verdict reaches the scheduler in
-cycle t + 4 + Q + L, so ``ctrl_done`` rises in cycle t + 5 + Q + L at the earliest. It
+cycle t + 5 + Q + L, so ``ctrl_done`` rises in cycle t + 6 + Q + L at the earliest. It
 rises later when the weight return or the log of the run ends later (see Run results).
 
 The result of a macro is cleared by a START that selects it, by ABORT (for every macro)
