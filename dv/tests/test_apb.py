@@ -27,6 +27,9 @@ from model.powerup import run_powerup  # noqa: E402
 
 TABLE = "safety"
 REG_ID_VALUE = 0x474D4231
+# VERSION at its address in the specification, so that a map that moves it is caught
+REG_VERSION = 0x008
+VERSION_VALUE = 0x0001_0000
 FUSE_MARKER = 0x474D4655
 MARCH_CM = [0x00000222, 0x00000C40, 0x00000940, 0x00000C41, 0x00000941, 0x00000022]
 
@@ -47,7 +50,7 @@ READ_ONLY = (
     + [f"UNREPAIRABLE{i}" for i in range(4)]
     + [f"LOG_HEAD{i}" for i in range(8)]
 )
-UNMAPPED = (0x001, 0x002, 0x003, 0x008, 0x00C, 0x03C, 0x06A, 0x068, 0x06C, 0x07C, 0x0BF, 0x0EC, 0x0F0, 0x0FC,
+UNMAPPED = (0x001, 0x002, 0x003, 0x00C, 0x03C, 0x06A, 0x068, 0x06C, 0x07C, 0x0BF, 0x0EC, 0x0F0, 0x0FC,
             0x114, 0x118, 0x11C, 0x14A, 0x14C, 0x150, 0x400, 0x800, 0xFFC)
 
 
@@ -152,7 +155,7 @@ async def register_reset_values(dut):
     await bench.write(address("ONLINE_INTERVAL"), 99)
     await bench.write(address("FAULT_SEL"), SPARE_CTRL)
     await bench.write(address("PROG_SEL"), 0x5 | (SPARE_CTRL << 4))
-    await bench.apb.write(0x008, 1)
+    await bench.apb.write(0x00C, 1)
     await bench.resets.pulse_rst()
     await bench.clk_cycles(8)
     bench.forget_settings()
@@ -214,7 +217,7 @@ async def read_write_registers(dut):
     bench.scoreboard.check_equal(f"store {SPARE_CTRL} element count", await bench.read(address("PROG_DATA")) & 0xF, 3)
 
     # ERR is write one to clear
-    await bench.apb.read(0x008)
+    await bench.apb.read(0x00C)
     await bench.apb.write(address("ID"), 0)
     bench.scoreboard.check_equal("ERR with two errors", await bench.read(address("ERR")), ERR_UNMAPPED | ERR_READ_ONLY)
     await bench.write(address("ERR"), ERR_READ_ONLY)
@@ -240,6 +243,71 @@ async def read_only_and_write_only(dut):
         bench.scoreboard.check_equal(f"PSLVERR reading {name}", int(error), 0)
         bench.scoreboard.check_equal(f"read of {name}", data, 0)
     bench.scoreboard.check_equal("ERR after the reads", await bench.read(address("ERR")), 0)
+    bench.finish()
+
+
+@cocotb.test()
+async def version_register(dut):
+    """VERSION reads release 1.0 over APB and through the TAP. A write fails with PSLVERR and
+    READ_ONLY from either port, with any PSTRB, and changes nothing. A read issued in rst_n, one
+    whose setup phase is the first cycle after rst_n and the first TAP reads after rst_n and
+    trst_n return it."""
+    bench = await bring_up(dut)
+    data, error = await bench.apb.read(REG_VERSION)
+    bench.scoreboard.check_equal("VERSION over APB", (data, int(error)), (VERSION_VALUE, 0))
+    bench.scoreboard.check_equal("VERSION through the TAP", await bench.reg.read(REG_VERSION), VERSION_VALUE)
+
+    await bench.write(address("BUDGET"), 0x1234)
+    others = ("ID", "CONFIG", "BUDGET", "ONLINE_WORDS", "RUN_STATUS")
+    before = {name: await bench.read(address(name)) for name in others}
+    for value, strb in ((0xFFFF_FFFF, 0xF), (0, 0xF), (0x0002_0001, 0x3)):
+        await bench.expect_error(ERR_READ_ONLY, REG_VERSION, write=True, data=value, strb=strb,
+                                 what=f"write of {value:#010x} to VERSION with PSTRB {strb:#x}")
+        bench.scoreboard.check_equal(f"VERSION after a write of {value:#010x}", await bench.read(REG_VERSION),
+                                     VERSION_VALUE)
+    status, _ = await bench.reg.access(REG_VERSION, True, 0xFFFF_FFFF)
+    bench.scoreboard.check_equal("status of a TAP write to VERSION", status, RegStatus.ERROR)
+    bench.scoreboard.check_equal("ERR after the TAP write to VERSION", await bench.read(address("ERR")), ERR_READ_ONLY)
+    await bench.write(address("ERR"), 0xFFFF_FFFF)
+    bench.scoreboard.check_equal("VERSION after the TAP write", await bench.read(REG_VERSION), VERSION_VALUE)
+    for name, value in before.items():
+        bench.scoreboard.check_equal(f"{name} after the VERSION writes", await bench.read(address(name)), value)
+
+    # a read issued in rst_n waits and is performed after it
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    await bench.clk_cycles(3)
+    read = cocotb.start_soon(bench.apb.read(REG_VERSION))
+    await bench.clk_cycles(8)
+    await Timer(700, unit="ps")
+    dut.rst_n.value = 1
+    data, error = await read
+    bench.scoreboard.check_equal("VERSION read issued in rst_n", (data, int(error)), (VERSION_VALUE, 0))
+
+    # setup phase in the first cycle after rst_n ends
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    await bench.clk_cycles(4)
+    await FallingEdge(dut.clk)
+    bench.apb.queue(False, REG_VERSION)
+    dut.rst_n.value = 1
+    bench.scoreboard.check_equal("VERSION read right after rst_n", await bench.apb.wait_all(), [(VERSION_VALUE, False)])
+    bench.forget_settings()
+    bench.scoreboard.check_equal("BUDGET after rst_n", await bench.read(address("BUDGET")),
+                                 reset_values(bench)["BUDGET"])
+
+    # the TAP path: the first read taken after rst_n and after trst_n
+    await FallingEdge(dut.clk)
+    await Timer(700, unit="ps")
+    dut.rst_n.value = 0
+    read = cocotb.start_soon(bench.reg.read(REG_VERSION))
+    await bench.clk_cycles(4)
+    dut.rst_n.value = 1
+    bench.scoreboard.check_equal("first TAP read of VERSION after rst_n", await read, VERSION_VALUE)
+    await bench.resets.pulse_trst()
+    bench.tap.forget_ir()
+    bench.scoreboard.check_equal("first TAP read of VERSION after trst_n", await bench.reg.read(REG_VERSION),
+                                 VERSION_VALUE)
     bench.finish()
 
 
@@ -723,7 +791,7 @@ async def back_to_back_alternating(dut):
     burst = [
         ((True, address("BUDGET"), 0x0BAD, 0xF, 0), ("write BUDGET", False, None, True)),
         ((False, address("BUDGET"), 0, 0xF, 0), ("read BUDGET", False, 0x0BAD, True)),
-        ((False, 0x008, 0, 0xF, 0), ("read of an unmapped address", True, None, True)),
+        ((False, 0x00C, 0, 0xF, 0), ("read of an unmapped address", True, None, True)),
         ((False, address("ID"), 0, 0xF, 0), ("read ID", False, REG_ID_VALUE, True)),
         ((True, address("ID"), 1, 0xF, 0), ("write ID", True, None, True)),
         ((False, address("ERR"), 0, 0xF, 0), ("read ERR", False, ERR_UNMAPPED | ERR_READ_ONLY, True)),

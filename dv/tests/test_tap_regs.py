@@ -13,6 +13,9 @@ from env.regs import IR_BYPASS, IR_IDCODE  # noqa: E402
 TABLE = "small"
 IDCODE = 0x1B150001
 REG_ID_VALUE = 0x474D4231
+# VERSION at its address in the specification, so that a map that moves it is caught
+REG_VERSION = 0x008
+VERSION_VALUE = 0x0001_0000
 
 ERR_UNMAPPED = 1 << 0
 ERR_READ_ONLY = 1 << 1
@@ -182,7 +185,7 @@ async def check_error_responses(bench):
     dut = bench.dut
 
     # unmapped addresses, read and write
-    for address in (0x008, 0x00C, 0x03C, 0x068, 0x06C, 0x07C, 0x0EC, 0x0F0, 0x100, 0x14C, 0x800, 0xFFC):
+    for address in (0x00C, 0x03C, 0x068, 0x06C, 0x07C, 0x0EC, 0x0F0, 0x100, 0x14C, 0x800, 0xFFC):
         await expect_error(bench, ERR_UNMAPPED, address)
         await expect_error(bench, ERR_UNMAPPED, address, write=True, data=0xFFFFFFFF)
 
@@ -233,13 +236,51 @@ async def check_error_responses(bench):
     bench.scoreboard.check_equal("RUN_STATUS after idle ABORT", await bench.reg.read(Reg.RUN_STATUS), 0)
 
     # ERR bits gather and clear one by one
-    await bench.reg.access(0x008)
+    await bench.reg.access(0x00C)
     await bench.reg.access(Reg.ID, True, 0)
     bench.scoreboard.check_equal("ERR gathered", await bench.reg.read(Reg.ERR), ERR_UNMAPPED | ERR_READ_ONLY)
     await bench.reg.write(Reg.ERR, ERR_READ_ONLY)
     bench.scoreboard.check_equal("ERR after one clear", await bench.reg.read(Reg.ERR), ERR_UNMAPPED)
     await bench.reg.write(Reg.ERR, 0xFFFFFFFF)
     bench.scoreboard.check_equal("ERR cleared", await bench.reg.read(Reg.ERR), 0)
+
+
+@cocotb.test()
+async def version_register(dut):
+    """VERSION reads release 1.0, a write fails with READ_ONLY and changes nothing, and the
+    first read after rst_n, trst_n and Test-Logic-Reset returns it."""
+    bench = await bring_up(dut)
+    bench.scoreboard.check_equal("VERSION", await bench.reg.read(REG_VERSION), VERSION_VALUE)
+
+    await bench.reg.write(Reg.BUDGET, 0x1234)
+    others = (Reg.ID, Reg.CONFIG, Reg.BUDGET, Reg.RUN_STATUS)
+    before = {address: await bench.reg.read(address) for address in others}
+    for value in (0xFFFF_FFFF, 0, 0x0002_0001):
+        await expect_error(bench, ERR_READ_ONLY, REG_VERSION, write=True, data=value)
+        bench.scoreboard.check_equal(f"VERSION after a write of {value:#010x}", await bench.reg.read(REG_VERSION),
+                                     VERSION_VALUE)
+    for address, value in before.items():
+        bench.scoreboard.check_equal(f"0x{address:03x} after the VERSION writes", await bench.reg.read(address), value)
+
+    # the read is queued while rst_n is asserted: GO scans capture BUSY until the bridge has
+    # completed a transfer after the reset, so the first one taken is the earliest allowed
+    await FallingEdge(dut.clk)
+    await Timer(700, unit="ps")
+    dut.rst_n.value = 0
+    read = cocotb.start_soon(bench.reg.read(REG_VERSION))
+    await bench.clk_cycles(4)
+    dut.rst_n.value = 1
+    bench.scoreboard.check_equal("first VERSION read after rst_n", await read, VERSION_VALUE)
+    bench.forget_settings()
+    bench.scoreboard.check_equal("BUDGET after rst_n", await bench.reg.read(Reg.BUDGET), 0xFFFF)
+
+    await bench.resets.pulse_trst()
+    bench.tap.forget_ir()
+    bench.scoreboard.check_equal("first VERSION read after trst_n", await bench.reg.read(REG_VERSION), VERSION_VALUE)
+    await bench.tap.reset()
+    bench.scoreboard.check_equal("first VERSION read after Test-Logic-Reset", await bench.reg.read(REG_VERSION),
+                                 VERSION_VALUE)
+    bench.finish()
 
 
 @cocotb.test()
