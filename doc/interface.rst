@@ -1083,7 +1083,7 @@ A failed access sets exactly one ``ERR`` bit, checked in this order: ``UNMAPPED`
 is 0. A log pop of the LOG TDR that finds the log empty sets ``LOG_EMPTY``, like a
 ``LOG_POP`` write.
 
-The following rules complete the register map of the interface specification.
+The following rules complete the register map.
 
 * An address that is not a multiple of 4 is unmapped.
 * ``RUN_SEL`` bits of macros at or above ``NUM_MACROS`` read 0 and ignore writes.
@@ -1728,8 +1728,8 @@ platform. Its top, ``gmb_top_layout`` (file list ``rtl/layout/gmb_top_layout.f``
 ``rtl/cfg/layout.yaml``) with one controller and four macros, and places one platform
 macro per table entry behind a repair shell (``gmb_repair_shell``). A constant table in
 the top gives the words and bits of each entry's platform macro, and the wrapper
-``gmb_layout_ram`` instantiates the macro of that size. It is not a shipped build. ``LINK_STAGES``, ``LOG_DEPTH`` and ``IDCODE`` keep their defaults of Builds and
-parameters.
+``gmb_layout_ram`` instantiates the macro of that size. It is not a shipped build.
+``LINK_STAGES``, ``LOG_DEPTH`` and ``IDCODE`` keep their defaults of Builds and parameters.
 
 .. list-table::
    :header-rows: 1
@@ -1868,13 +1868,13 @@ Targets
      - Measured by
    * - March C-, N words, RL 2
      - run start to ``ctrl_done`` at most 10N + 32 ``clk`` cycles, no bubble at element or direction boundaries
-     - ``make test``
-   * - scheduled power-up run over the test plan's 32-macro mix
+     - ``make test`` (suites ``cycles``, ``cycles_end`` and ``cycles_long``)
+   * - scheduled power-up run over the 32-macro mix of table ``powerup32``
      - at most 1.10 times the larger of the longest single macro test and the budget-weighted total
-     - ``make test`` (safety build)
+     - ``make test`` (suite ``powerup``)
    * - online transparent March C- window of W words
      - offline at most 16W + 32 cycles
-     - ``make test`` (safety build)
+     - ``make test`` (suite ``online``)
    * - clocks
      - ``clk`` 425 MHz and ``tck`` 50 MHz at the ASAP7 slow and fast corners
-     - ``make pnr``
+     - ``make synth`` (both tops, slow corner) and ``make pnr`` (layout build, both corners)
