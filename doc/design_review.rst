@@ -4,9 +4,9 @@ Design review
 The architecture was reviewed before design work started, by reviewers who had only the
 requirements and the plan. Each row gives a case that broke the plan, its severity, the
 change made and the test or run that covers it. A second set of cases was found later by
-reading the plan and the requirements. Rows whose covering test does not exist yet say
-so, and the known-issues list (``doc/known_issues.rst``) carries them. A later review of
-the repair, power-up and online additions is kept in the same form.
+reading the plan and the requirements. A row that no test covers says "no test" and gives
+the reason. A later review of the repair, power-up and online additions is kept in the same
+form.
 
 Plan review
 -----------
@@ -43,8 +43,9 @@ Plan review
      - high
      - At run start the analyzer loads the spares already in use and allocates only free
        ones.
-     - suite ``bira``, test ``fail_in_a_spare_in_use``, and suite ``repair`` (retest after
-       soft repair)
+     - suite ``bira``, test ``fail_in_a_spare_in_use``, and suite ``repair``, tests
+       ``wafer_sort_flow`` (retest after soft repair) and
+       ``second_insertion_adds_blank_records``
    * - A mode without logging dropped miscompares, which breaks the rule that every
        miscompare is logged.
      - medium
@@ -58,8 +59,9 @@ Plan review
      - A system side that leaves reset with a request already high acknowledges it with
        ABORTED and does not perform it. Each side waits for the other's level to return
        low after its own reset.
-     - unit bench ``dv/unit/access`` (``rst_n`` in mid-transfer with ``tck`` running and
-       parked, an access right after each reset) and suite ``resets``
+     - unit bench ``dv/unit/access``, tests ``test_rst_cut_tck_running`` and
+       ``test_rst_cut_tck_parked`` (``rst_n`` in mid-transfer) and ``test_access_after_reset``,
+       and suite ``resets``
    * - With transparent reads running ahead of writes, a coupling fault from word p to
        word p + 1 is excited after the victim was read and then overwritten.
      - high
@@ -89,8 +91,9 @@ Plan review
      - high
      - A stage outside the loop extracts the failing columns, the loop makes one
        allocation per cycle, and an input queue absorbs the cascade.
-     - unit bench ``dv/unit/bira`` (cascades at one fail per cycle, queue bound asserted),
-       suite ``bira``, test ``must_repair_rows_and_columns``, and ``make synth``
+     - unit bench ``dv/unit/bira``, test ``must_repair_cascades`` (cascades at one fail per
+       cycle, queue bound asserted), suite ``bira``, test ``must_repair_rows_and_columns``,
+       and ``make synth``
    * - Collars inside one central block need about 121,000 ports and route every
        functional access through the block twice.
      - medium
@@ -159,8 +162,9 @@ Review of the run protocol
 
 The run protocol as built (stamps at the compare, credits and marks on the link, merges on
 every ``clk`` cycle, the stop rule, weight returns and abort) was reviewed later by working
-cases through the specification and the internal unit contract and confirming them in a
-small bench of the real scheduler, controllers and wrappers.
+cases through the specification and the interfaces between the units and confirming them in
+a small bench of the real scheduler, controllers and wrappers, which is not kept in the
+repository.
 
 .. list-table::
    :header-rows: 1
@@ -179,13 +183,12 @@ small bench of the real scheduler, controllers and wrappers.
      - After an abort the scheduler holds the run active and the controllers clearing
        their slots for 2L + 4 ``clk`` cycles, so stale words are dropped and no credit is
        returned for them. START in that time is refused with ``RUN_ACTIVE``.
-     - a directed run of the scheduler, controllers and wrappers with START three
-       ``clk`` cycles after ABORT at several points of a failing element, kept outside the
-       repository. Through the TAP the bridge handshake alone puts more than 2L ``clk``
-       cycles between two accesses, so suite ``run_control``, test
-       ``start_right_after_abort`` (``tck`` far faster than ``clk``) restarts as early as
-       the TAP allows but does not reach the window. Suite ``apb``, test
-       ``start_right_after_abort``, reaches it through the APB port.
+     - suite ``apb``, test ``start_right_after_abort``, which reaches the window through
+       the APB port. Suite ``run_control``, test ``start_right_after_abort`` (``tck`` far
+       faster than ``clk``), restarts as early as the TAP allows but does not reach the
+       window, because the bridge handshake alone puts more than 2L ``clk`` cycles between
+       two accesses. The case was first run in the review bench with START three ``clk``
+       cycles after ABORT at several points of a failing element.
 
 Review of the repair, power-up and online additions
 ---------------------------------------------------
@@ -208,7 +211,9 @@ through it with the existing run protocol. The cases below changed the specifica
      - medium
      - The lane finishes as before, the search runs on ``clk`` once the run clock has
        stopped, and ``ctrl_done`` waits for the verdict of every selected macro.
-     - suite ``cycles`` (two macros with two spare rows and columns whose last read fails, 668 of 672 ``clk`` cycles at N = 64) and unit bench ``dv/unit/bira`` (latency of the verdict)
+     - suite ``cycles``, test ``march_cm_cycle_target_with_spares`` (two macros with two
+       spare rows and columns whose last read fails, figures in ``README.rst``), and unit
+       bench ``dv/unit/bira``, test ``fail_on_last_read`` (latency of the verdict)
    * - ``func_rst_n[c]`` held low through the power-on load. Its segments cannot be loaded
        while their update stages are in reset, so a fuse controller that repeats the
        load until every segment is loaded stays busy, refuses every START and holds the
@@ -225,7 +230,8 @@ through it with the existing run protocol. The cases below changed the specifica
      - The power-up run takes only due controllers out of functional reset. A controller
        still in reset stays due for a later power-up run. START is refused only while a
        power-up run is waiting to start.
-     - suite ``powerup``, tests ``held_controllers_stay_out``, ``start_while_due`` and ``start_while_held_in_reset``
+     - suite ``powerup``, tests ``held_controllers_stay_out``, ``start_while_due`` and
+       ``start_while_held_in_reset``
    * - START while an online window is open. A scheduler that holds only run cycle 0
        would still put the collar into test mode at the run's clear, so the macro pins
        would have two drivers.
@@ -234,24 +240,27 @@ through it with the existing run protocol. The cases below changed the specifica
        window has been released. A macro is never in test mode and in a window at once,
        which the collar's checker asserts.
      - suite ``online``, test ``start_and_abort_during_window``, and the collar's checker
+       ``gmb_collar_chk``, bound in every top-level suite
    * - ``func_rst_n[c]`` clears the repair of controller c's macros. The online engine
        then opens a window on an unrepaired macro and reports a signature mismatch in a
        row that is repaired in normal operation.
      - medium
      - No window is requested on a macro whose repair is not loaded or that is held for
        its power-up test.
-     - suite ``online``, tests ``withdrawn_requests`` (a ``func_rst_n`` before the grant), ``no_window_while_repair_unloaded`` and ``no_window_while_held_for_powerup``
+     - suite ``online``, tests ``withdrawn_requests`` (a ``func_rst_n`` before the grant),
+       ``no_window_while_repair_unloaded`` and ``no_window_while_held_for_powerup``
    * - A soft repair while owners run changes what an owner reads from a repaired row.
      - low
      - The specification restricts SOFT_REPAIR and LOAD to idle owners. Not enforced by
        the block.
-     - none (usage rule)
+     - no test, because the block does not enforce the usage rule
    * - A fail inside a spare already in use (soft repair of row 10, then a retest that
        finds row 40 failing and a fail in the spare row itself).
      - high
      - The analyzer reads the spares in use at START, allocates only free ones, and
        covers a fail in a used spare row only with a free spare column.
-     - suite ``bira``, test ``fail_in_a_spare_in_use``, and unit bench ``dv/unit/bira``
+     - suite ``bira``, test ``fail_in_a_spare_in_use``, and unit bench ``dv/unit/bira``,
+       test ``spares_in_use``
    * - A read in a window ahead of the preceding write hides a coupling fault from one
        word of the window to the next.
      - high
@@ -356,21 +365,23 @@ its RTL was written, by working its cases through the specification and the run 
      - The pop is not registered. Each entry stays in its slot behind read and write
        pointers, the group registers its winning lane one-hot and forms its own pops, and
        the log clear is registered one cycle early in every slot, group and merge.
-     - suites ``log_stop`` and ``review`` (logs entry by entry against the model) and the
-       fail-slot cases of ``dv/unit/diag_log``
+     - suites ``log_stop`` and ``review`` (logs entry by entry against the model) and unit
+       bench ``dv/unit/diag_log`` (random runs in every configuration, each log checked
+       against the entries sent)
    * - A layout SDC copied from synthesis cuts every asynchronous pin, so recovery and
        removal of the buffered reset tree go untimed and the layout is called met.
      - high
      - The layout SDC cuts asynchronous pins only until the clock tree is built, then cuts
        only the reset ports into their synchronizers and times recovery at the slow corner
        and removal at the fast corner from the synchronizer outputs.
-     - ``make pnr``: recovery 544.7 ps and removal 44.6 ps over 23,648 asynchronous pins,
-       printed by ``scripts/layout_report.py``
+     - ``make pnr``, whose report (``scripts/layout_report.py``) prints the recovery and
+       removal slack and the number of asynchronous pins timed (figures in ``README.rst``)
    * - The platform's macros have no write mask, so a repair shell writes whole words, and a
        coupling fault whose aggressor is a bit replaced by a spare column still acts.
      - low
      - None. The specification states it, and the tests leave the case out.
-     - unit bench ``dv/unit/shell``
+     - no test of the coupling case, which the tests leave out. Unit bench
+       ``dv/unit/shell`` checks the whole-word writes at the macro pins.
    * - The platform's macros have no write mask, so a functional write with a partial mask
        to a layout macro changes every bit of the word, which corrupts the owner's data.
      - high
@@ -402,10 +413,11 @@ controllers built from the table was reviewed before its RTL was written, in the
        wrapper, so every field takes the same latency, and every figure derived from
        ``LINK_STAGES`` (fail FIFO margin, weight return, abort window, stall, fuse and
        power-up holds) counts that stage.
-     - suites ``log_stop`` (L = 0), ``run_control`` (L = 2), ``sched``, ``fail_credit`` and
-       ``online`` (L = 3) and every other suite at L = 1, the lane unit bench,
-       the fail FIFO proofs at L = 0, 1 and 3 (``make formal``) and ``dv/protocol/lane_pipe.m``.
-       Not every suite was run at both L = 0 and L = 3.
+     - suites ``log_stop`` and ``cover_stop`` (L = 0), ``run_control`` (L = 2), ``sched``,
+       ``fail_credit``, ``online`` and ``cover_online`` (L = 3), ``fail_margin_l0`` to
+       ``fail_margin_l3`` (``make test-release``) and every other suite at L = 1, the lane
+       unit bench, the fail FIFO proofs at L = 0, 1 and 3 (``make formal``) and
+       ``dv/protocol/lane_pipe.m``. Not every suite was run at both L = 0 and L = 3.
    * - A fail credit pool shared by a controller's lanes deadlocks when one lane takes the
        whole pool. Another lane's single fail waits for a credit, its mark holds the merge,
        nothing pops and no credit returns, and draining the log does not help.
@@ -414,10 +426,11 @@ controllers built from the table was reviewed before its RTL was written, in the
        the pool, so every lane can always send its head and no lane can starve the merge.
      - ``make model`` (``dv/protocol/fail_path.m``, with the case of one lane failing on
        every read and another failing once, and a deadlock found with the own credits
-       removed in a copy), suite ``fail_credit`` and the same case in suites
-       ``fail_margin_l0`` to ``fail_margin_l3``. Mutant 34 (every lane starts a run without
-       its own credits) is killed by suite ``fail_credit``, whose first case finds controller
-       0 not done after 50,048 cycles (``python3 scripts/mutants.py run 34``).
+       removed in a copy), suite ``fail_credit``, test ``one_lane_failing_on_every_read``,
+       and the same case in suites ``fail_margin_l0`` to ``fail_margin_l3``. Mutant 34
+       (every lane starts a run without its own credits) is killed by suite ``fail_credit``,
+       whose first case finds controller 0 not done after 50,048 cycles
+       (``python3 scripts/mutants.py run 34``).
    * - Per-lane credits sized to the round trip, 2L + 5 slots of a full fail entry for each
        of 128 lanes, add about 140,000 to 260,000 flops and widen the merge's key select past
        the clock.
@@ -436,7 +449,8 @@ controllers built from the table was reviewed before its RTL was written, in the
        old value. Absent controllers' bits in ``RUN_STATUS``, ``CTRL_DONE`` and the safety
        registers read 0, and their ``CTRL_STATUS`` registers are unmapped.
      - suites ``ctrl1``, ``ctrl3``, ``ctrl1_safety`` and ``ctrl3_safety`` (through the TAP
-       and over APB), unit bench ``dv/unit/access``, test ``test_regs_ctrls``
+       and over APB), unit bench ``dv/unit/access``, test ``test_regs_three_controllers``
+       (the tests of ``test_regs_ctrls.py``)
 
 Timing closure review
 ---------------------
@@ -446,8 +460,8 @@ analyzer loop's scan, the register block's areas, the registered window grant, t
 scheduler's run enable and the fuse controller's strobes) were reviewed after their RTL
 was written, by comparing each changed module except the fuse controller cycle by cycle
 with its earlier version under random stimulus and by working the cases below through the
-RTL. No case broke the
-changes. The window grant changes a rule of the specification, and its row says so.
+RTL. The comparisons ran in benches that are not kept in the repository. No case broke
+the changes. The window grant changes a rule of the specification, and its row says so.
 
 .. list-table::
    :header-rows: 1
@@ -481,7 +495,8 @@ changes. The window grant changes a rule of the specification, and its row says 
      - cycle-by-cycle comparison with the earlier block (2 million cycles each build, no
        difference), unit bench ``dv/unit/access``, suites ``tap_regs``, ``apb``, ``jtag``,
        ``resets``, ``ctrl1``, ``ctrl3``, ``ctrl1_safety`` and ``ctrl3_safety``, and the
-       checker's rules that all areas execute the same access and at most one decodes it
+       rules of ``gmb_regs_chk`` that all areas execute the same access and at most one
+       decodes it
    * - The sequencer's next step, loaded in the start cycle, could come from a stale
        successor table where a start meets an element load, a program has one element or
        only pauses, or the run enable is low in the start or preparation cycle.
@@ -508,9 +523,9 @@ changes. The window grant changes a rule of the specification, and its row says 
        against the link RTL.
      - cycle-by-cycle comparison with the earlier scheduler (3 million cycles at
        ``LINK_STAGES`` 1 and 3, no difference), made before the last change, which compares
-       each macro's weight with the budget beside the return pick, the checker's assertions
-       that each flag equals its OR, and suites ``sched``, ``powerup``, ``run_control``,
-       ``fail_credit`` and ``fail_margin_l0``
+       each macro's weight with the budget beside the return pick, the assertions of
+       ``gmb_scheduler_chk`` that each flag equals its OR, and suites ``sched``,
+       ``powerup``, ``run_control``, ``fail_credit`` and ``fail_margin_l0``
    * - The fuse controller's strobes taken from one register per controller, and the
        record's column flag taken from a register, could reach a segment in another cycle
        than before or name the column flag of another record.
