@@ -95,6 +95,13 @@ module gmb_scheduler_chk
   return_any_equal :
   assert property (@(posedge clk) disable iff (!rst_n) return_any == (|return_due));
 
+  // the flag proof of dv/formal rests on these two
+  pending_not_charged :
+  assert property (@(posedge clk) disable iff (!rst_n) (pending & charged) == '0);
+
+  pending_not_finished :
+  assert property (@(posedge clk) disable iff (!rst_n) (pending & finished) == '0);
+
   // run cycle count
   cycle_high_next_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
