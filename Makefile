@@ -42,8 +42,8 @@ help:
 	@echo "make coverage      line, branch and cover bin figures of the last make test"
 	@echo "make test-release  the suites kept out of make test for their run time"
 	@echo "make model         Murphi models of dv/protocol"
-	@echo "make formal        SymbiYosys proofs of dv/formal (FORMAL_JOBS=2)"
-	@echo "make formal-bugs   the deliberate test bugs of dv/formal/bugs.tsv, each expected to fail"
+	@echo "make formal        SymbiYosys proofs of dv/formal (FORMAL_JOBS=2, FORMAL_ONLY=task regex)"
+	@echo "make formal-bugs   the deliberate test bugs of dv/formal/bugs.tsv, each expected to fail (FORMAL_ONLY=bug number)"
 	@echo "make synth         synthesis and timing of both tops (SYNTH_TABLE=ctrl1 for one controller)"
 	@echo "make format        format rtl/ and dv/ SystemVerilog in place"
 	@echo "make format-check  fail where formatting would change a file"
@@ -158,10 +158,12 @@ model:
 FORMAL_JOBS ?= 2
 
 formal:
-	$(PYTHON) dv/formal/run_formal.py --jobs $(FORMAL_JOBS) --build-dir $(BUILD_DIR)
+	$(PYTHON) dv/formal/run_formal.py --jobs $(FORMAL_JOBS) --build-dir $(BUILD_DIR) \
+	  $(if $(FORMAL_ONLY),--only $(FORMAL_ONLY))
 
 formal-bugs:
-	$(PYTHON) dv/formal/run_formal.py --bugs --jobs $(FORMAL_JOBS) --build-dir $(BUILD_DIR)
+	$(PYTHON) dv/formal/run_formal.py --bugs --jobs $(FORMAL_JOBS) --build-dir $(BUILD_DIR) \
+	  $(if $(FORMAL_ONLY),--only $(FORMAL_ONLY))
 
 # formatting
 

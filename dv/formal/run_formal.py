@@ -164,7 +164,11 @@ def run_bug(bug, build_dir, timeout):
 
 
 def run_bugs(args, build_dir):
-    bugs = read_bugs(FORMAL_DIR / "bugs.tsv")
+    bugs = [bug for bug in read_bugs(FORMAL_DIR / "bugs.tsv")
+            if not args.only or any(re.fullmatch(pattern, bug[0]) for pattern in args.only)]
+    if not bugs:
+        print("no deliberate bug selected")
+        return 1
     outcome = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for bug_id, status, seconds, where in pool.map(lambda bug: run_bug(bug, build_dir,
@@ -183,7 +187,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--timeout", type=int, default=300, help="seconds per task")
     parser.add_argument("--build-dir", default="build")
-    parser.add_argument("--only", nargs="*", help="regular expressions of task names")
+    parser.add_argument("--only", nargs="*",
+                        help="regular expressions of task names, or of bug numbers with --bugs")
     parser.add_argument("--bugs", action="store_true", help="run the deliberate test bugs")
     args = parser.parse_args()
     if shutil.which("sby") is None:
