@@ -31,7 +31,7 @@ module gmb_bira
   localparam int unsigned COLUMN_N = (ENTRIES * SPARE_COLS == 0) ? 1 : ENTRIES * SPARE_COLS;
   // Only a clk cycle with an allocation keeps the head, and there are at most
   // spare_rows + spare_cols allocations in a run, so the queue holds at most one fail more
-  // than that.
+  // than that. The fail stage in front passes at most one fail per cycle, so the bound holds.
   localparam int unsigned QUEUE_DEPTH = 1 + SPARE_ROWS + SPARE_COLS;
   localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam logic [SPARE_MAX-1:0] ROW_SLOTS = SPARE_MAX'((1 << SPARE_ROWS) - 1);
@@ -47,6 +47,8 @@ module gmb_bira
   } fail_t;
 
   logic clear;
+  logic flush;
+  logic fail_accept;
   logic push;
   logic finish_seen_q;
   logic finish_any;
@@ -66,7 +68,9 @@ module gmb_bira
   logic [WIDTH-1:0] start_col_mask;
   gmb_repair_t used;
 
-  fail_t push_fail;
+  fail_t fail_encoded;
+  fail_t fail_s1_q;
+  logic fail_valid_s1_q;
   fail_t head;
   fail_t head_next;
   logic head_valid;
@@ -154,7 +158,8 @@ module gmb_bira
   end
 
   // fail input, one per run cycle at most
-  assign push = lane_bira_fail_valid && wrap_bira_run_en && !clear && !loop_unrep;
+  assign flush = clear || loop_unrep;
+  assign fail_accept = lane_bira_fail_valid && wrap_bira_run_en && !flush;
 
   gmb_bira_encode #(
       .WIDTH(WIDTH)
@@ -164,14 +169,34 @@ module gmb_bira
       .used_col_mask(used_col_mask_q),
       .used_row_en(used_row_en_q),
       .used_row_addr(used_row_addr_q),
-      .encode_row_used(push_fail.row_used),
-      .encode_col_used(push_fail.col_used),
-      .encode_more(push_fail.more),
-      .encode_bit_valid(push_fail.bit_valid),
-      .encode_bit_idx(push_fail.bit_idx)
+      .encode_row_used(fail_encoded.row_used),
+      .encode_col_used(fail_encoded.col_used),
+      .encode_more(fail_encoded.more),
+      .encode_bit_valid(fail_encoded.bit_valid),
+      .encode_bit_idx(fail_encoded.bit_idx)
   );
 
-  assign push_fail.row = lane_bira_fail.row[ROW_BITS-1:0];
+  assign fail_encoded.row = lane_bira_fail.row[ROW_BITS-1:0];
+
+  // The reduced fail is registered ahead of the queue, so that the lane's compare and the
+  // encoder do not reach the head select and the loop's next-head matches in one cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fail_valid_s1_q <= 1'b0;
+    end else if (flush) begin
+      fail_valid_s1_q <= 1'b0;
+    end else if (fail_accept || fail_valid_s1_q) begin
+      fail_valid_s1_q <= fail_accept;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fail_accept) begin
+      fail_s1_q <= fail_encoded;
+    end
+  end
+
+  assign push = fail_valid_s1_q && !flush;
 
   gmb_bira_queue #(
       .DEPTH  (QUEUE_DEPTH),
@@ -179,9 +204,9 @@ module gmb_bira
   ) u_queue (
       .clk(clk),
       .rst_n(rst_n),
-      .queue_flush(clear || loop_unrep),
+      .queue_flush(flush),
       .queue_push(push),
-      .queue_push_entry(push_fail),
+      .queue_push_entry(fail_s1_q),
       .queue_pop(loop_pop),
       .queue_head_valid(head_valid),
       .queue_head(head),
@@ -228,7 +253,7 @@ module gmb_bira
   );
 
   // The run clock stops at the end of the run, so the search runs on clk alone. After the
-  // finish the loop only takes what is still queued, and the table then holds still.
+  // finish the loop only takes what is still staged or queued, and the table then holds still.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       finish_seen_q <= 1'b0;
@@ -241,7 +266,7 @@ module gmb_bira
 
   assign finish_any = finish_seen_q || wrap_bira_finish;
   assign search_start = finish_any && !clear && !result_q.done &&
-      (loop_unrep || (!head_valid && !push));
+      (loop_unrep || (!head_valid && !fail_valid_s1_q && !fail_accept));
 
   gmb_bira_search #(
       .SPARE_ROWS(SPARE_ROWS),

@@ -10,7 +10,11 @@ module gmb_bira_chk
     // verilator lint_on SYNCASYNCNET
     input logic wrap_bira_run_en,
     input logic clear,
+    input logic flush,
+    input logic accept,
+    input logic stage_valid,
     input logic push,
+    input logic search_start,
     input logic pop,
     input logic head_valid,
     input logic alloc,
@@ -28,6 +32,7 @@ module gmb_bira_chk
 
   gmb_bira_t result;
   logic [7:0] held_q;
+  logic [7:0] count_next;
 
   assign result = bira_wrap_result;
 
@@ -41,6 +46,8 @@ module gmb_bira_chk
       held_q <= held_q + 1'b1;
     end
   end
+
+  assign count_next = queue_count + 8'(push) - 8'(pop && head_valid);
 
   // the queue takes every fail the lane pushes
   assert property (@(posedge clk) disable iff (!rst_n) queue_count <= 8'(QUEUE_DEPTH))
@@ -62,8 +69,27 @@ module gmb_bira_chk
   assert property (@(posedge clk) disable iff (!rst_n) held_q <= 8'(QUEUE_DEPTH - 1))
   else $error("analyzer keeps its head in more cycles than it has spares");
 
-  assert property (@(posedge clk) disable iff (!rst_n) push |-> wrap_bira_run_en)
+  assert property (@(posedge clk) disable iff (!rst_n) accept |-> wrap_bira_run_en)
   else $error("analyzer takes a fail outside a run cycle");
+
+  // reduced fail stage
+  assert property (@(posedge clk) disable iff (!rst_n) accept |=> stage_valid)
+  else $error("analyzer stage drops an accepted fail");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !accept |=> !stage_valid)
+  else $error("analyzer stage pushes a fail that was not accepted");
+
+  assert property (@(posedge clk) disable iff (!rst_n) flush |=> !stage_valid && (queue_count == '0))
+  else $error("analyzer stage or queue survives a flush");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !flush |=> queue_count == $past(count_next))
+  else $error("analyzer queue does not take the staged fail");
+
+  assert property (@(posedge clk) disable iff (!rst_n) search_start |-> unrep || !stage_valid)
+  else $error("analyzer search starts with a staged fail");
+
+  assert property (@(posedge clk) disable iff (!rst_n) stage_valid |-> !result.done)
+  else $error("analyzer holds a staged fail after done");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       ((loop_row_en & ~row_free) == '0) && ((loop_col_en & ~col_free) == '0))

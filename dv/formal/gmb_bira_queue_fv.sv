@@ -84,17 +84,29 @@ module gmb_bira_queue_fv
     end
   end
 
-  // the queue takes every fail
+  // the stage and the queue take every fail
+  logic accept;
+  logic accept_q;
   logic push;
   logic pop;
   logic flush;
   logic [7:0] count;
   logic [7:0] held_q;
 
-  assign push  = u_bira.push;
-  assign pop   = u_bira.loop_pop && u_bira.head_valid;
+  assign accept = u_bira.fail_accept;
+  assign push = u_bira.push;
+  assign pop = u_bira.loop_pop && u_bira.head_valid;
   assign flush = u_bira.clear || u_bira.loop_unrep;
   assign count = 8'(u_bira.queue_count);
+
+  // fails accepted in the cycle before, so that a fail the stage drops or repeats shows
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accept_q <= 1'b0;
+    end else begin
+      accept_q <= accept;
+    end
+  end
 
   // fails pushed and not yet taken, so that a push the queue drops shows
   always_ff @(posedge clk or negedge rst_n) begin
@@ -109,9 +121,13 @@ module gmb_bira_queue_fv
 
   always_comb begin
     if (rst_n) begin
+      assert (accept == (fail_valid && run_en && !flush));
+      assert (u_bira.fail_valid_s1_q == accept_q);
+      assert (push == (accept_q && !flush));
       assert (count == held_q);
       assert (held_q <= 8'(QUEUE_DEPTH));
       if (push && !pop) assert (held_q < 8'(QUEUE_DEPTH));
+      if (u_bira.fail_valid_s1_q) assert (!result.done);
     end
   end
 

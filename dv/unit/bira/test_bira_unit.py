@@ -12,8 +12,9 @@ CLK_PERIOD_PS = 2353
 # GMB_BIRA_SCALE multiplies the number of cases of every test, for longer runs by hand
 SCALE = int(os.environ.get("GMB_BIRA_SCALE", 1))
 DONE_WAIT = 64
-# done comes at most this many clk cycles after the finish when the queue is empty
-DONE_LATENCY = 3
+# done comes at most this many clk cycles after the finish when the queue is empty: the
+# verdict is ready in t + 5 after the last fail in cycle t, and the finish comes in t + 1 or later
+DONE_LATENCY = 4
 
 Fail = namedtuple("Fail", "row fail_bits")
 Result = namedtuple("Result", "done repairable row_new col_new row_en row_addr col_en col_addr")
