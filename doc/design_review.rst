@@ -208,7 +208,7 @@ through it with the existing run protocol. The cases below changed the specifica
      - medium
      - The lane finishes as before, the search runs on ``clk`` once the run clock has
        stopped, and ``ctrl_done`` waits for the verdict of every selected macro.
-     - suite ``cycles`` (two macros with two spare rows and columns whose last read fails, 668 of 672 ``clk`` cycles at N = 64) and unit bench ``dv/unit/bira`` (latency of the verdict)
+     - suite ``cycles`` (two macros with two spare rows and columns whose last read fails, 669 of 672 ``clk`` cycles at N = 64) and unit bench ``dv/unit/bira`` (latency of the verdict)
    * - ``func_rst_n[c]`` held low through the power-on load. Its segments cannot be loaded
        while their update stages are in reset, so a fuse controller that repeats the
        load until every segment is loaded stays busy, refuses every START and holds the
@@ -304,12 +304,12 @@ its RTL was written, by working its cases through the specification and the run 
        worst end of run (the last reads forcing must-repair allocations of every spare) was
        not measured.
      - medium
-     - The end-of-run latency is a formula in the specification (verdict at t + 4 + Q).
+     - The end-of-run latency is a formula in the specification (verdict at t + 5 + Q).
        The lane's fail credits first stopped the run clock for five cycles when the last
        four reads failed back to back, one cycle past the target. With the credit pool the
        case meets it.
      - suite ``cycles_end``, tests ``march_cm_cycle_target_must_repair_at_end`` and
-       ``march_cm_cycle_target_last_16_reads_failing`` (668 of 672 ``clk`` cycles at
+       ``march_cm_cycle_target_last_16_reads_failing`` (669 of 672 ``clk`` cycles at
        N = 64), and unit bench ``dv/unit/bira``, tests ``worst_end_of_run`` and
        ``last_reads_must_repair``
    * - The loop formed its must-repair scan from the summary registers in the decision
