@@ -8,6 +8,8 @@ import re
 import sys
 from pathlib import Path
 
+from bug_table import read_table
+
 OUTPUT_PINS = {"Y", "QN", "Q", "CON", "SN"}
 REGISTER_CELL = re.compile(r"^DFF")
 BUFFER_CELL = re.compile(r"^BUFx(\d+)f?_(ASAP7_75t_[A-Z]+)$")
@@ -134,19 +136,6 @@ def plant_cone(text, instances, net, depth, cone):
     return text, note
 
 
-def read_table(path):
-    rows = {}
-    for line in Path(path).read_text().splitlines():
-        if not line.strip() or line.startswith("#"):
-            continue
-        fields = line.split("\t")
-        if fields[0] == "id":
-            header = fields
-            continue
-        rows[fields[0]] = dict(zip(header, fields))
-    return rows
-
-
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("table")
@@ -157,7 +146,7 @@ def main():
     parser.add_argument("output", nargs="?")
     args = parser.parse_args()
 
-    rows = read_table(args.table)
+    rows = read_table(args.table, "netlist_bug")
     for row in rows.values():
         if row.get("netlist") not in NETLISTS:
             raise SystemExit(f"netlist_bug: row {row['id']} names no netlist of {', '.join(NETLISTS)}")

@@ -16,24 +16,10 @@ import re
 import sys
 from pathlib import Path
 
+from bug_table import read_table
+
 NAME_END = r"(?![A-Za-z0-9_$])"
 NAME_START = r"(?<![A-Za-z0-9_$.\\])"
-
-
-def read_table(path):
-    rows = {}
-    header = None
-    for line in Path(path).read_text().splitlines():
-        if not line.strip() or line.startswith("#"):
-            continue
-        fields = line.split("\t")
-        if fields[0] == "id":
-            header = fields
-            continue
-        if header is None:
-            raise SystemExit(f"rtl_bug: no header line in {path}")
-        rows[fields[0]] = dict(zip(header, fields))
-    return rows
 
 
 def read_file_list(path):
@@ -79,7 +65,7 @@ def main():
     parser.add_argument("output", nargs="?", help="the folder of the copy")
     args = parser.parse_args()
 
-    rows = read_table(args.table)
+    rows = read_table(args.table, "rtl_bug")
     if args.list:
         print(" ".join(rows))
         return 0
