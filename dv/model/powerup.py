@@ -1,12 +1,9 @@
 from dataclasses import dataclass
 
 from .lane import LanePlan
-from .log import LogEntry
-from .memory import MacroMemory
 from .program import MARCH_CM
-from .run import MacroSetup, RunResult, RunSettings
+from .run import RunResult, RunSettings, run_plans
 from .schedule import run_end, schedule, weight_return
-from .table import CTRL_MAX
 
 FULL_ROWS = 0x3FFF
 BOUND_FACTOR = 1.10
@@ -114,61 +111,7 @@ def run_powerup(table, due, budget, link_stages=1, setups=None, clk_offset=0):
     plans = {index: march_plan(table[index]) for index in selected}
     lanes = schedule(plans, budget, link_stages, strict=True)
 
-    memories = {}
-    fails = {}
-    logs = {ctrl: [] for ctrl in range(CTRL_MAX)}
-    for index in selected:
-        setup = setups.get(index, MacroSetup())
-        memory = MacroMemory(
-            table[index],
-            faults=setup.faults,
-            initial=setup.initial,
-            repair=setup.repair,
-            initial_write_clk=setup.initial_write_clk,
-        )
-        fails[index] = plans[index].run(memory, lanes[index].start, clk_offset)
-        memories[index] = memory
-        for fail in fails[index]:
-            logs[table[index].ctrl].append(
-                LogEntry(
-                    macro=index,
-                    stamp=fail.stamp,
-                    addr=fail.addr,
-                    row=fail.row,
-                    col=fail.col,
-                    elem=fail.elem,
-                    op=fail.op,
-                    bg=0,
-                    walk=fail.walk,
-                    fail_bits=fail.fail_bits,
-                )
-            )
-    for entries in logs.values():
-        entries.sort(key=lambda entry: (entry.stamp, entry.macro))
-
-    macro_fail = frozenset(index for index in selected if fails[index])
-    ctrl_pass = []
-    ctrl_done_cycle = {}
-    for ctrl in range(table.num_ctrls):
-        own = [index for index in selected if table[index].ctrl == ctrl]
-        ctrl_pass.append(not any(index in macro_fail for index in own))
-        ctrl_done_cycle[ctrl] = max((lanes[index].weight_return for index in own), default=None)
-
-    result = RunResult(
-        settings=settings,
-        link_stages=link_stages,
-        logs=logs,
-        lanes=lanes,
-        plans=plans,
-        memories=memories,
-        run_cycles=run_end(lanes),
-        macro_done=frozenset(selected),
-        macro_fail=macro_fail,
-        ctrl_done=(True,) * table.num_ctrls,
-        ctrl_pass=tuple(ctrl_pass),
-        ctrl_done_cycle=ctrl_done_cycle,
-        fails=fails,
-    )
+    result = run_plans(table, settings, link_stages, plans, lanes, setups, clk_offset)
     ctrls = tuple(powerup_ctrls(table, due))
     return PowerupResult(result, ctrls, lower_bound(table, selected, budget, link_stages))
 

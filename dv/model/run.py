@@ -155,6 +155,12 @@ def run(table, settings, link_stages=1, setups=None, clk_offset=0):
             settings.row_last,
         )
     lanes = schedule(plans, settings.budget, link_stages)
+    return run_plans(table, settings, link_stages, plans, lanes, setups, clk_offset, _clk_limit(table, plans))
+
+
+def run_plans(table, settings, link_stages, plans, lanes, setups, clk_offset, clk_limit=None):
+    """Run every lane plan on its memory from its scheduled start and gather the result."""
+    selected = list(plans)
 
     memories = {}
     fails = {}
@@ -209,7 +215,7 @@ def run(table, settings, link_stages=1, setups=None, clk_offset=0):
         ctrl_done=(True,) * table.num_ctrls,
         ctrl_pass=tuple(ctrl_pass),
         ctrl_done_cycle=ctrl_done_cycle,
-        clk_limit=_clk_limit(table, plans),
+        clk_limit=clk_limit,
         fails=fails,
     )
 
