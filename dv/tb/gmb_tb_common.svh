@@ -12,17 +12,7 @@ logic [FUSE_ADDR_W-1:0] fuse_pgm_addr;
 logic [FUSE_BIT_W-1:0] fuse_pgm_bit;
 logic fuse_pgm_ack;
 
-gmb_fault_t tb_fault;
-
-assign tb_fault = '{
-        kind: gmb_fault_kind_e'(tb_fault_kind),
-        addr_a: tb_fault_addr_a,
-        bit_a: tb_fault_bit_a,
-        addr_v: tb_fault_addr_v,
-        bit_v: tb_fault_bit_v,
-        value: tb_fault_value,
-        cycles: tb_fault_cycles
-    };
+`include "gmb_tb_fault.svh"
 
 // tdo and tdo_en of the last rising edge of tck, read by the TAP master at the falling edge
 logic [1:0] tb_tdo_sample;

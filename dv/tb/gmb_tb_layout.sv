@@ -1,11 +1,5 @@
 `include "gmb_tb_ports.svh"
-
-`ifndef GMB_FUSE_DELAY_MAX
-`define GMB_FUSE_DELAY_MAX 4
-`endif
-`ifndef GMB_FUSE_SEED
-`define GMB_FUSE_SEED 1
-`endif
+`include "gmb_tb_defines.svh"
 
 module gmb_tb_layout
   import gmb_pkg::*;

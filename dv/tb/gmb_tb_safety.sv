@@ -1,22 +1,11 @@
 `include "gmb_tb_ports.svh"
+`include "gmb_tb_defines.svh"
 
 `ifndef GMB_TABLE_PKG
 `define GMB_TABLE_PKG gmb_table_safety_pkg
 `endif
-`ifndef GMB_LINK_STAGES
-`define GMB_LINK_STAGES 1
-`endif
-`ifndef GMB_LOG_DEPTH
-`define GMB_LOG_DEPTH 64
-`endif
 `ifndef GMB_BUDGET_RESET
 `define GMB_BUDGET_RESET `GMB_TABLE_PKG::BUDGET_RESET
-`endif
-`ifndef GMB_FUSE_DELAY_MAX
-`define GMB_FUSE_DELAY_MAX 4
-`endif
-`ifndef GMB_FUSE_SEED
-`define GMB_FUSE_SEED 1
 `endif
 
 module gmb_tb_safety
@@ -82,29 +71,10 @@ module gmb_tb_safety
 
   gmb_tb_clock u_tck_gen (.clock(tck));
 
-  // macro side
-  logic [NUM_MACROS-1:0] mem_ce;
-  logic [NUM_MACROS-1:0] mem_we;
-  logic [NUM_MACROS-1:0][ADDR_W-1:0] mem_addr;
-  logic [NUM_MACROS-1:0][DATA_W-1:0] mem_wdata;
-  logic [NUM_MACROS-1:0][DATA_W-1:0] mem_mask;
-  logic [NUM_MACROS-1:0][DATA_W-1:0] mem_rdata;
-  logic [NUM_MACROS-1:0][SPARE_MAX-1:0] mem_spare_row_en;
-  logic [NUM_MACROS-1:0][SPARE_MAX-1:0][ROW_W-1:0] mem_spare_row_addr;
-  logic [NUM_MACROS-1:0][SPARE_MAX-1:0] mem_spare_col_en;
-  logic [NUM_MACROS-1:0][SPARE_MAX-1:0][BIT_IDX_W-1:0] mem_spare_col_addr;
-  logic [NUM_MACROS-1:0][DATA_W-1:0] bd_rdata;
-
   `include "gmb_tb_common.svh"
+  `include "gmb_tb_core.svh"
 
-  // The reset tests cut a register access while its own request is high, which no port
-  // shows: the bridge is busy with the access and no longer holds it queued.
-  logic tb_reg_in_flight;
-
-  assign tb_reg_in_flight = u_dut.u_core.u_hub.u_access.u_bridge.bridge_tdr_reg_busy &&
-      !u_dut.u_core.u_hub.u_access.u_bridge.tck_reg_pending_q;
-
-  gmb_top_safety #(
+gmb_top_safety #(
       .NUM_MACROS(NUM_MACROS),
       .NUM_CTRLS(NUM_CTRLS),
       .MACRO_CFG(MACRO_CFG),
@@ -162,42 +132,6 @@ module gmb_tb_safety
       .mem_spare_col_en(mem_spare_col_en),
       .mem_spare_col_addr(mem_spare_col_addr)
   );
-
-  for (genvar m = 0; m < NUM_MACROS; m++) begin : g_macro
-    gmb_sram_model #(
-        .DEPTH(int'(MACRO_CFG[m].depth)),
-        .WIDTH(int'(MACRO_CFG[m].width)),
-        .READ_LATENCY(int'(MACRO_CFG[m].read_latency)),
-        .COL_MUX_LOG2(int'(MACRO_CFG[m].col_mux_log2)),
-        .SPARE_ROWS(int'(MACRO_CFG[m].spare_rows)),
-        .SPARE_COLS(int'(MACRO_CFG[m].spare_cols)),
-        .SCRAMBLE(MACRO_CFG[m].scramble)
-    ) u_sram (
-        .clk(clk),
-        .check_en(tb_check_en),
-        .ce(mem_ce[m]),
-        .we(mem_we[m]),
-        .addr(mem_addr[m]),
-        .wdata(mem_wdata[m]),
-        .mask(mem_mask[m]),
-        .rdata(mem_rdata[m]),
-        .spare_row_en(mem_spare_row_en[m]),
-        .spare_row_addr(mem_spare_row_addr[m]),
-        .spare_col_en(mem_spare_col_en[m]),
-        .spare_col_addr(mem_spare_col_addr[m]),
-        .fault_we(tb_fault_we && tb_fault_macro == m),
-        .fault_index(tb_fault_index),
-        .fault_data(tb_fault),
-        .bd_we(tb_bd_we && tb_bd_macro == m),
-        .bd_fill(tb_bd_fill && tb_bd_macro == m),
-        .bd_clear(tb_bd_clear && tb_bd_macro == m),
-        .bd_addr(tb_bd_addr),
-        .bd_wdata(tb_bd_wdata),
-        .bd_rdata(bd_rdata[m])
-    );
-  end
-
-  assign tb_bd_rdata = (tb_bd_macro < NUM_MACROS) ? bd_rdata[tb_bd_macro] : '0;
 
   gmb_tb_apb_chk #(
       .NUM_CTRLS (NUM_CTRLS),
