@@ -576,6 +576,15 @@ module tb_repair;
     return mask;
   endfunction
 
+  // the fused repairs become the expected ones of the given macros
+  function automatic void expect_fused(logic [NUM_MACROS-1:0] macros, repair_set_t fused);
+    for (int macro = 0; macro < NUM_MACROS; macro++) begin
+      if (macros[macro]) begin
+        expect_repair[macro] = fused[macro];
+      end
+    end
+  endfunction
+
   // tests
   task automatic test_blank_power_up();
     int unsigned errors_at_start = errors;
@@ -659,11 +668,7 @@ module tb_repair;
     freeze(~own);
     pulse_func(ctrl, $urandom_range(6, 1));
     wait_idle("func_rst_n reload");
-    for (int macro = 0; macro < NUM_MACROS; macro++) begin
-      if (own[macro]) begin
-        expect_repair[macro] = fused[macro];
-      end
-    end
+    expect_fused(own, fused);
     check_repairs($sformatf("func_rst_n[%0d] reload", ctrl));
     frozen = '0;
     finish_test("func_reload", errors_at_start);
@@ -678,11 +683,7 @@ module tb_repair;
     @(negedge clk);
     func_rst_n[ctrl] = 1'b0;
     cycles(4);
-    for (int macro = 0; macro < NUM_MACROS; macro++) begin
-      if (!own[macro]) begin
-        expect_repair[macro] = fused[macro];
-      end
-    end
+    expect_fused(~own, fused);
     command(FUSE_CMD_LOAD);
     for (int macro = 0; macro < NUM_MACROS; macro++) begin
       if (!own[macro]) begin
@@ -699,11 +700,7 @@ module tb_repair;
     @(negedge clk);
     func_rst_n[ctrl] = 1'b1;
     wait_idle("release after a held func_rst_n");
-    for (int macro = 0; macro < NUM_MACROS; macro++) begin
-      if (own[macro]) begin
-        expect_repair[macro] = fused[macro];
-      end
-    end
+    expect_fused(own, fused);
     check_repairs($sformatf("func_rst_n[%0d] held", ctrl));
     frozen = '0;
     finish_test("func_held", errors_at_start);
@@ -722,11 +719,7 @@ module tb_repair;
     cycles($urandom_range(40 + 8 * LINK_STAGES, 12));
     pulse_func(ctrl, $urandom_range(5, 1));
     wait_idle("func_rst_n in the middle of a shift");
-    for (int macro = 0; macro < NUM_MACROS; macro++) begin
-      if (own[macro]) begin
-        expect_repair[macro] = fused[macro];
-      end
-    end
+    expect_fused(own, fused);
     check_repairs($sformatf("func_rst_n[%0d] during the reload of %0d", ctrl, other));
     frozen = '0;
     finish_test("func_mid_shift", errors_at_start);
