@@ -350,44 +350,43 @@ async def every_read_fails(dut):
     report(bench, "every_read_fails")
 
 
+async def line_over_spares(dut, name, by_row):
+    """Rows (by_row) or data bits, each failing in more places than the free spares of the
+    other kind can cover."""
+    bench = await bring_up(dut)
+    rng = bench.rng
+    lines, across, spread = (bench.rows, bench.width, 3) if by_row else (bench.width, bench.rows, 6)
+    for case in range(cases(24)):
+        in_use = bench.random_in_use(0.2)
+        if by_row:
+            free = bench.spare_cols - len(in_use.used_cols(bench.spare_cols))
+        else:
+            free = bench.spare_rows - len(in_use.used_rows(bench.spare_rows))
+        cells = set()
+        for _ in range(rng.randrange(1, 3)):
+            line = rng.randrange(lines)
+            for place in rng.sample(range(across), min(across, free + 1 + rng.randrange(spread))):
+                cells.add((line, place) if by_row else (place, line))
+        count = rng.randrange(0, 4)
+        other = rng.randrange(across)
+        hot_rows, hot_cols = ([line], [other]) if by_row else ([other], [line])
+        cells |= bench.random_cells(count, hot_rows, hot_cols)
+        stream = bench.stream(cells, passes=rng.randrange(1, 3), gap_rate=rng.choice([0.0, 0.5]))
+        result, latency = await bench.run(stream, in_use)
+        bench.check(f"{name} {case}", bench.fails_of(stream), in_use, result, latency)
+    report(bench, name.replace(" ", "_"))
+
+
 @cocotb.test()
 async def row_over_columns(dut):
     """A row with more failing bits than the free spare columns can cover."""
-    bench = await bring_up(dut)
-    rng = bench.rng
-    for case in range(cases(24)):
-        in_use = bench.random_in_use(0.2)
-        free_cols = bench.spare_cols - len(in_use.used_cols(bench.spare_cols))
-        cells = set()
-        for _ in range(rng.randrange(1, 3)):
-            row = rng.randrange(bench.rows)
-            for bit in rng.sample(range(bench.width), min(bench.width, free_cols + 1 + rng.randrange(3))):
-                cells.add((row, bit))
-        cells |= bench.random_cells(rng.randrange(0, 4), [row], [rng.randrange(bench.width)])
-        stream = bench.stream(cells, passes=rng.randrange(1, 3), gap_rate=rng.choice([0.0, 0.5]))
-        result, latency = await bench.run(stream, in_use)
-        bench.check(f"row over columns {case}", bench.fails_of(stream), in_use, result, latency)
-    report(bench, "row_over_columns")
+    await line_over_spares(dut, "row over columns", by_row=True)
 
 
 @cocotb.test()
 async def column_over_rows(dut):
     """A data bit failing in more rows than the free spare rows can cover."""
-    bench = await bring_up(dut)
-    rng = bench.rng
-    for case in range(cases(24)):
-        in_use = bench.random_in_use(0.2)
-        free_rows = bench.spare_rows - len(in_use.used_rows(bench.spare_rows))
-        cells = set()
-        for _ in range(rng.randrange(1, 3)):
-            bit = rng.randrange(bench.width)
-            for row in rng.sample(range(bench.rows), min(bench.rows, free_rows + 1 + rng.randrange(6))):
-                cells.add((row, bit))
-        cells |= bench.random_cells(rng.randrange(0, 4), [rng.randrange(bench.rows)], [bit])
-        stream = bench.stream(cells, passes=rng.randrange(1, 3), gap_rate=rng.choice([0.0, 0.5]))
-        result, latency = await bench.run(stream, in_use)
-        bench.check(f"column over rows {case}", bench.fails_of(stream), in_use, result, latency)
-    report(bench, "column_over_rows")
+    await line_over_spares(dut, "column over rows", by_row=False)
 
 
 @cocotb.test()
