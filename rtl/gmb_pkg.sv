@@ -393,6 +393,7 @@ package gmb_pkg;
   // register map, byte addresses
   localparam logic [REG_ADDR_W-1:0] REG_ID = 12'h000;
   localparam logic [REG_ADDR_W-1:0] REG_CONFIG = 12'h004;
+  localparam logic [REG_ADDR_W-1:0] REG_VERSION = 12'h008;
   localparam logic [REG_ADDR_W-1:0] REG_RUN_CTRL = 12'h010;
   localparam logic [REG_ADDR_W-1:0] REG_RUN_CFG = 12'h014;
   localparam logic [REG_ADDR_W-1:0] REG_RUN_RANGE = 12'h018;

@@ -2,6 +2,10 @@ package gmb_regs_pkg;
 
   import gmb_pkg::*;
 
+  // release number in VERSION
+  localparam int unsigned VERSION_MAJOR = 1;
+  localparam int unsigned VERSION_MINOR = 0;
+
   // ERR bits
   localparam int unsigned ERR_W = 7;
   localparam int unsigned ERR_UNMAPPED = 0;

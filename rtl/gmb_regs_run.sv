@@ -46,6 +46,7 @@ module gmb_regs_run
   localparam logic [REG_DATA_W-1:0] CONFIG_VALUE = {
     4'd0, 4'(LINK_STAGES), 8'(LOG_DEPTH), 3'd0, SAFETY_BUILD, 4'(NUM_CTRLS), 8'(NUM_MACROS)
   };
+  localparam logic [REG_DATA_W-1:0] VERSION_VALUE = {16'(VERSION_MAJOR), 16'(VERSION_MINOR)};
 
   typedef struct packed {
     logic either_down;
@@ -59,6 +60,7 @@ module gmb_regs_run
   typedef struct packed {
     logic id;
     logic configuration;
+    logic version;
     logic run_ctrl;
     logic run_cfg;
     logic run_range;
@@ -126,6 +128,7 @@ module gmb_regs_run
       unique casez (regs_run_req.addr)
         REG_ID: decode_d.id = 1'b1;
         REG_CONFIG: decode_d.configuration = 1'b1;
+        REG_VERSION: decode_d.version = 1'b1;
         REG_RUN_CTRL: decode_d.run_ctrl = 1'b1;
         REG_RUN_CFG: decode_d.run_cfg = 1'b1;
         REG_RUN_RANGE: decode_d.run_range = 1'b1;
@@ -190,7 +193,8 @@ module gmb_regs_run
     write_run_cfg = 1'b0;
     write_prog_sel = 1'b0;
 
-    if (exec_decode_q.id || exec_decode_q.configuration || exec_decode_q.run_status ||
+    if (exec_decode_q.id || exec_decode_q.configuration || exec_decode_q.version ||
+        exec_decode_q.run_status ||
         exec_decode_q.run_cycles || (exec_decode_q.macro_done != '0) ||
         (exec_decode_q.macro_fail != '0)) begin
       fail[ERR_READ_ONLY] = exec_write_q;
@@ -275,6 +279,9 @@ module gmb_regs_run
     end
     if (exec_decode_q.configuration) begin
       read_data = read_data | CONFIG_VALUE;
+    end
+    if (exec_decode_q.version) begin
+      read_data = read_data | VERSION_VALUE;
     end
     if (exec_decode_q.run_cfg) begin
       read_data = read_data | REG_DATA_W'(run_cfg_q);

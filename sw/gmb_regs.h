@@ -6,6 +6,7 @@
 /* register offsets, bytes */
 #define GMB_ID_OFFSET            0x000u
 #define GMB_CONFIG_OFFSET        0x004u
+#define GMB_VERSION_OFFSET       0x008u
 #define GMB_RUN_CTRL_OFFSET      0x010u
 #define GMB_RUN_CFG_OFFSET       0x014u
 #define GMB_RUN_RANGE_OFFSET     0x018u
@@ -56,6 +57,7 @@
 
 /* reset values */
 #define GMB_ID_RESET              0x474D4231u
+#define GMB_VERSION_RESET         0x00010000u
 #define GMB_RUN_RANGE_RESET       0x3FFF0000u
 #define GMB_ONLINE_WORDS_RESET    16u
 #define GMB_ONLINE_INTERVAL_RESET 4096u
@@ -72,6 +74,12 @@
 #define GMB_CONFIG_LOG_DEPTH_MASK    0x00FF0000u
 #define GMB_CONFIG_LINK_STAGES_SHIFT 24u
 #define GMB_CONFIG_LINK_STAGES_MASK  0x0F000000u
+
+/* VERSION, release MAJOR.MINOR */
+#define GMB_VERSION_MINOR_SHIFT 0u
+#define GMB_VERSION_MINOR_MASK  0x0000FFFFu
+#define GMB_VERSION_MAJOR_SHIFT 16u
+#define GMB_VERSION_MAJOR_MASK  0xFFFF0000u
 
 /* RUN_CTRL, write 1 to act */
 #define GMB_RUN_CTRL_START_SHIFT 0u

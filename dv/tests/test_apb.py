@@ -47,7 +47,7 @@ READ_ONLY = (
     + [f"UNREPAIRABLE{i}" for i in range(4)]
     + [f"LOG_HEAD{i}" for i in range(8)]
 )
-UNMAPPED = (0x001, 0x002, 0x003, 0x008, 0x00C, 0x03C, 0x06A, 0x068, 0x06C, 0x07C, 0x0BF, 0x0EC, 0x0F0, 0x0FC,
+UNMAPPED = (0x001, 0x002, 0x003, 0x00C, 0x03C, 0x06A, 0x068, 0x06C, 0x07C, 0x0BF, 0x0EC, 0x0F0, 0x0FC,
             0x114, 0x118, 0x11C, 0x14A, 0x14C, 0x150, 0x400, 0x800, 0xFFC)
 
 
@@ -152,7 +152,7 @@ async def register_reset_values(dut):
     await bench.write(address("ONLINE_INTERVAL"), 99)
     await bench.write(address("FAULT_SEL"), SPARE_CTRL)
     await bench.write(address("PROG_SEL"), 0x5 | (SPARE_CTRL << 4))
-    await bench.apb.write(0x008, 1)
+    await bench.apb.write(0x00C, 1)
     await bench.resets.pulse_rst()
     await bench.clk_cycles(8)
     bench.forget_settings()
@@ -214,7 +214,7 @@ async def read_write_registers(dut):
     bench.scoreboard.check_equal(f"store {SPARE_CTRL} element count", await bench.read(address("PROG_DATA")) & 0xF, 3)
 
     # ERR is write one to clear
-    await bench.apb.read(0x008)
+    await bench.apb.read(0x00C)
     await bench.apb.write(address("ID"), 0)
     bench.scoreboard.check_equal("ERR with two errors", await bench.read(address("ERR")), ERR_UNMAPPED | ERR_READ_ONLY)
     await bench.write(address("ERR"), ERR_READ_ONLY)
@@ -723,7 +723,7 @@ async def back_to_back_alternating(dut):
     burst = [
         ((True, address("BUDGET"), 0x0BAD, 0xF, 0), ("write BUDGET", False, None, True)),
         ((False, address("BUDGET"), 0, 0xF, 0), ("read BUDGET", False, 0x0BAD, True)),
-        ((False, 0x008, 0, 0xF, 0), ("read of an unmapped address", True, None, True)),
+        ((False, 0x00C, 0, 0xF, 0), ("read of an unmapped address", True, None, True)),
         ((False, address("ID"), 0, 0xF, 0), ("read ID", False, REG_ID_VALUE, True)),
         ((True, address("ID"), 1, 0xF, 0), ("write ID", True, None, True)),
         ((False, address("ERR"), 0, 0xF, 0), ("read ERR", False, ERR_UNMAPPED | ERR_READ_ONLY, True)),

@@ -182,7 +182,7 @@ async def check_error_responses(bench):
     dut = bench.dut
 
     # unmapped addresses, read and write
-    for address in (0x008, 0x00C, 0x03C, 0x068, 0x06C, 0x07C, 0x0EC, 0x0F0, 0x100, 0x14C, 0x800, 0xFFC):
+    for address in (0x00C, 0x03C, 0x068, 0x06C, 0x07C, 0x0EC, 0x0F0, 0x100, 0x14C, 0x800, 0xFFC):
         await expect_error(bench, ERR_UNMAPPED, address)
         await expect_error(bench, ERR_UNMAPPED, address, write=True, data=0xFFFFFFFF)
 
@@ -233,7 +233,7 @@ async def check_error_responses(bench):
     bench.scoreboard.check_equal("RUN_STATUS after idle ABORT", await bench.reg.read(Reg.RUN_STATUS), 0)
 
     # ERR bits gather and clear one by one
-    await bench.reg.access(0x008)
+    await bench.reg.access(0x00C)
     await bench.reg.access(Reg.ID, True, 0)
     bench.scoreboard.check_equal("ERR gathered", await bench.reg.read(Reg.ERR), ERR_UNMAPPED | ERR_READ_ONLY)
     await bench.reg.write(Reg.ERR, ERR_READ_ONLY)

@@ -8,6 +8,7 @@ from cocotbext.jtag import JTAGBus, JTAGDevice, JTAGDriver
 
 IDCODE = 0x1B150001
 ID_VALUE = 0x474D4231
+VERSION_VALUE = 0x00010000
 NUM_MACROS = 20
 LOG_DEPTH = 8
 LINK_STAGES = 2
@@ -22,6 +23,7 @@ ERR_RUN_ACTIVE, ERR_LOG_EMPTY, ERR_BAD_VALUE = 8, 16, 32
 
 # register map, byte addresses
 ID, CONFIG, RUN_CTRL, RUN_CFG, RUN_RANGE, BUDGET = 0x000, 0x004, 0x010, 0x014, 0x018, 0x01C
+VERSION = 0x008
 RUN_SEL0, RUN_STATUS, RUN_CYCLES, ERR = 0x020, 0x030, 0x034, 0x038
 MACRO_DONE0, MACRO_FAIL0, PROG_SEL, PROG_DATA = 0x040, 0x050, 0x060, 0x064
 LOG_SEL, LOG_STATUS, LOG_POP, LOG_HEAD0, CTRL_STATUS0 = 0x070, 0x074, 0x078, 0x080, 0x0A0
@@ -208,6 +210,7 @@ async def test_tdo_enable(dut):
 async def test_registers(dut):
     bench = await setup(dut)
     await bench.read(ID, ID_VALUE)
+    await bench.read(VERSION, VERSION_VALUE)
     config = NUM_MACROS | (8 << 8) | (LOG_DEPTH << 16) | (LINK_STAGES << 24)
     await bench.read(CONFIG, config)
 
@@ -275,10 +278,10 @@ async def test_registers(dut):
 @cocotb.test()
 async def test_register_errors(dut):
     bench = await setup(dut)
-    for addr in (0x008, 0x00C, 0x03C, 0x068, 0x07C, 0x0F0, 0xFFC, 0x001, 0x016):
+    for addr in (0x00C, 0x03C, 0x068, 0x07C, 0x0F0, 0xFFC, 0x001, 0x016, 0x00A):
         await bench.expect_error(False, addr, 0, ERR_UNMAPPED)
         await bench.expect_error(True, addr, 0, ERR_UNMAPPED)
-    for addr in (ID, CONFIG, RUN_STATUS, RUN_CYCLES, MACRO_DONE0, MACRO_FAIL0 + 12,
+    for addr in (ID, CONFIG, VERSION, RUN_STATUS, RUN_CYCLES, MACRO_DONE0, MACRO_FAIL0 + 12,
                  LOG_STATUS, LOG_HEAD0, LOG_HEAD0 + 28, CTRL_STATUS0 + 8):
         await bench.expect_error(True, addr, 0x1, ERR_READ_ONLY)
     await bench.read(ID, ID_VALUE)

@@ -3,6 +3,9 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, ReadOnly
 
 RUN_CTRL, RUN_CFG, LOG_SEL, ERR = 0x010, 0x014, 0x070, 0x038
+VERSION = 0x008
+VERSION_VALUE = 0x00010000
+ERR_READ_ONLY = 1 << 1
 
 
 class Host:
@@ -117,3 +120,34 @@ async def test_side_effect_once(dut):
     errors = [(h, e) for _, h, e, _ in host.responses]
     assert errors == [(0, 0), (1, 1), (1, 0)]
     assert host.responses[2][3] == 0x8
+
+
+async def one_access(dut, host, write, address, data=0):
+    """Error and read data of one access from requester 0, and its accept and response cycles."""
+    count = len(host.responses)
+    host.queues[0].append((write, address, data))
+    while len(host.responses) == count:
+        await ClockCycles(dut.clk, 1)
+    accepted, _, _ = host.accepted[-1]
+    answered, _, error, rdata = host.responses[-1]
+    assert answered == accepted + 2
+    return error, rdata
+
+
+async def check_version(dut, host):
+    """VERSION reads 1.0, and a write fails with READ_ONLY alone and changes nothing."""
+    assert await one_access(dut, host, True, RUN_CFG, 5) == (0, 0)
+    assert await one_access(dut, host, False, VERSION) == (0, VERSION_VALUE)
+    assert await one_access(dut, host, False, ERR) == (0, 0)
+    for value in (0, 0xFFFFFFFF, 0x00020001):
+        assert await one_access(dut, host, True, VERSION, value) == (1, 0)
+        assert await one_access(dut, host, False, ERR) == (0, ERR_READ_ONLY)
+        assert await one_access(dut, host, True, ERR, 0xFF) == (0, 0)
+        assert await one_access(dut, host, False, VERSION) == (0, VERSION_VALUE)
+        assert await one_access(dut, host, False, RUN_CFG) == (0, 5)
+
+
+@cocotb.test()
+async def test_version(dut):
+    host = await setup(dut)
+    await check_version(dut, host)

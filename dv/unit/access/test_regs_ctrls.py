@@ -1,7 +1,7 @@
 import cocotb
 from cocotb.triggers import ClockCycles
 
-from test_regs import setup
+from test_regs import check_version, setup
 
 NUM_CTRLS = 3
 CONFIG, ERR = 0x004, 0x038
@@ -71,3 +71,9 @@ async def test_online_ctrl_absent_bits(dut):
     assert await access(dut, host, True, ONLINE_CTRL, 0xFF) == (0, 0)
     assert await access(dut, host, False, ONLINE_CTRL) == (0, (1 << NUM_CTRLS) - 1)
     await access(dut, host, True, ONLINE_CTRL, 0)
+
+
+@cocotb.test()
+async def test_version_safety_build(dut):
+    host = await setup(dut)
+    await check_version(dut, host)
