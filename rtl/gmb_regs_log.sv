@@ -64,7 +64,7 @@ module gmb_regs_log
   logic exec_valid_q;
   logic exec_write_q;
   logic exec_partial_q;
-  logic [MACRO_IDX_W-1:0] exec_wdata_q;
+  logic [REG_DATA_W-1:0] exec_wdata_q;
   logic unused_wdata;
   logic [CTRL_IDX_W-1:0] exec_log_ctrl_q;
 
@@ -127,31 +127,33 @@ module gmb_regs_log
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      exec_valid_q   <= 1'b0;
-      exec_decode_q  <= '0;
-      exec_write_q   <= 1'b0;
-      exec_partial_q <= 1'b0;
-    end else begin
-      exec_valid_q <= regs_log_accept;
-      if (regs_log_load) begin
-        exec_decode_q  <= decode_d;
-        exec_write_q   <= regs_log_req.write;
-        exec_partial_q <= regs_log_req.write && regs_log_req.strb_bad;
-      end
-    end
-  end
+  gmb_regs_stage #(
+      .DECODE_W($bits(gmb_log_decode_t))
+  ) u_stage (
+      .clk(clk),
+      .rst_n(rst_n),
+      .area_stage_decode(decode_d),
+      .area_stage_write(regs_log_req.write),
+      .area_stage_strb_bad(regs_log_req.strb_bad),
+      .area_stage_wdata(regs_log_req.wdata),
+      .area_stage_load(regs_log_load),
+      .area_stage_accept(regs_log_accept),
+      .stage_area_valid_q(exec_valid_q),
+      .stage_area_decode_q(exec_decode_q),
+      .stage_area_write_q(exec_write_q),
+      .stage_area_partial_q(exec_partial_q),
+      .stage_area_wdata_q(exec_wdata_q)
+  );
 
   always_ff @(posedge clk) begin
     if (regs_log_load) begin
-      exec_wdata_q <= regs_log_req.wdata[MACRO_IDX_W-1:0];
       exec_log_ctrl_q <= regs_log_req.log_ctrl;
     end
   end
 
-  // no register here is wider than a macro index
-  assign unused_wdata = ^regs_log_req.wdata[REG_DATA_W-1:MACRO_IDX_W];
+  // only the low bits of the write data are read here, so synthesis removes the other
+  // write data flops of this area's stage
+  assign unused_wdata = ^exec_wdata_q[REG_DATA_W-1:MACRO_IDX_W];
 
   // execute
   assign sel_head = ctrl_regs_log_head[log_sel_q];

@@ -152,27 +152,23 @@ module gmb_regs_run
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      exec_valid_q   <= 1'b0;
-      exec_decode_q  <= '0;
-      exec_write_q   <= 1'b0;
-      exec_partial_q <= 1'b0;
-    end else begin
-      exec_valid_q <= regs_run_accept;
-      if (regs_run_load) begin
-        exec_decode_q  <= decode_d;
-        exec_write_q   <= regs_run_req.write;
-        exec_partial_q <= regs_run_req.write && regs_run_req.strb_bad;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (regs_run_load) begin
-      exec_wdata_q <= regs_run_req.wdata;
-    end
-  end
+  gmb_regs_stage #(
+      .DECODE_W($bits(gmb_run_decode_t))
+  ) u_stage (
+      .clk(clk),
+      .rst_n(rst_n),
+      .area_stage_decode(decode_d),
+      .area_stage_write(regs_run_req.write),
+      .area_stage_strb_bad(regs_run_req.strb_bad),
+      .area_stage_wdata(regs_run_req.wdata),
+      .area_stage_load(regs_run_load),
+      .area_stage_accept(regs_run_accept),
+      .stage_area_valid_q(exec_valid_q),
+      .stage_area_decode_q(exec_decode_q),
+      .stage_area_write_q(exec_write_q),
+      .stage_area_partial_q(exec_partial_q),
+      .stage_area_wdata_q(exec_wdata_q)
+  );
 
   // a log pop of the TDR is executed by the log area
   assign unused_log_ctrl = ^regs_run_req.log_ctrl;

@@ -10,6 +10,7 @@ rtl/gmb_tdr_reg_access.sv
 rtl/gmb_tdr_log.sv
 rtl/gmb_tck_bridge.sv
 rtl/gmb_regs_pkg.sv
+rtl/gmb_regs_stage.sv
 rtl/gmb_regs_run.sv
 rtl/gmb_regs_log.sv
 rtl/gmb_regs_safety.sv

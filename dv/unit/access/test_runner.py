@@ -30,6 +30,7 @@ SOURCES = [
         "gmb_tdr_log.sv",
         "gmb_tck_bridge.sv",
         "gmb_regs_pkg.sv",
+        "gmb_regs_stage.sv",
         "gmb_regs_run.sv",
         "gmb_regs_log.sv",
         "gmb_regs_safety.sv",
@@ -53,6 +54,7 @@ RATIOS = {
 REGS_SOURCES = [RTL / name for name in (
     "gmb_pkg.sv",
     "gmb_regs_pkg.sv",
+    "gmb_regs_stage.sv",
     "gmb_regs_run.sv",
     "gmb_regs_log.sv",
     "gmb_regs_safety.sv",
