@@ -46,6 +46,7 @@ module gmb_regs_run
   localparam logic [REG_DATA_W-1:0] CONFIG_VALUE = {
     4'd0, 4'(LINK_STAGES), 8'(LOG_DEPTH), 3'd0, SAFETY_BUILD, 4'(NUM_CTRLS), 8'(NUM_MACROS)
   };
+  localparam logic [REG_DATA_W-1:0] VERSION_VALUE = {16'(VERSION_MAJOR), 16'(VERSION_MINOR)};
 
   typedef struct packed {
     logic either_down;
@@ -59,6 +60,7 @@ module gmb_regs_run
   typedef struct packed {
     logic id;
     logic configuration;
+    logic version;
     logic run_ctrl;
     logic run_cfg;
     logic run_range;
@@ -126,6 +128,7 @@ module gmb_regs_run
       unique casez (regs_run_req.addr)
         REG_ID: decode_d.id = 1'b1;
         REG_CONFIG: decode_d.configuration = 1'b1;
+        REG_VERSION: decode_d.version = 1'b1;
         REG_RUN_CTRL: decode_d.run_ctrl = 1'b1;
         REG_RUN_CFG: decode_d.run_cfg = 1'b1;
         REG_RUN_RANGE: decode_d.run_range = 1'b1;
@@ -149,27 +152,23 @@ module gmb_regs_run
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      exec_valid_q   <= 1'b0;
-      exec_decode_q  <= '0;
-      exec_write_q   <= 1'b0;
-      exec_partial_q <= 1'b0;
-    end else begin
-      exec_valid_q <= regs_run_accept;
-      if (regs_run_load) begin
-        exec_decode_q  <= decode_d;
-        exec_write_q   <= regs_run_req.write;
-        exec_partial_q <= regs_run_req.write && regs_run_req.strb_bad;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (regs_run_load) begin
-      exec_wdata_q <= regs_run_req.wdata;
-    end
-  end
+  gmb_regs_stage #(
+      .DECODE_W($bits(gmb_run_decode_t))
+  ) u_stage (
+      .clk(clk),
+      .rst_n(rst_n),
+      .area_stage_decode(decode_d),
+      .area_stage_write(regs_run_req.write),
+      .area_stage_strb_bad(regs_run_req.strb_bad),
+      .area_stage_wdata(regs_run_req.wdata),
+      .area_stage_load(regs_run_load),
+      .area_stage_accept(regs_run_accept),
+      .stage_area_valid_q(exec_valid_q),
+      .stage_area_decode_q(exec_decode_q),
+      .stage_area_write_q(exec_write_q),
+      .stage_area_partial_q(exec_partial_q),
+      .stage_area_wdata_q(exec_wdata_q)
+  );
 
   // a log pop of the TDR is executed by the log area
   assign unused_log_ctrl = ^regs_run_req.log_ctrl;
@@ -190,7 +189,8 @@ module gmb_regs_run
     write_run_cfg = 1'b0;
     write_prog_sel = 1'b0;
 
-    if (exec_decode_q.id || exec_decode_q.configuration || exec_decode_q.run_status ||
+    if (exec_decode_q.id || exec_decode_q.configuration || exec_decode_q.version ||
+        exec_decode_q.run_status ||
         exec_decode_q.run_cycles || (exec_decode_q.macro_done != '0) ||
         (exec_decode_q.macro_fail != '0)) begin
       fail[ERR_READ_ONLY] = exec_write_q;
@@ -275,6 +275,9 @@ module gmb_regs_run
     end
     if (exec_decode_q.configuration) begin
       read_data = read_data | CONFIG_VALUE;
+    end
+    if (exec_decode_q.version) begin
+      read_data = read_data | VERSION_VALUE;
     end
     if (exec_decode_q.run_cfg) begin
       read_data = read_data | REG_DATA_W'(run_cfg_q);
