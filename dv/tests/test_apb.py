@@ -863,6 +863,10 @@ async def setup_phase_at_rst_n_release(dut):
             await RisingEdge(dut.clk)
         await Timer(700, unit="ps")
         dut.rst_n.value = 1
+        # count the release at the falling edge, where the trace counts the setup phase: clk
+        # restarts with every test, so a count taken after the rising edge can fall in either
+        # cycle of the count
+        await FallingEdge(dut.clk)
         return bench.cycle()
 
     for offset in (-2, -1, 0, 1, 2, 3):
@@ -895,8 +899,7 @@ async def setup_phase_at_rst_n_release(dut):
         seen = trace.take()
         check_trace(bench, seen, [check + (False,) for check in expected], what)
         if seen:
-            # the trace sees a setup phase at the falling edge after it is driven
-            bench.scoreboard.check_equal(f"{what}: setup phase cycle", seen[0].setup - released, offset + 1)
+            bench.scoreboard.check_equal(f"{what}: setup phase cycle", seen[0].setup - released, offset)
             if seen[0].ready <= released:
                 bench.scoreboard.error(f"{what}: PREADY at clk {seen[0].ready}, rst_n ended at clk {released}")
             bench.log.info("%s: access cycles %s", what, [t.ready - t.setup for t in seen])
