@@ -40,8 +40,8 @@ def write_job(sby_path, workdir, rtl_dir):
             section = stripped
         elif section == "[files]" and stripped:
             source = (sby_path.parent / stripped).resolve()
-            if source.parent == RTL_DIR:
-                source = rtl_dir / source.name
+            if RTL_DIR in source.parents:
+                source = rtl_dir / source.relative_to(RTL_DIR)
             if not source.is_file():
                 raise FileNotFoundError(f"{sby_path.name}: {source} not found")
             line = str(source)
