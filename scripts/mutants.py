@@ -308,6 +308,8 @@ def prove(args):
     if args.id not in rows:
         sys.exit(f"mutants: no row {args.id}")
     row = rows[args.id]
+    if args.miter:
+        return prove_miter(args, row)
     top = args.top or Path(row["file"]).stem
     folder = BUILD / f"eqy{row['id']}"
     if not apply(None, folder / "gold") or not apply(row, folder / "gate"):
@@ -350,6 +352,71 @@ def prove(args):
     print(f"mutant {row['id']}: {verdict} at {top}{table} (eqy exit {code}, "
           f"see {folder / 'eqy.log'})")
     return 0 if code == 0 else 1
+
+
+def prove_miter(args, row):
+    """Equivalence of one mutant by a SymbiYosys miter of dv/formal, under the assumptions
+    that the given dv/formal tasks prove of the rest of the design."""
+    sys.path.insert(0, str(ROOT / "dv" / "formal"))
+    from run_formal import run_task
+    module = Path(row["file"]).stem
+    folder = BUILD / f"miter{row['id']}"
+    if not apply(None, folder / "gold") or not apply(row, folder / "gate"):
+        sys.exit(f"mutants: row {row['id']}: line gone")
+    if args.top or args.table or args.blackbox or args.nomatch or args.merge or args.param:
+        sys.exit("mutants: --miter takes the harness's own module and parameters")
+
+    # the mutated module keeps its ports under a name of its own beside the unchanged one
+    gate = folder / "gate" / row["file"]
+    text, count = re.subn(rf"^module\s+{module}\b", f"module {module}_mutant",
+                          gate.read_text(), flags=re.MULTILINE)
+    if count != 1:
+        sys.exit(f"mutants: module {module} not found once in {row['file']}")
+    renamed = folder / f"{module}_mutant.sv"
+    renamed.write_text(text)
+
+    gold = folder / "gold" / "rtl"
+    files = [gold / name for name in args.files] if args.files else map(Path, design_files(gold))
+    harness = [(ROOT / name).resolve() for name in args.miter]
+    sources = [*files, renamed, *harness]
+    names = [source.name for source in sources]
+    if len(set(names)) != len(names):
+        sys.exit("mutants: two sources of the miter share a file name")
+    top = harness[0].stem
+    job = folder / "miter.sby"
+    job.write_text(
+        "[tasks]\nprove\ncover\n\n"
+        f"[options]\nprove: mode prove\nprove: depth {args.depth}\n"
+        f"cover: mode cover\ncover: depth {args.cover_depth}\n\n"
+        f"[engines]\nprove: {args.engine}\ncover: smtbmc yices\n\n"
+        f"[script]\nread_slang --top {top} {' '.join(names)}\nprep -top {top}\n\n"
+        "[files]\n" + "".join(f"{source}\n" for source in sources))
+
+    # the miter, its covers and every task it rests on, the last on the unmutated copy
+    runs = [(f"miter {task}", job, task, folder / task) for task in ("prove", "cover")]
+    for given in args.given:
+        stem, _, task = given.partition(":")
+        runs.append((given, ROOT / "dv" / "formal" / f"{stem}.sby", task,
+                     folder / "given" / f"{stem}_{task}"))
+    start = time.monotonic()
+    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = [pool.submit(run_task, sby, task, work, gold, args.timeout)
+                   for _, sby, task, work in runs]
+        outcome = []
+        for (name, *_), future in zip(runs, futures):
+            try:
+                status, seconds, log, detail = future.result()
+            except Exception as error:  # a job that cannot be set up fails
+                status, seconds, log, detail = "ERROR", 0.0, None, str(error)
+            outcome.append(status == "PASS")
+            print(f"{status:8s} {name:32s} {seconds:7.1f} s  {detail or log}", flush=True)
+    seconds = time.monotonic() - start
+    proved = all(outcome)
+    given = f", given {', '.join(args.given)}" if args.given else ""
+    verdict = "equivalent" if proved else "not proved"
+    print(f"mutant {row['id']}: {verdict} at {module} by miter {top}{given} ({sum(outcome)} of "
+          f"{len(outcome)} tasks passed in {seconds:.0f} s, see {folder.relative_to(ROOT)})")
+    return 0 if proved else 1
 
 
 def check(args):
@@ -427,6 +494,12 @@ def main():
     prove_cmd.add_argument("--jobs", type=int, default=4)
     prove_cmd.add_argument("--timeout", type=int, default=3600)
     prove_cmd.add_argument("--resume", action="store_true", help="go on with the partitions left open")
+    prove_cmd.add_argument("--miter", nargs="+", default=[],
+                           help="SymbiYosys harness of the unchanged module and <module>_mutant, "
+                           "then its helper files, in place of eqy")
+    prove_cmd.add_argument("--given", action="append", default=[],
+                           help="dv/formal task (<sby>:<task>) that proves the miter's assumptions")
+    prove_cmd.add_argument("--cover-depth", type=int, default=16)
     sub.add_parser("check", help="check the table against rtl/")
     args = parser.parse_args()
     return {"run": run, "prove": prove, "check": check}[args.command](args)
