@@ -14,15 +14,16 @@ cover: depth 8
 smtbmc yices
 
 [script]
-safety: read_slang --top gmb_regs_rsp_fv gmb_pkg.sv gmb_table_full_pkg.sv gmb_regs_pkg.sv gmb_regs_run.sv gmb_regs_log.sv gmb_regs_safety.sv gmb_regs.sv gmb_regs_rsp_model.sv gmb_regs_rsp_fv.sv
-safety_small: read_slang -G NUM_MACROS=3 -G NUM_CTRLS=2 -G LOG_DEPTH=4 --top gmb_regs_rsp_fv gmb_pkg.sv gmb_table_full_pkg.sv gmb_regs_pkg.sv gmb_regs_run.sv gmb_regs_log.sv gmb_regs_safety.sv gmb_regs.sv gmb_regs_rsp_model.sv gmb_regs_rsp_fv.sv
-prod: read_slang -G SAFETY=0 --top gmb_regs_rsp_fv gmb_pkg.sv gmb_table_full_pkg.sv gmb_regs_pkg.sv gmb_regs_run.sv gmb_regs_log.sv gmb_regs_safety.sv gmb_regs.sv gmb_regs_rsp_model.sv gmb_regs_rsp_fv.sv
+safety: read_slang --top gmb_regs_rsp_fv gmb_pkg.sv gmb_table_full_pkg.sv gmb_regs_pkg.sv gmb_regs_stage.sv gmb_regs_run.sv gmb_regs_log.sv gmb_regs_safety.sv gmb_regs.sv gmb_regs_rsp_model.sv gmb_regs_rsp_fv.sv
+safety_small: read_slang -G NUM_MACROS=3 -G NUM_CTRLS=2 -G LOG_DEPTH=4 --top gmb_regs_rsp_fv gmb_pkg.sv gmb_table_full_pkg.sv gmb_regs_pkg.sv gmb_regs_stage.sv gmb_regs_run.sv gmb_regs_log.sv gmb_regs_safety.sv gmb_regs.sv gmb_regs_rsp_model.sv gmb_regs_rsp_fv.sv
+prod: read_slang -G SAFETY=0 --top gmb_regs_rsp_fv gmb_pkg.sv gmb_table_full_pkg.sv gmb_regs_pkg.sv gmb_regs_stage.sv gmb_regs_run.sv gmb_regs_log.sv gmb_regs_safety.sv gmb_regs.sv gmb_regs_rsp_model.sv gmb_regs_rsp_fv.sv
 prep -top gmb_regs_rsp_fv
 
 [files]
 ../../rtl/gmb_pkg.sv
 ../../rtl/cfg/gmb_table_full_pkg.sv
 ../../rtl/gmb_regs_pkg.sv
+../../rtl/gmb_regs_stage.sv
 ../../rtl/gmb_regs_run.sv
 ../../rtl/gmb_regs_log.sv
 ../../rtl/gmb_regs_safety.sv
