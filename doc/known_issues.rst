@@ -1,23 +1,22 @@
 Known issues
 ============
 
-Each line is a feature not built yet, a failing test, a missed target or a weakness, with
-its reason. A release has every feature and no known data corruption or hang.
+This list belongs to release 1.0. Each entry is a limit or a weakness that remains, with
+its reason. None of them is data corruption or a hang. Every feature of the requirements
+is built and wired into both shipped tops, no test fails, and every target of the
+requirements is met (``README.rst``, Measured results). Two-port macros, ECC syndrome
+logging, shared-bus collars, register-file test and compressed fuse storage are later work
+and are not part of this release.
 
-Features not built yet
-----------------------
+Tests
+-----
 
-Every feature of the requirements is built and wired into both shipped tops.
+No test of ``make test`` or ``make test-release`` fails. Every mutant row of
+``dv/mutants/mutants.tsv`` is killed by its named test or proved equivalent (rows 10, 15,
+22 and 24 by eqy, row 28 by the miter described below), and none is waived.
 
-Failing tests
--------------
-
-No test of ``make test`` fails. Every mutant row of ``dv/mutants/mutants.tsv`` is killed
-by its named test or proved equivalent by eqy, and none is waived. Row 28's proof was made
-before the register block was split (see below).
-
-Missed targets and weaknesses
------------------------------
+Limits and weaknesses
+---------------------
 
 .. list-table::
    :header-rows: 1
@@ -25,21 +24,6 @@ Missed targets and weaknesses
 
    * - Item
      - Reason and state
-   * - 425 MHz with 100 ps of wire margin on the full table
-     - ``make synth`` with the full table on this version's RTL (production top at seeds 0,
-       1 and 2, safety top at seeds 0 and 1) keeps the 100 ps margin before buffering in
-       every group of four runs (worst 20 ps beyond it, the analyzer), and misses it in the
-       safety top at seed 0 by 17 ps in the analyzer, which still meets 425 MHz there by 83 ps. That path
-       runs from the lane's compare stage through the fail encoder into the queue head's
-       match against the new spare columns (``u_loop/head_col_spare_q``). One attempt was
-       made on the analyzer group in this version, on the loop's scan, which was the path
-       that missed before and now meets. The encoder path has had no attempt. Registering
-       the encoder's output ahead of the head match would cut it at the cost of one cycle of
-       the verdict, which the March C- target with spares leaves room for (669 of 672
-       ``clk`` cycles). Seed 2 of the safety top was not run on this RTL. The groups that missed before (sequencer, registers, scheduler, fuse
-       controller, the ``win_gnt`` input, fail pool) meet at every run made (``syn/README.rst``,
-       Results). The reduced layout build met both corners on the previous version's RTL
-       (``make pnr``) and was not run on this one.
    * - Fail credit pool
      - Every lane keeps two own credits and each controller lends a pool of R - 2 credits
        (R = 2L + 6) to one lane at a time, a lane that wants it first. One macro failing on
@@ -58,8 +42,8 @@ Missed targets and weaknesses
        through the final merge compare and the holder's slot push into the write select of the
        pool's entries. On the ``ctrl1`` table it meets 425 MHz with the 100 ps margin by
        409 ps, 256 ps and 412 ps at safety seeds 0, 1 and 2 (``make synth SYNTH_TABLE=ctrl1
-       SYNTH_TOPS=gmb_top_safety``, commit ``501d429``), so it was left as it is. The -7 ps of
-       the full table at one seed was not run again.
+       SYNTH_TOPS=gmb_top_safety``, commit ``501d429``), so it was left as it is. With the full
+       table it meets by 28 ps to 243 ps in the six runs of this release (``syn/README.rst``).
    * - CI time on two cores
      - Not measured on this release. One whole ``.ci/run`` restricted to two cores
        (``taskset``) on an earlier tree took 4,542 s (76 minutes) while other work loaded
@@ -86,8 +70,8 @@ Missed targets and weaknesses
      - The top-level cases that cut a register request while it is itself high
        (``test_resets.rst_n_across_a_register_request``,
        ``test_apb.tap_request_across_rst_n``) find that moment through the testbench
-       hierarchy (``tb_reg_in_flight`` in ``gmb_tb_prod`` and ``gmb_tb_safety``), because no
-       port shows it. A rename of the bridge's ``bridge_tdr_reg_busy`` or
+       hierarchy (``tb_reg_in_flight`` in ``dv/tb/gmb_tb_core.svh``, which ``gmb_tb_prod`` and
+       ``gmb_tb_safety`` include), because no port shows it. A rename of the bridge's ``bridge_tdr_reg_busy`` or
        ``tck_reg_pending_q``, or of the hierarchy to it, breaks the build of those benches.
    * - TAP master of the top-level suites
      - Suite ``jtag`` drives the TAP through cocotbext-jtag. The other suites keep the
@@ -119,39 +103,35 @@ Missed targets and weaknesses
        A-to-Y arc that only the fast-corner Liberty gives XOR2 and XNOR2. It is never faster
        than the faster conditional arc but up to 6.2 ps (x2 cells) and 32.3 ps (XOR2x1)
        faster than the slower one, and the worst hold slack through these cells is 51 ps
-       against 19.6 ps for the design. The macro step leaves a macro in place where its
+       against 21.8 ps for the design. The macro step leaves a macro in place where its
        neighbours are too close, and a strap across its edge then stops the flow at the
        grid check.
    * - Equivalence of the layout netlist
      - ``make equivalence`` proves the RTL against the synthesized netlist twice, with
        registers free and with registers paired by name against the RTL rewritten from the
        register record of synthesis, and the synthesized against the routed netlist with
-       registers paired. The paired jobs find every deliberate bug of
-       ``dv/gate/rtl_bugs.tsv`` and ``dv/gate/netlist_bugs.tsv`` with a counterexample
-       (``make equivalence-bugs``: two in copies of the RTL, two in copies of the
-       synthesized netlist, two in copies of the routed netlist). The job with registers
-       free did not decide the one such copy that it was run on (``synth_inverted_gate``,
-       no verdict at its 900 s budget), so only its pass on the real netlist counts. The
-       paired RTL job takes on the word of synthesis the register bits that it removed as
-       constant or unused (5,965 on this version's netlist) and the 39 that it merged into
-       an equal bit, which the free job covers. Glitches on clocks and resets and the
-       crossings between ``clk`` and ``tck`` are not checked, and the free job says nothing
-       about power-up values. On this version's RTL the first step and its four deliberate
-       bugs were run (``make pnr-synth equivalence-rtl equivalence-bugs-rtl``), but not the
-       layout, so the second step and its two bugs ran only on the previous version's
-       netlists.
+       registers paired. Only the paired jobs can show a difference: they find every
+       deliberate bug of ``dv/gate/rtl_bugs.tsv`` and ``dv/gate/netlist_bugs.tsv`` with a
+       counterexample (``make equivalence-bugs``), while the job with registers free gave no
+       verdict on the one bug copy it was run on (``synth_inverted_gate``, at its 900 s
+       budget), so only its pass on the real netlist counts. The paired RTL job takes on the
+       word of synthesis the register bits that it removed as constant (5,436) or unused
+       (545) and the 64 that it merged into an equal bit, which the free job covers.
+       Glitches on clocks and resets and the crossings between ``clk`` and ``tck`` are not
+       checked, and the free job says nothing about power-up values.
    * - Gate-level test length
      - ``make gatesim`` runs suite ``gate`` on the synthesized netlist to its end, but the
        four-state simulator runs the netlist at about 3 to 12 ``clk`` cycles a second with
        the cocotb library loaded (about 100 without it), so the test is limited to March C-
-       over rows 0 to 15 of the four macros (4,425 ``clk`` cycles).
+       over rows 0 to 15 of the four macros (4,425 ``clk`` cycles). The routed netlist of this
+       release was not simulated.
    * - Formal proofs
      - The address-order harness drives the address generator from a model of the
        sequencer's element control, not the RTL sequencer, because a proof over the whole
        issue stage with a free program did not finish in 15 minutes. The k-induction proofs
        of address order and both FIFOs read the units' own registers, so a rename of those
        registers stops ``make formal`` until the harness follows it. The collar is proved at
-       one geometry (12 words x 8 bits, mux 2, read latency 2). Four of the six deliberate
+       one geometry (12 words x 8 bits, mux 2, read latency 2). Four of the deliberate
        bugs of ``dv/formal/bugs.tsv`` fail first on a helper assertion. ``make model`` runs
        the Murphi model of the fail path with one own credit per lane and a pool of two, not
        the design's counts. At the counts of L = 0 (two and four) it was run by editing the
@@ -159,6 +139,31 @@ Missed targets and weaknesses
        the design review (6,496,158 states in 246 s on two threads, no error), because runs in
        which both lanes can want the pool did not finish in five minutes. Why the smaller
        counts carry over is argued in ``dv/protocol/README.rst``, not proved.
+   * - Proof of mutant 28
+     - Row 28 of ``dv/mutants/mutants.tsv`` is proved by a miter of ``gmb_apb`` and its
+       mutated copy that assumes the register block answers exactly two cycles after an
+       accept, and that rule is proved of ``gmb_regs`` with both requesters free and of
+       ``gmb_apb``'s ports inside ``gmb_access``. That the mutated ``gmb_apb`` still keeps
+       the rule inside ``gmb_access`` is argued by induction in ``dv/mutants/README.rst``, not
+       proved by a tool. The proof files list the register block's files by hand, so a new
+       file of that block stops those tasks until it is added.
+   * - Scheduler flags
+     - The scheduler's registered pending, charged and due flags and ``finish_in_time`` are
+       proved by k-induction at 3 macros (``LINK_STAGES`` 0, 1 and 3) and 16 macros
+       (``LINK_STAGES`` 3), assuming that each finish carries the run cycle count of 1 to
+       2L + 1 ``clk`` cycles earlier, from after its lane's start. That assumption is read
+       from the wrapper RTL and is neither proved nor asserted, and the 128-macro table is not
+       proved.
+   * - Register areas
+     - The three register areas share one execute stage module (``gmb_regs_stage``). The log
+       area's copy keeps a 32-bit write-data register of which it reads the low seven bits,
+       and synthesis removes the others. The response register and the read word's OR are
+       still written out in each area file.
+   * - Full-size layout
+     - Only the reduced build (one controller, four macros) is placed and routed. The full
+       table is synthesized and timed before layout (``make synth``), with wire loads by
+       fan-out and 100 ps of the period kept for wires, and the synthesis tool's layout
+       estimate.
    * - Coverage points not analysed
      - ``gmb_apb.sv`` is the one file under 90 % of its branches (77.8 %), from the listed
        ``APB_HELD`` points. The lane unit bench leaves the wrapper's window reset
@@ -174,19 +179,6 @@ Missed targets and weaknesses
        found one point neither hit nor listed, a ``RUN_CTRL`` write with neither ``START``
        nor ``ABORT``. The access bench now makes that write, but ``make coverage`` has not
        been run again since.
-   * - Proof of mutant 28 on the split register block
-     - Row 28 of ``dv/mutants/mutants.tsv`` keeps the eqy proof made on the register block
-       before it was split into its areas. Run again on the split block, the same command had
-       proved 7,967 of its 8,276 partitions when it was stopped after about 55 minutes, with
-       the APB outputs among those left open, and with the areas as black boxes it ended
-       without a proof. The row is not run. The rule the proof rests on, a response two
-       cycles after an accept, is checked by the access bench's ``test_regs``.
-   * - Scheduler flags
-     - The scheduler's registered flags of its pending, charged and due sets equal their ORs
-       only while a finishing lane has at least one run cycle of wait left (assertion
-       ``finish_in_time``). The checker asserts each flag against its OR in simulation, and a
-       cycle-by-cycle comparison with the earlier scheduler found no difference, but neither
-       is a proof.
    * - Suite run times
      - On the full table one ``clk`` cycle costs about 5 to 8 ms of simulation with the
        design idle, so ``full`` takes most of its time in the TAP traffic of its setup and
