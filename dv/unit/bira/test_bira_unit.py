@@ -503,7 +503,7 @@ async def clear_and_restart(dut):
 
 @cocotb.test()
 async def fail_on_last_read(dut):
-    """With nothing queued before it, a fail on the last read gives done within three clk
+    """With nothing queued before it, a fail on the last read gives done within four clk
     cycles of the finish."""
     bench = await bring_up(dut)
     rng = bench.rng
