@@ -45,7 +45,8 @@ Limits and weaknesses
        SYNTH_TOPS=gmb_top_safety``, commit ``501d429``), so it was left as it is. With the full
        table it meets by 28 ps to 243 ps in the six runs of this release (``syn/README.rst``).
    * - CI time on two cores
-     - Not measured on this release. One whole ``.ci/run`` restricted to two cores
+     - Not measured on this release, whose ``.ci/run`` took 2,541 s on eight cores shared
+       with other work. One whole ``.ci/run`` restricted to two cores
        (``taskset``) on an earlier tree took 4,542 s (76 minutes) while other work loaded
        the machine, and this release adds suites ``fail_credit``, ``ctrl1``, ``ctrl3``,
        ``ctrl1_safety``, ``ctrl3_safety`` and ``gate`` and line and branch coverage in the
@@ -138,7 +139,11 @@ Limits and weaknesses
        constants only with lane 0 running six cycles and lane 1 one, which holds the case of
        the design review (6,496,158 states in 246 s on two threads, no error), because runs in
        which both lanes can want the pool did not finish in five minutes. Why the smaller
-       counts carry over is argued in ``dv/protocol/README.rst``, not proved.
+       counts carry over is argued in ``dv/protocol/README.rst``, not proved. The analyzer's
+       checker asserts that its search never starts over a staged fail, but not over a fail
+       accepted in the same cycle, and the queue proof sends no fail in or after the lane's
+       finish, so the term of ``search_start`` that waits for such a fail is neither
+       asserted nor proved.
    * - Proof of mutant 28
      - Row 28 of ``dv/mutants/mutants.tsv`` is proved by a miter of ``gmb_apb`` and its
        mutated copy that assumes the register block answers exactly two cycles after an
@@ -175,10 +180,8 @@ Limits and weaknesses
        seed 1 of the ``diag_log`` unit bench with coverage, and its two rows left the list of
        unreached points. The arms of ``gmb_bira_loop`` that declare a must-repair
        unrepairable are reached by the analyzer unit bench and suite ``bira``, and the two
-       that cannot be reached were removed (``dv/README.rst``). The last ``make coverage``
-       found one point neither hit nor listed, a ``RUN_CTRL`` write with neither ``START``
-       nor ``ABORT``. The access bench now makes that write, but ``make coverage`` has not
-       been run again since.
+       that cannot be reached were removed (``dv/README.rst``). The ``make coverage`` of this
+       release left no point neither hit nor listed.
    * - Suite run times
      - On the full table one ``clk`` cycle costs about 5 to 8 ms of simulation with the
        design idle, so ``full`` takes most of its time in the TAP traffic of its setup and
