@@ -524,8 +524,9 @@ the changes. The window grant changes a rule of the specification, and its row s
      - cycle-by-cycle comparison with the earlier scheduler (3 million cycles at
        ``LINK_STAGES`` 1 and 3, no difference), made before the last change, which compares
        each macro's weight with the budget beside the return pick, the assertions of
-       ``gmb_scheduler_chk`` that each flag equals its OR, and suites ``sched``,
-       ``powerup``, ``run_control``, ``fail_credit`` and ``fail_margin_l0``
+       ``gmb_scheduler_chk`` that each flag equals its OR, the k-induction proof
+       ``gmb_scheduler_flags`` (``make formal``), and suites ``sched``, ``powerup``,
+       ``run_control``, ``fail_credit`` and ``fail_margin_l0``
    * - The fuse controller's strobes taken from one register per controller, and the
        record's column flag taken from a register, could reach a segment in another cycle
        than before or name the column flag of another record.
@@ -536,3 +537,44 @@ the changes. The window grant changes a rule of the specification, and its row s
      - checker assertion ``record_col_current`` (the register against the table in every
        cycle), unit bench ``dv/unit/repair``, suites ``repair`` and ``repair_stall``
 
+Release 1.0 review
+------------------
+
+Two later changes were reviewed after their RTL was written, by working the cases below
+through each changed module and its earlier version cycle by cycle: the analyzer's
+registered reduced fail, which cut the last path that missed the wire margin of 425 MHz,
+and the register areas' shared execute stage with the ``VERSION`` register. No case broke
+either change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 30 22
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - A fail held in the analyzer's new stage when the run is cleared, the macro is found
+       unrepairable or the lane finishes could be lost, repeated, carried into the next run
+       or left out of the search, and the extra cycle could push ``ctrl_done`` past
+       10N + 32.
+     - medium
+     - The stage is flushed with the queue on a clear or an unrepairable verdict, a fail is
+       refused in the cycle of a clear, and the search waits for a fail that is staged or
+       being accepted. The verdict is ready in t + 5 + Q, which the specification states,
+       and ``ctrl_done`` still comes 669 and 10,269 cycles after START with spares, because
+       the log and the weight return set it there.
+     - unit bench ``dv/unit/bira`` (``fail_on_last_read`` at four cycles), the analyzer
+       queue proof with the stage (``make formal``), suites ``cycles_end`` (test
+       ``ctrl_done_after_the_verdict_of_the_last_fail``), ``cycles`` and ``bira``
+   * - The execute stage shared by the three register areas could change a flop's reset,
+       enable or width, and a ``VERSION`` write with a partial strobe or a TAP and an APB
+       access in one cycle could report the wrong error or read word.
+     - medium
+     - Every flop keeps its reset value and enable. The log area's write-data register is
+       32 bits where it was seven, and only its low bits are read. A write to ``VERSION``
+       fails with ``READ_ONLY`` ahead of ``BAD_VALUE``, and an area that does not hold the
+       register adds 0 to the read word.
+     - unit bench ``dv/unit/access`` (``test_version``), suites ``tap_regs`` and ``apb``
+       (tests ``version_register``), the register response proofs ``gmb_regs_rsp`` and
+       ``gmb_access_rsp`` (``make formal``)
