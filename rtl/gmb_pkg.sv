@@ -20,6 +20,7 @@ package gmb_pkg;
   localparam int unsigned SPARE_MAX = 2;
   localparam int unsigned SPARE_CNT_W = 2;
   localparam int unsigned RL_W = 2;
+  localparam int unsigned PORTS_W = 2;
 
   // scrambling
   localparam int unsigned SCR_ROW_BITS_MAX = 8;
@@ -42,6 +43,8 @@ package gmb_pkg;
   localparam int unsigned ELEM_ARG_W = 24;
   localparam int unsigned WALK_W = 8;
   localparam int unsigned PROG_WORD_W = 32;
+  // concurrent-read fields of operation k sit at arg bits 2k+13:2k+12 (word bits 2k+21:2k+20)
+  localparam int unsigned CREAD_LSB = 12;
   localparam int unsigned PROG_IDX_W = 4;
 
   // run timing, in run cycles
@@ -99,7 +102,8 @@ package gmb_pkg;
   typedef enum logic [1:0] {
     ALGO_MARCH_CM = 2'd0,
     ALGO_MARCH_X  = 2'd1,
-    ALGO_PROG     = 2'd2
+    ALGO_PROG     = 2'd2,
+    ALGO_MARCH_CM_2P = 2'd3
   } gmb_algo_e;
 
   // one March operation: read or write of the background or its complement
@@ -108,8 +112,14 @@ package gmb_pkg;
     logic invert;
   } gmb_op_t;
 
-  // program element word; ops[0] is the first operation, a pause element keeps its
-  // run-cycle count in arg
+  // concurrent read that a write operation carries on a two-port macro
+  typedef struct packed {
+    logic enable;
+    logic invert;
+  } gmb_cread_t;
+
+  // program element word; ops[0] is the first operation in arg[1:0], its concurrent read in
+  // arg[13:12], and a pause element keeps its run-cycle count in arg
   typedef struct packed {
     logic [ELEM_ARG_W-1:0] arg;
     logic [OP_CNT_W-1:0] op_count;
@@ -147,7 +157,9 @@ package gmb_pkg;
     logic [SPARE_CNT_W-1:0] spare_rows;
     logic [SPARE_CNT_W-1:0] spare_cols;
     logic [RL_W-1:0] read_latency;
+    logic [PORTS_W-1:0] ports;
     logic [WEIGHT_W-1:0] weight;
+    logic [WEIGHT_W-1:0] weight_concurrent;
     logic powerup;
     logic [RANK_W-1:0] rank;
     gmb_scramble_t scramble;
@@ -155,6 +167,7 @@ package gmb_pkg;
 
   // fail record as the lane pushes it
   typedef struct packed {
+    logic concurrent;
     logic [STAMP_W-1:0] stamp;
     logic [ADDR_W-1:0] addr;
     logic [ROW_W-1:0] row;
@@ -482,6 +495,32 @@ package gmb_pkg;
       dir: DIR_EITHER
   };
 
+  // w1:r0 and w0:r1, the write's concurrent read of the next position
+  localparam gmb_elem_t ELEM_UP_R0_W1_CR0 = '{
+      arg: 24'h00800C,
+      op_count: 3'd2,
+      reserved: '0,
+      dir: DIR_UP
+  };
+  localparam gmb_elem_t ELEM_UP_R1_W0_CR1 = '{
+      arg: 24'h00C009,
+      op_count: 3'd2,
+      reserved: '0,
+      dir: DIR_UP
+  };
+  localparam gmb_elem_t ELEM_DOWN_R0_W1_CR0 = '{
+      arg: 24'h00800C,
+      op_count: 3'd2,
+      reserved: '0,
+      dir: DIR_DOWN
+  };
+  localparam gmb_elem_t ELEM_DOWN_R1_W0_CR1 = '{
+      arg: 24'h00C009,
+      op_count: 3'd2,
+      reserved: '0,
+      dir: DIR_DOWN
+  };
+
   localparam gmb_prog_t PROG_MARCH_CM = '{
       elem_count: 4'd6,
       elems: '{
@@ -510,6 +549,20 @@ package gmb_pkg;
       }
   };
 
+  localparam gmb_prog_t PROG_MARCH_CM_2P = '{
+      elem_count: 4'd6,
+      elems: '{
+          gmb_elem_t'('0),
+          gmb_elem_t'('0),
+          ELEM_EITHER_R0,
+          ELEM_DOWN_R1_W0_CR1,
+          ELEM_DOWN_R0_W1_CR0,
+          ELEM_UP_R1_W0_CR1,
+          ELEM_UP_R0_W1_CR0,
+          ELEM_EITHER_W0
+      }
+  };
+
   // table lookups
   function automatic int unsigned cfg_rows(gmb_macro_cfg_t cfg);
     return 32'(cfg.depth) >> cfg.col_mux_log2;
@@ -517,6 +570,10 @@ package gmb_pkg;
 
   function automatic int unsigned cfg_col_mux(gmb_macro_cfg_t cfg);
     return 1 << cfg.col_mux_log2;
+  endfunction
+
+  function automatic bit cfg_two_port(gmb_macro_cfg_t cfg);
+    return cfg.ports == PORTS_W'(2);
   endfunction
 
   function automatic int unsigned clog2_min1(int unsigned value);

@@ -38,7 +38,9 @@ FIELDS = (
     "spare_rows",
     "spare_cols",
     "read_latency",
+    "ports",
     "weight",
+    "weight_concurrent",
     "powerup",
 )
 
@@ -62,9 +64,13 @@ def normalise(index, entry):
         "spare_rows": int(entry.get("spare_rows", 0)),
         "spare_cols": int(entry.get("spare_cols", 0)),
         "read_latency": int(entry.get("read_latency", 1)),
+        "ports": int(entry.get("ports", 1)),
         "weight": int(entry.get("weight", 1)),
         "powerup": int(bool(entry.get("powerup", 1))),
     }
+    # a two-port macro under concurrent reads draws the power of both ports at once
+    default_concurrent = min(2 * macro["weight"], 255) if macro["ports"] == 2 else macro["weight"]
+    macro["weight_concurrent"] = int(entry.get("weight_concurrent", default_concurrent))
     name = macro["name"]
     if not 0 <= macro["ctrl"] < CTRL_MAX:
         fail(f"{name}: controller out of range")
@@ -78,8 +84,14 @@ def normalise(index, entry):
         fail(f"{name}: spares must be 0 to 2")
     if macro["read_latency"] not in (1, 2):
         fail(f"{name}: read latency must be 1 or 2")
+    if macro["ports"] not in (1, 2):
+        fail(f"{name}: ports must be 1 or 2")
     if not 1 <= macro["weight"] <= 255:
         fail(f"{name}: weight must be 1 to 255")
+    if not macro["weight"] <= macro["weight_concurrent"] <= 255:
+        fail(f"{name}: weight_concurrent must be the weight to 255")
+    if macro["ports"] == 1 and macro["weight_concurrent"] != macro["weight"]:
+        fail(f"{name}: a single-port macro has no weight_concurrent of its own")
 
     rows = macro["depth"] // macro["col_mux"]
     col_bits = macro["col_mux"].bit_length() - 1
@@ -118,7 +130,9 @@ def sv_entry(macro):
         f"spare_rows: 2'd{macro['spare_rows']}, "
         f"spare_cols: 2'd{macro['spare_cols']}, "
         f"read_latency: 2'd{macro['read_latency']}, "
+        f"ports: 2'd{macro['ports']}, "
         f"weight: 8'd{macro['weight']}, "
+        f"weight_concurrent: 8'd{macro['weight_concurrent']}, "
         f"powerup: 1'b{macro['powerup']}, "
         f"rank: 7'd{macro['rank']}, "
         "scramble: '{"
