@@ -1,8 +1,8 @@
 Gerbil-MBIST interface specification
 ====================================
 
-Gerbil-MBIST tests, diagnoses and repairs up to 128 single-port SRAM macros under
-up to eight controllers. Every macro sits in its own wrapper (``gmb_mem_wrap``), which holds
+Gerbil-MBIST tests, diagnoses and repairs up to 128 single-port and two-port SRAM macros
+under up to eight controllers. Every macro sits in its own wrapper (``gmb_mem_wrap``), which holds
 the collar and a complete test lane, so every macro under test receives one March
 operation per run cycle independently of the others. A hub (``gmb_hub``) holds the
 test access, the scheduler and the controllers. Both meet on one link per macro. The
@@ -45,6 +45,8 @@ Builds and parameters
      - value of the IDCODE register, set by the integrator (bit 0 must be 1)
 
 The macro table is a constant written by ``scripts/gmb_table.py`` from a macro list.
+The list gives ``ports`` (default 1) and may give ``weight_concurrent``, which defaults to
+twice the weight, at most 255, for a two-port macro.
 Its package gives ``NUM_MACROS``, ``MACRO_CFG``, ``BUDGET_RESET`` and ``NUM_CTRLS``, the
 highest ``ctrl`` of its entries plus one. The block builds controllers 0 to
 ``NUM_CTRLS`` - 1, each with its program store, fail log and, in the safety build, online
@@ -79,9 +81,15 @@ Every entry holds the fields below.
    * - ``read_latency``
      - 1 or 2
      - cycles from a read request to its data (RL)
+   * - ``ports``
+     - 1 or 2
+     - single-port macro, or two-port macro with one write port and one read port (see Two-port macros)
    * - ``weight``
      - 1 to 255
      - power weight charged against the budget while the macro is tested
+   * - ``weight_concurrent``
+     - ``weight`` to 255
+     - power weight of a two-port macro in a run whose program has concurrent reads (see Scheduler), equal to ``weight`` for a single-port macro
    * - ``powerup``
      - 0 or 1
      - tested by the power-up run (safety build)
@@ -151,7 +159,7 @@ on inputs and driven 0 on outputs.
    * - ``func_ce``, ``func_we``
      - in
      - N each
-     - functional chip enable and write enable
+     - functional chip enable and write enable (the write port of a two-port macro)
    * - ``func_addr``
      - in
      - N x 14
@@ -160,6 +168,10 @@ on inputs and driven 0 on outputs.
      - in
      - N x 144 each
      - functional write data and write mask (``mask[i]`` = 1 writes bit i)
+   * - ``func_re``, ``func_raddr``
+     - in
+     - N, N x 14
+     - functional read enable and read address of a two-port macro, ignored for a single-port macro
    * - ``func_rdata``
      - out
      - N x 144
@@ -172,10 +184,14 @@ on inputs and driven 0 on outputs.
      - out
      - as the functional side
      - macro pins
+   * - ``mem_re``, ``mem_raddr``
+     - out
+     - N, N x 14
+     - read port of a two-port macro, driven 0 for a single-port macro
    * - ``mem_rdata``
      - in
      - N x 144
-     - macro read data
+     - macro read data (of the read port on a two-port macro)
    * - ``mem_spare_row_en``, ``mem_spare_row_addr``
      - out
      - N x 2, N x 2 x 14
@@ -191,6 +207,9 @@ The safety top adds the APB4 slave (``PSEL``, ``PENABLE``, ``PWRITE``, ``PADDR``
 
 Macro pins
 ----------
+
+The pins of a two-port macro are given in Two-port macros. The rest of this section is
+written for a single-port macro.
 
 The macro samples ``mem_ce``, ``mem_we``, ``mem_addr``, ``mem_wdata`` and ``mem_mask`` on
 the rising edge of ``clk``. A read sampled on edge k returns its word on ``mem_rdata``
@@ -227,7 +246,9 @@ hold it until the stall falls. ``func_rdata`` always carries ``mem_rdata``.
   (see Power-up run).
 
 In test mode no functional input reaches any macro pin, whatever the functional pins do.
-A macro that is not selected by the run stays on its functional pins throughout.
+A macro that is not selected by the run stays on its functional pins throughout. For a
+two-port macro, ``func_re`` and ``func_raddr`` drive ``mem_re`` and ``mem_raddr`` under the
+same rule, and ``func_stall`` holds both functional ports.
 
 Programs
 --------
@@ -249,9 +270,15 @@ A program is a list of 1 to 8 elements. An element is one 32-bit word.
    * - 7:5
      - ``op_count``
      - operations per address, 1 to 6 (ignored in a pause)
+   * - 19:8
+     - ``arg``, operations
+     - operation k in bits 2k+9:2k+8 (bit 2k+8 ``invert``, bit 2k+9 ``write``)
+   * - 31:20
+     - ``arg``, concurrent reads
+     - concurrent read of operation k in bits 2k+21:2k+20 (bit 2k+20 its polarity, bit 2k+21 its enable), see Two-port macros
    * - 31:8
-     - ``arg``
-     - operation k in bits 2k+9:2k+8 (bit 2k+8 ``invert``, bit 2k+9 ``write``), or the pause length in run cycles
+     - ``arg`` of a pause element
+     - the pause length in run cycles
 
 An operation reads (``write`` = 0) or writes (``write`` = 1) the background word (``invert``
 = 0) or its complement (``invert`` = 1). In March notation r0 is a read of the
@@ -277,6 +304,14 @@ and no descending element or final read.
    * - March X (``ALGO`` = 1)
      - up(w0) up(r0,w1) up(r1,w0)
      - 5 per word
+   * - two-port March C- (``ALGO`` = 3)
+     - either(w0) up(r0,w1:r0) up(r1,w0:r1) down(r0,w1:r0) down(r1,w0:r1) either(r0)
+     - 10 per word, and a concurrent read with every write of elements 1 to 4 on a two-port macro
+
+In the two-port March C-, w1:r0 is a write of the complement that carries a concurrent
+read of the background (see Two-port macros). Its element words are 0x0080_0C40 and
+0x00C0_0940 for up(r0,w1:r0) and up(r1,w0:r1), and 0x0080_0C41 and 0x00C0_0941 for the
+descending pair. On a single-port macro it runs exactly as March C-.
 
 ``ALGO`` = 2 runs the loadable program of each controller's own store. Walking
 backgrounds repeat the whole program, pause elements included, once per pass (see
@@ -366,7 +401,7 @@ for ``LINK_STAGES``.
      - one run cycle after the previous one, with no gap at element, direction or pass boundaries
    * - a pause element of length P
      - occupies P run cycles in the operation sequence
-   * - a read issued in run cycle i miscompares
+   * - a read issued in run cycle i miscompares, a concurrent read included
      - its fail entry has stamp i + RL + 5
    * - the lane finishes
      - F = e + RL + 6, where e is the run cycle of its last operation or last pause cycle, or s + 1 for a lane with nothing to issue
@@ -387,8 +422,13 @@ Scheduler
 
 The budget is captured from ``BUDGET`` at START. A budget of 0 sets no limit, because
 every effective weight is then 0. A macro's effective weight is the
-smaller of its weight and the budget, so a macro heavier than the whole budget runs
-alone. The free budget in run cycle r is the budget less the effective weights of every
+smaller of its charged weight and the budget, so a macro heavier than the whole budget runs
+alone. The charged weight is ``weight_concurrent`` for a two-port macro whose controller
+runs a program with concurrent reads, and ``weight`` otherwise. A controller runs a
+program with concurrent reads when ``ALGO`` is 3, or when ``ALGO`` is 2 and its store, as
+it stands at START, holds an element among the first ``elem_count`` that is not a pause
+and has an operation k below its ``op_count`` whose ``write`` bit and concurrent-read
+enable are both 1. The power-up run charges ``weight``. The free budget in run cycle r is the budget less the effective weights of every
 started macro whose return cycle is later than r.
 
 In every run cycle r from 0 until no macro is pending, the scheduler starts at most
@@ -433,6 +473,9 @@ which fully defines the log. Nothing is lost or repeated.
    * - ``fail_bits``
      - 144
      - bit i set when data bit i miscompared
+   * - ``concurrent``
+     - 1
+     - the failing read was a concurrent read (see Two-port macros)
 
 This is the bitmap form. A tester draws the physical fail map from ``row``, ``col`` and
 ``fail_bits`` with the bit line rule of Backgrounds, without the scrambling table.
@@ -490,6 +533,87 @@ yet done, and ``RUN_STATUS.ABORTED`` reads 1 until the next START. ``RUN_STATUS.
 stays 1 for 2L + 5 ``clk`` cycles after the abort, while fail entries of the aborted run
 that are still on the links are dropped, so a START in that time is refused with
 ``RUN_ACTIVE``. Entries that reached a log before the abort stay in it.
+
+Two-port macros
+---------------
+
+A macro with ``ports`` = 2 has one write port and one read port on ``clk``. Its depth,
+width, column mux, spares, read latency and scrambling take the same ranges and rules
+as for a single-port macro, and the spare pins repair both ports.
+
+Pins
+~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Pins
+     - Behaviour
+   * - write port
+     - ``mem_ce``, ``mem_we``, ``mem_addr``, ``mem_wdata``, ``mem_mask``
+     - writes the masked bits of ``mem_addr`` on the rising edge where ``mem_ce`` and ``mem_we`` are both 1, and does nothing otherwise
+   * - read port
+     - ``mem_re``, ``mem_raddr``, ``mem_rdata``
+     - a read of ``mem_raddr`` sampled with ``mem_re`` = 1 on edge k returns its word on ``mem_rdata`` after edge k + RL - 1, for one cycle
+
+In a cycle with a write and a read of another address, the read returns the contents
+from before that edge, with every effect that a read alone would have, and the write
+and every effect that it causes land after the edge. This holds for every fault kind of
+the testbench's SRAM models. What the macro returns when both ports meet on one address
+in one cycle is the macro's own behaviour. The collar passes functional requests to the
+macro unchanged, so the owner decides whether that happens, and the test never issues it.
+
+A single-port macro drives ``mem_re`` and ``mem_raddr`` to 0 and ignores ``func_re`` and
+``func_raddr``. On a two-port macro, ``func_rdata`` carries ``mem_rdata`` of the read port.
+
+Test operations
+~~~~~~~~~~~~~~~
+
+In a run, every write of a two-port macro is issued on the write port and every read on
+the read port, so a program runs on it as on a single-port macro, one operation per run
+cycle, with the same run timing. A write operation whose concurrent-read enable is 1
+also carries a concurrent read. In the write's run cycle the read port reads the next
+position of the element's order, that is, the position that the element visits after
+the write's position. Its expected word is the background of the current pass at the
+position read, XOR the concurrent read's polarity, over every bit below the width. A
+write at the element's last position has no next position and issues no concurrent read.
+Neither does a write on a single-port macro, a read operation, or a pause. Concurrent
+reads are the only extra accesses. Every element still applies its operations to every
+position of its range exactly once, in its order.
+
+The next position is defined by the order alone. Inside a column select's run of rows
+with ``COL_FAST`` = 0 it is the adjacent row, a cell on the same bit lines, and inside a
+row with ``COL_FAST`` = 1 it is the adjacent column select, a cell on the same word line.
+At a wrap of the order (row-fast from the last row of the range to the first row of the
+next column select, column-fast from the last column select of a row to the first of
+the next row) it is neither. A range of one position has no concurrent read.
+
+A concurrent read compares like any read. A read of a position that the current pass has
+not yet written compares against the current pass's background and logs what it finds,
+for a concurrent read as for an operation read, so a program that is to pass on a good
+macro writes every position in the pass before reading it. The two-port March C- does.
+
+A concurrent read that miscompares gives a fail entry with ``concurrent`` = 1, the
+position and logical address that were read, the element and operation index of the
+write that carried it, and the stamp i + RL + 5 for the write's run cycle i. Its place in
+the log follows the (stamp, macro index) order, as for any fail. The redundancy analyzer
+takes it as a fail of the position read. At most one read reaches the read port and at
+most one fail entry leaves the compare in each run cycle, because a write has no
+operation read.
+
+Power
+~~~~~
+
+A two-port macro is charged ``weight_concurrent`` in a run whose program has concurrent
+reads (see Scheduler), for the whole of its test.
+
+Online windows
+~~~~~~~~~~~~~~
+
+The window bus of a two-port macro keeps one address. A window read is issued on the
+read port and a window write on the write port, never both in one cycle, so the window
+runs as on a single-port macro with the same timing and offline bound.
 
 Registers
 ---------
@@ -734,7 +858,7 @@ always select a built controller, and their reset value 0 is one.
    * - Word
      - Fields
    * - ``LOG_HEAD0``
-     - [0] ``VALID``, [7:1] ``macro``, [10:8] ``elem``, [13:11] ``op``, [16:14] ``bg``, [31:24] ``walk``
+     - [0] ``VALID``, [7:1] ``macro``, [10:8] ``elem``, [13:11] ``op``, [16:14] ``bg``, [17] ``concurrent``, [31:24] ``walk``
    * - ``LOG_HEAD1``
      - [13:0] ``row``, [16:14] ``col``, [31:18] ``addr``
    * - ``LOG_HEAD2``
@@ -773,7 +897,7 @@ the safety build), sets its ``ERR`` bit and changes nothing else.
      - ``BAD_VALUE``
    * - a ``PROG_SEL``, ``LOG_SEL``, ``FAULT_SEL`` or ``ONLINE_SEL`` write whose ``CTRL`` is ``NUM_CTRLS`` or above
      - ``BAD_VALUE``
-   * - a ``RUN_CFG`` write with ``ALGO`` 3 or ``BG`` 6 or 7, a ``PROG_DATA`` element with ``op_count`` 0 or 7 in a non-pause element, an element count of 0 or over 8, ``START`` with ``ROW_FIRST`` above ``ROW_LAST``
+   * - a ``RUN_CFG`` write with ``BG`` 6 or 7, a ``PROG_DATA`` element with ``op_count`` 0 or 7 in a non-pause element, an element count of 0 or over 8, ``START`` with ``ROW_FIRST`` above ``ROW_LAST``
      - ``BAD_VALUE``
 
 A write of ``RUN_CTRL`` with both ``START`` and ``ABORT`` set acts as ``ABORT``. ``ABORT``
@@ -811,6 +935,10 @@ Requests that meet
      - the new fault stays recorded and ``safety_error[c]`` stays high
    * - an online window requested or open and a START
      - see Online transparent test
+   * - both functional ports of a two-port macro on one address in one cycle
+     - passed to the macro unchanged, the result is the macro's own
+   * - a test write and a concurrent read in one cycle
+     - never on one address, see Two-port macros
 
 Test access
 -----------
@@ -961,12 +1089,13 @@ LOG
    * - 3
      - ``POP``
      - ``gmb_log_t`` bit 0
-   * - 233:4
+   * - 234:4
      - ignored
-     - ``gmb_log_t`` bits 230:1
+     - ``gmb_log_t`` bits 231:1
 
-The entry is the packed ``gmb_log_t`` of ``gmb_pkg``, ``fail_bits`` in its lowest bits
-and ``macro`` in its highest. ``VALID`` is 1 when the log status is not BUSY, the held
+The entry is the packed ``gmb_log_t`` of ``gmb_pkg``, ``fail_bits`` in its lowest bits,
+then ``walk``, ``bg``, ``op``, ``elem``, ``col``, ``row``, ``addr``, ``stamp``,
+``concurrent`` and ``macro`` in its highest. ``VALID`` is 1 when the log status is not BUSY, the held
 head belongs to the selected controller and the log was not empty when the head was
 fetched. The entry reads all zeros when ``VALID`` is 0.
 
