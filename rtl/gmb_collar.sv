@@ -24,6 +24,8 @@ module gmb_collar
     input logic lane_collar_we,
     input logic [ADDR_W-1:0] lane_collar_addr,
     input logic [DATA_W-1:0] lane_collar_wdata,
+    input logic lane_collar_re,
+    input logic [ADDR_W-1:0] lane_collar_raddr,
     input logic lane_collar_pop,
     output logic [DATA_W-1:0] collar_lane_rdata,
 
@@ -32,6 +34,8 @@ module gmb_collar
     input logic [ADDR_W-1:0] func_addr,
     input logic [DATA_W-1:0] func_wdata,
     input logic [DATA_W-1:0] func_mask,
+    input logic func_re,
+    input logic [ADDR_W-1:0] func_raddr,
     output logic [DATA_W-1:0] func_rdata,
     output logic func_stall,
 
@@ -40,6 +44,8 @@ module gmb_collar
     output logic [ADDR_W-1:0] mem_addr,
     output logic [DATA_W-1:0] mem_wdata,
     output logic [DATA_W-1:0] mem_mask,
+    output logic mem_re,
+    output logic [ADDR_W-1:0] mem_raddr,
     input logic [DATA_W-1:0] mem_rdata
 );
 
@@ -193,6 +199,12 @@ module gmb_collar
     end
   end
   assign func_rdata = mem_rdata & WIDTH_MASK;
+
+  // read port, not yet muxed
+  logic unused_read_port;
+  assign unused_read_port = ^{lane_collar_re, lane_collar_raddr, func_re, func_raddr};
+  assign mem_re = 1'b0;
+  assign mem_raddr = '0;
 
   // read return, clk time
   always_ff @(posedge clk or negedge rst_n) begin

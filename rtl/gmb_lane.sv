@@ -20,6 +20,8 @@ module gmb_lane
     output logic lane_collar_we,
     output logic [ADDR_W-1:0] lane_collar_addr,
     output logic [DATA_W-1:0] lane_collar_wdata,
+    output logic lane_collar_re,
+    output logic [ADDR_W-1:0] lane_collar_raddr,
     output logic lane_collar_pop,
     input logic [DATA_W-1:0] collar_lane_rdata,
 
@@ -89,6 +91,8 @@ module gmb_lane
   assign lane_collar_we = issue_lane_op.write;
   assign lane_collar_addr = issue_lane_op.addr;
   assign lane_collar_wdata = write_data;
+  assign lane_collar_re = 1'b0;
+  assign lane_collar_raddr = '0;
 
   // compare
   gmb_compare #(

@@ -21,6 +21,8 @@ module gmb_mem_wrap
     input logic [ADDR_W-1:0] func_addr,
     input logic [DATA_W-1:0] func_wdata,
     input logic [DATA_W-1:0] func_mask,
+    input logic func_re,
+    input logic [ADDR_W-1:0] func_raddr,
     output logic [DATA_W-1:0] func_rdata,
     output logic func_stall,
     input logic win_req,
@@ -31,6 +33,8 @@ module gmb_mem_wrap
     output logic [ADDR_W-1:0] mem_addr,
     output logic [DATA_W-1:0] mem_wdata,
     output logic [DATA_W-1:0] mem_mask,
+    output logic mem_re,
+    output logic [ADDR_W-1:0] mem_raddr,
     input logic [DATA_W-1:0] mem_rdata,
     output gmb_repair_t mem_repair
 );
@@ -103,6 +107,8 @@ module gmb_mem_wrap
   logic lane_collar_we;
   logic [ADDR_W-1:0] lane_collar_addr;
   logic [DATA_W-1:0] lane_collar_wdata;
+  logic lane_collar_re;
+  logic [ADDR_W-1:0] lane_collar_raddr;
   logic lane_collar_pop;
   logic [DATA_W-1:0] collar_lane_rdata;
   logic collar_wrap_test_mode;
@@ -235,6 +241,8 @@ module gmb_mem_wrap
       .lane_collar_we(lane_collar_we),
       .lane_collar_addr(lane_collar_addr),
       .lane_collar_wdata(lane_collar_wdata),
+      .lane_collar_re(lane_collar_re),
+      .lane_collar_raddr(lane_collar_raddr),
       .lane_collar_pop(lane_collar_pop),
       .collar_lane_rdata(collar_lane_rdata),
       .lane_wrap_push(lane_wrap_push),
@@ -488,6 +496,8 @@ module gmb_mem_wrap
       .lane_collar_we(lane_collar_we),
       .lane_collar_addr(lane_collar_addr),
       .lane_collar_wdata(lane_collar_wdata),
+      .lane_collar_re(lane_collar_re),
+      .lane_collar_raddr(lane_collar_raddr),
       .lane_collar_pop(lane_collar_pop),
       .collar_lane_rdata(collar_lane_rdata),
       .func_ce(func_ce),
@@ -495,6 +505,8 @@ module gmb_mem_wrap
       .func_addr(func_addr),
       .func_wdata(func_wdata),
       .func_mask(func_mask),
+      .func_re(func_re),
+      .func_raddr(func_raddr),
       .func_rdata(func_rdata),
       .func_stall(func_stall),
       .mem_ce(mem_ce),
@@ -502,6 +514,8 @@ module gmb_mem_wrap
       .mem_addr(mem_addr),
       .mem_wdata(mem_wdata),
       .mem_mask(mem_mask),
+      .mem_re(mem_re),
+      .mem_raddr(mem_raddr),
       .mem_rdata(mem_rdata)
   );
 

@@ -23,6 +23,8 @@ class FuncDriver:
         self.addr = [0] * self.count
         self.wdata = [0] * self.count
         self.mask = [0] * self.count
+        self.re = 0
+        self.raddr = [0] * self.count
         self._drive()
 
     @staticmethod
@@ -39,6 +41,8 @@ class FuncDriver:
         self.dut.func_wdata.value = self._pack(self.wdata, DATA_W)
         if self.has_mask:
             self.dut.func_mask.value = self._pack(self.mask, DATA_W)
+        self.dut.func_re.value = self.re
+        self.dut.func_raddr.value = self._pack(self.raddr, ADDR_W)
 
     def stall(self, macro):
         return _bit(self.dut.func_stall.value, macro)

@@ -7,6 +7,8 @@ logic [NUM_MACROS-1:0] mem_we;
 logic [NUM_MACROS-1:0][ADDR_W-1:0] mem_addr;
 logic [NUM_MACROS-1:0][DATA_W-1:0] mem_wdata;
 logic [NUM_MACROS-1:0][DATA_W-1:0] mem_mask;
+logic [NUM_MACROS-1:0] mem_re;
+logic [NUM_MACROS-1:0][ADDR_W-1:0] mem_raddr;
 logic [NUM_MACROS-1:0][DATA_W-1:0] mem_rdata;
 logic [NUM_MACROS-1:0][SPARE_MAX-1:0] mem_spare_row_en;
 logic [NUM_MACROS-1:0][SPARE_MAX-1:0][ROW_W-1:0] mem_spare_row_addr;

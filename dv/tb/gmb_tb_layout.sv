@@ -44,6 +44,8 @@ module gmb_tb_layout
     input logic [NUM_MACROS-1:0] func_we,
     input logic [NUM_MACROS-1:0][ADDR_W-1:0] func_addr,
     input logic [NUM_MACROS-1:0][DATA_W-1:0] func_wdata,
+    input logic [NUM_MACROS-1:0] func_re,
+    input logic [NUM_MACROS-1:0][ADDR_W-1:0] func_raddr,
     output logic [NUM_MACROS-1:0][DATA_W-1:0] func_rdata,
     output logic [NUM_MACROS-1:0] func_stall,
     output logic [NUM_MACROS-1:0] win_req,
@@ -67,11 +69,13 @@ module gmb_tb_layout
   localparam int unsigned FUNC_DATA_W = 62;
 
   logic [NUM_MACROS-1:0][FUNC_ADDR_W-1:0] layout_func_addr;
+  logic [NUM_MACROS-1:0][FUNC_ADDR_W-1:0] layout_func_raddr;
   logic [NUM_MACROS-1:0][FUNC_DATA_W-1:0] layout_func_wdata;
   logic [NUM_MACROS-1:0][FUNC_DATA_W-1:0] layout_func_rdata;
 
   for (genvar m = 0; m < NUM_MACROS; m++) begin : g_func
     assign layout_func_addr[m]  = func_addr[m][FUNC_ADDR_W-1:0];
+    assign layout_func_raddr[m] = func_raddr[m][FUNC_ADDR_W-1:0];
     assign layout_func_wdata[m] = func_wdata[m][FUNC_DATA_W-1:0];
     assign func_rdata[m]        = DATA_W'(layout_func_rdata[m]);
   end
@@ -113,6 +117,8 @@ gmb_top_layout u_dut (
       .func_we(func_we),
       .func_addr(layout_func_addr),
       .func_wdata(layout_func_wdata),
+      .func_re(func_re),
+      .func_raddr(layout_func_raddr),
       .func_rdata(layout_func_rdata),
       .func_stall(func_stall),
       .win_req(win_req),

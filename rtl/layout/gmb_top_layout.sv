@@ -48,6 +48,8 @@ module gmb_top_layout
     input logic [NUM_MACROS-1:0] func_we,
     input logic [NUM_MACROS-1:0][FUNC_ADDR_W-1:0] func_addr,
     input logic [NUM_MACROS-1:0][FUNC_DATA_W-1:0] func_wdata,
+    input logic [NUM_MACROS-1:0] func_re,
+    input logic [NUM_MACROS-1:0][FUNC_ADDR_W-1:0] func_raddr,
     output logic [NUM_MACROS-1:0][FUNC_DATA_W-1:0] func_rdata,
     output logic [NUM_MACROS-1:0] func_stall,
     output logic [NUM_MACROS-1:0] win_req,
@@ -76,6 +78,7 @@ module gmb_top_layout
   logic [NUM_MACROS-1:0][ADDR_W-1:0] core_addr;
   logic [NUM_MACROS-1:0][DATA_W-1:0] core_wdata;
   logic [NUM_MACROS-1:0][DATA_W-1:0] core_mask;
+  logic [NUM_MACROS-1:0][ADDR_W-1:0] core_raddr;
   logic [NUM_MACROS-1:0][DATA_W-1:0] core_rdata;
 
   // collar side of the shells
@@ -84,6 +87,8 @@ module gmb_top_layout
   logic [NUM_MACROS-1:0][ADDR_W-1:0] mem_addr;
   logic [NUM_MACROS-1:0][DATA_W-1:0] mem_wdata;
   logic [NUM_MACROS-1:0][DATA_W-1:0] mem_mask;
+  logic [NUM_MACROS-1:0] mem_re;
+  logic [NUM_MACROS-1:0][ADDR_W-1:0] mem_raddr;
   logic [NUM_MACROS-1:0][DATA_W-1:0] mem_rdata;
   logic [NUM_MACROS-1:0][SPARE_MAX-1:0] mem_spare_row_en;
   logic [NUM_MACROS-1:0][SPARE_MAX-1:0][ROW_W-1:0] mem_spare_row_addr;
@@ -134,6 +139,8 @@ module gmb_top_layout
       .func_addr(core_addr),
       .func_wdata(core_wdata),
       .func_mask(core_mask),
+      .func_re(func_re),
+      .func_raddr(core_raddr),
       .func_rdata(core_rdata),
       .func_stall(func_stall),
       .win_req(win_req),
@@ -143,6 +150,8 @@ module gmb_top_layout
       .mem_addr(mem_addr),
       .mem_wdata(mem_wdata),
       .mem_mask(mem_mask),
+      .mem_re(mem_re),
+      .mem_raddr(mem_raddr),
       .mem_rdata(mem_rdata),
       .mem_spare_row_en(mem_spare_row_en),
       .mem_spare_row_addr(mem_spare_row_addr),
@@ -160,6 +169,7 @@ module gmb_top_layout
     assign core_addr[m]  = ADDR_W'(func_addr[m]);
     assign core_wdata[m] = DATA_W'(func_wdata[m]);
     assign core_mask[m]  = '1;
+    assign core_raddr[m] = ADDR_W'(func_raddr[m]);
     assign func_rdata[m] = core_rdata[m][FUNC_DATA_W-1:0];
 
     logic ram_ce;
@@ -203,10 +213,10 @@ module gmb_top_layout
     );
   end
 
-  // the macros have no write mask, so the collars' mask pins and the hub-wide bits past
-  // the functional ports are left unread
+  // the macros have no write mask and no read port of their own, so the collars' mask and
+  // read port pins and the hub-wide bits past the functional ports are left unread
   logic unused_layout;
 
-  assign unused_layout = ^{mem_mask, core_rdata};
+  assign unused_layout = ^{mem_mask, mem_re, mem_raddr, core_rdata};
 
 endmodule
