@@ -2,7 +2,7 @@ from model.log import LogEntry
 
 from .regs import IR_LOG, Reg, RegStatus
 
-LOG_TDR_LEN = 234
+LOG_TDR_LEN = 235
 
 
 class LogDrain:

@@ -11,6 +11,7 @@ LOG_LAYOUT = (
     ("row", 14),
     ("addr", 14),
     ("stamp", 32),
+    ("concurrent", 1),
     ("macro", 7),
 )
 LOG_BITS = sum(width for _, width in LOG_LAYOUT)
@@ -28,9 +29,10 @@ class LogEntry:
     bg: int
     walk: int
     fail_bits: int
+    concurrent: int = 0
 
     def pack(self):
-        """The entry as the packed gmb_log_t, 231 bits."""
+        """The entry as the packed gmb_log_t, 232 bits."""
         value = 0
         shift = 0
         for name, width in LOG_LAYOUT:
@@ -51,7 +53,8 @@ class LogEntry:
         """LOG_HEAD0 to LOG_HEAD7 while this entry is the head."""
         fail = self.fail_bits
         return [
-            1 | (self.macro << 1) | (self.elem << 8) | (self.op << 11) | (self.bg << 14) | (self.walk << 24),
+            1 | (self.macro << 1) | (self.elem << 8) | (self.op << 11) | (self.bg << 14) | (self.concurrent << 17)
+            | (self.walk << 24),
             self.row | (self.col << 14) | (self.addr << 18),
             self.stamp & 0xFFFF_FFFF,
             fail & 0xFFFF_FFFF,
@@ -77,6 +80,7 @@ class LogEntry:
             op=(head0 >> 11) & 7,
             bg=(head0 >> 14) & 7,
             walk=(head0 >> 24) & 0xFF,
+            concurrent=(head0 >> 17) & 1,
             fail_bits=fail & ((1 << 144) - 1),
         )
 
