@@ -100,9 +100,9 @@ package gmb_pkg;
   } gmb_bg_e;
 
   typedef enum logic [1:0] {
-    ALGO_MARCH_CM = 2'd0,
-    ALGO_MARCH_X  = 2'd1,
-    ALGO_PROG     = 2'd2,
+    ALGO_MARCH_CM    = 2'd0,
+    ALGO_MARCH_X     = 2'd1,
+    ALGO_PROG        = 2'd2,
     ALGO_MARCH_CM_2P = 2'd3
   } gmb_algo_e;
 

@@ -51,7 +51,9 @@ module tb_bira
       spare_rows: SPARE_CNT_W'(SPARE_ROWS),
       spare_cols: SPARE_CNT_W'(SPARE_COLS),
       read_latency: RL_W'(2),
+      ports: PORTS_W'(1),
       weight: WEIGHT_W'(1),
+      weight_concurrent: WEIGHT_W'(1),
       powerup: 1'b0,
       rank: '0,
       scramble: '0

@@ -14,7 +14,9 @@ module tb_repair_shell
       spare_rows: 2'd2,
       spare_cols: 2'd2,
       read_latency: 2'd2,
+      ports: 2'd1,
       weight: 8'd1,
+      weight_concurrent: 8'd1,
       powerup: 1'b0,
       rank: '0,
       scramble: '{
