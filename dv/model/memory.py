@@ -17,6 +17,8 @@ class FaultKind(IntEnum):
     DECODER_MULTIPLE = 9
     READ_DESTRUCTIVE = 10
     RETENTION = 11
+    PORT_READ_DISTURB = 12
+    PORT_WRITE_DISTURB = 13
 
 
 COUPLING_KINDS = {
@@ -25,6 +27,8 @@ COUPLING_KINDS = {
     FaultKind.IDEMPOTENT_RISE: (1, False),
     FaultKind.IDEMPOTENT_FALL: (0, False),
 }
+
+PORT_KINDS = (FaultKind.PORT_READ_DISTURB, FaultKind.PORT_WRITE_DISTURB)
 
 
 @dataclass(frozen=True)
@@ -51,8 +55,9 @@ class UndefinedRead(Exception):
 
 
 class MacroMemory:
-    def __init__(self, macro, faults=(), initial=None, repair=None, initial_write_clk=0):
+    def __init__(self, macro, faults=(), initial=None, repair=None, initial_write_clk=0, ports=None):
         self.macro = macro
+        self.ports = getattr(macro, "ports", 1) if ports is None else ports
         self.width_mask = macro.width_mask
         self.faults = tuple(faults)
         self.repair = repair or Repair()
@@ -95,6 +100,8 @@ class MacroMemory:
             for col in range(macro.col_mux):
                 self.spare_row_of.setdefault(macro.logical(row, col), k)
         self.spare_row_words = [dict() for _ in self.repair.rows]
+        # bits of a spare row word that a masked write left undefined, absent when none
+        self.spare_row_known = [dict() for _ in self.repair.rows]
         self.spare_col_bits = [dict() for _ in self.repair.cols]
         col_mask = 0
         for bit in self.repair.cols:
@@ -117,13 +124,14 @@ class MacroMemory:
         self.read_destructive = {}
         self.retention = {}
         self.last_write = {}
+        self.port_faults = []
 
         for fault in self.faults:
             kind = FaultKind(fault.kind)
             if kind == FaultKind.NONE:
                 continue
             self._check_cell(fault.addr_a, fault.bit_a)
-            if kind in (FaultKind.DECODER_ALIAS, FaultKind.DECODER_MULTIPLE) or kind in COUPLING_KINDS:
+            if kind in (FaultKind.DECODER_ALIAS, FaultKind.DECODER_MULTIPLE) or kind in COUPLING_KINDS or kind in PORT_KINDS:
                 self._check_cell(fault.addr_v, fault.bit_v)
             a, bit = fault.addr_a, 1 << fault.bit_a
 
@@ -148,6 +156,8 @@ class MacroMemory:
                 self.read_destructive[a] = self.read_destructive.get(a, 0) | bit
             elif kind == FaultKind.RETENTION:
                 self.retention.setdefault(a, []).append((fault.bit_a, fault.value & 1, fault.cycles))
+            elif kind in PORT_KINDS and a != fault.addr_v:
+                self.port_faults.append((kind, a, fault.bit_a, fault.addr_v, fault.bit_v))
 
         for addr, (mask, value) in self.stuck.items():
             self.words[addr] = (self.words[addr] & ~mask) | value
@@ -175,11 +185,36 @@ class MacroMemory:
         k = self.spare_row_of.get(addr)
         if k is not None:
             self.spare_row_words[k][addr] = data
+            self.spare_row_known[k].pop(addr, None)
             return
         for k, bit in enumerate(self.repair.cols):
             self.spare_col_bits[k][addr] = (data >> bit) & 1
 
         mask = self.array_mask
+        self._write_word(self.alias.get(addr, addr), data, mask, now)
+        for target in self.multiple.get(addr, ()):
+            self._write_word(target, data, mask, now)
+
+    def _write_masked(self, addr, data, mask, now):
+        data &= self.width_mask
+        mask &= self.width_mask
+        k = self.spare_row_of.get(addr)
+        if k is not None:
+            words = self.spare_row_words[k]
+            old = words.get(addr, 0)
+            known = self.spare_row_known[k].get(addr, self.width_mask) if addr in words else 0
+            words[addr] = (old & ~mask) | (data & mask)
+            known |= mask
+            if known == self.width_mask:
+                self.spare_row_known[k].pop(addr, None)
+            else:
+                self.spare_row_known[k][addr] = known
+            return
+        for k, bit in enumerate(self.repair.cols):
+            if (mask >> bit) & 1:
+                self.spare_col_bits[k][addr] = (data >> bit) & 1
+
+        mask &= self.array_mask
         self._write_word(self.alias.get(addr, addr), data, mask, now)
         for target in self.multiple.get(addr, ()):
             self._write_word(target, data, mask, now)
@@ -245,6 +280,45 @@ class MacroMemory:
             if (mask >> bit) & 1:
                 self.last_write[(target, bit)] = now
 
+    def read_write(self, read_addr, write_addr, data, now=0, mask=None):
+        """One cycle of a two-port macro with a read and a write. Returns what read returns for
+        the read, from the contents before the edge, then applies the write and the port faults.
+        A read of the word being written returns undefined bits."""
+        full = mask is None or mask & self.width_mask == self.width_mask
+        enable = self.width_mask if mask is None else mask & self.width_mask
+        if read_addr == write_addr:
+            self._write_cycle(write_addr, data, enable, full, now)
+            raise UndefinedRead(f"{self.macro.name}: read and write of address {read_addr} in one cycle")
+
+        word, known = self._read_word(read_addr, now)
+        self._write_cycle(write_addr, data, enable, full, now)
+        if self.ports == 2:
+            for kind, addr_a, bit_a, addr_v, bit_v in self.port_faults:
+                if addr_a != write_addr or addr_v != read_addr or not (enable >> bit_a) & 1:
+                    continue
+                if self._replaced(addr_a, bit_a) or self._replaced(addr_v, bit_v):
+                    continue
+                if kind == FaultKind.PORT_READ_DISTURB:
+                    word ^= 1 << bit_v
+                else:
+                    self.words[addr_v] ^= 1 << bit_v
+                    self._force(addr_v)
+        if known != self.width_mask:
+            raise UndefinedRead(
+                f"{self.macro.name}: read of address {read_addr} returns undefined bits {self.width_mask & ~known:#x}"
+            )
+        return word
+
+    def _write_cycle(self, addr, data, enable, full, now):
+        # a subclass may extend write(), so whole-word writes go through it
+        if full:
+            self.write(addr, data, now)
+        else:
+            self._write_masked(addr, data, enable, now)
+
+    def _replaced(self, addr, bit):
+        return addr in self.spare_row_of or bit in self.repair.cols
+
     def read(self, addr, now=0):
         word, known = self._read_word(addr, now)
         if known != self.width_mask:
@@ -257,7 +331,7 @@ class MacroMemory:
         k = self.spare_row_of.get(addr)
         if k is not None:
             word = self.spare_row_words[k].get(addr)
-            return (0, 0) if word is None else (word, self.width_mask)
+            return (0, 0) if word is None else (word, self.spare_row_known[k].get(addr, self.width_mask))
 
         target = self.alias.get(addr, addr)
         for bit, value, cycles in self.retention.get(target, ()):
@@ -289,7 +363,7 @@ class MacroMemory:
         k = self.spare_row_of.get(addr)
         if k is not None:
             word = self.spare_row_words[k].get(addr)
-            return (0, 0) if word is None else (word, self.width_mask)
+            return (0, 0) if word is None else (word, self.spare_row_known[k].get(addr, self.width_mask))
         word = self.words[addr]
         known = self.known[addr]
         for k, bit in enumerate(self.repair.cols):
