@@ -17,6 +17,8 @@ module gmb_sram_harness
     input logic [NUM_MACROS-1:0][ADDR_W-1:0] mem_addr,
     input logic [NUM_MACROS-1:0][DATA_W-1:0] mem_wdata,
     input logic [NUM_MACROS-1:0][DATA_W-1:0] mem_mask,
+    input logic [NUM_MACROS-1:0] mem_re,
+    input logic [NUM_MACROS-1:0][ADDR_W-1:0] mem_raddr,
     output logic [NUM_MACROS-1:0][DATA_W-1:0] mem_rdata,
     input logic [NUM_MACROS-1:0][SPARE_MAX-1:0] mem_spare_row_en,
     input logic [NUM_MACROS-1:0][SPARE_MAX-1:0][ROW_W-1:0] mem_spare_row_addr,

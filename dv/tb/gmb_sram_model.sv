@@ -8,6 +8,7 @@ module gmb_sram_model
     parameter int unsigned COL_MUX_LOG2 = 0,
     parameter int unsigned SPARE_ROWS = 0,
     parameter int unsigned SPARE_COLS = 0,
+    parameter int unsigned PORTS = 1,
     parameter gmb_scramble_t SCRAMBLE = '{
         row_bits: '0,
         row_sel: '{3'd7, 3'd6, 3'd5, 3'd4, 3'd3, 3'd2, 3'd1, 3'd0},
@@ -25,6 +26,10 @@ module gmb_sram_model
     input logic [DATA_W-1:0] wdata,
     input logic [DATA_W-1:0] mask,
     output logic [DATA_W-1:0] rdata,
+
+    // read port of a two-port macro, unused on a single-port one
+    input logic re = 1'b0,
+    input logic [ADDR_W-1:0] raddr = '0,
 
     input logic [SPARE_MAX-1:0] spare_row_en,
     input logic [SPARE_MAX-1:0][ROW_W-1:0] spare_row_addr,
@@ -44,6 +49,7 @@ module gmb_sram_model
 );
 
   localparam int unsigned COL_MUX = 1 << COL_MUX_LOG2;
+  localparam bit TWO_PORT = PORTS == 2;
   localparam int unsigned SPARE_ROW_NUM = (SPARE_ROWS > 0) ? SPARE_ROWS : 1;
   localparam int unsigned SPARE_COL_NUM = (SPARE_COLS > 0) ? SPARE_COLS : 1;
 
@@ -332,9 +338,34 @@ module gmb_sram_model
     force_spare(address, -1, 1'b1, data);
   endtask
 
+  // port interaction faults of a cycle with a write and a read of another word, after the
+  // write: kind 12 inverts a bit of the read word, kind 13 a stored bit of the word read
+  task automatic port_disturb(int unsigned write_address, word_t enable, int unsigned read_address,
+                              inout word_t data);
+    int unsigned victim;
+    int unsigned victim_bit;
+    if (!fault_kinds[FAULT_PORT_READ] && !fault_kinds[FAULT_PORT_WRITE]) return;
+    for (int i = 0; i < FAULT_SLOTS; i++) begin
+      if (faults[i].kind != FAULT_PORT_READ && faults[i].kind != FAULT_PORT_WRITE) continue;
+      victim = faults[i].addr_v;
+      victim_bit = faults[i].bit_v;
+      if (faults[i].addr_a == victim || faults[i].addr_a != write_address || victim != read_address)
+        continue;
+      if (faults[i].bit_a >= WIDTH || victim_bit >= WIDTH || enable[faults[i].bit_a] !== 1'b1)
+        continue;
+      if (cell_replaced(faults[i].addr_a, faults[i].bit_a) || cell_replaced(victim, victim_bit))
+        continue;
+      if (faults[i].kind == FAULT_PORT_READ) data[victim_bit] = ~data[victim_bit];
+      else mem[victim][victim_bit] = ~mem[victim][victim_bit];
+    end
+    force_stuck();
+  endtask
+
   // testbench access, then the macro port
   always @(posedge clk) begin
     word_t read_word;
+    bit write_on;
+    bit read_on;
     if (fault_we) begin
       faults[fault_index] = fault_data;
       retention_time[fault_index] = 0;
@@ -366,7 +397,20 @@ module gmb_sram_model
 
     cycle <= cycle + 1;
     read_valid_q1 <= 1'b0;
-    if (ce === 1'b1 && addr < DEPTH) begin
+    if (TWO_PORT) begin
+      write_on = ce === 1'b1 && we === 1'b1 && addr < DEPTH;
+      read_on  = re === 1'b1 && raddr < DEPTH;
+      // the read is taken from the contents before the edge, so it goes first
+      if (read_on && !(write_on && raddr == addr)) read_access(raddr, read_word);
+      else read_word = 'x;
+      if (write_on) write_access(addr, wdata[WIDTH-1:0], mask[WIDTH-1:0]);
+      if (read_on && write_on && raddr != addr)
+        port_disturb(addr, mask[WIDTH-1:0], raddr, read_word);
+      if (re === 1'b1) begin
+        read_data_q1  <= read_word;
+        read_valid_q1 <= 1'b1;
+      end
+    end else if (ce === 1'b1 && addr < DEPTH) begin
       if (we === 1'b1) begin
         write_access(addr, wdata[WIDTH-1:0], mask[WIDTH-1:0]);
       end else if (we === 1'b0) begin
@@ -400,14 +444,29 @@ module gmb_sram_model
   assert property (@(posedge clk) disable iff (!check_en) ce |-> !$isunknown(we))
   else $error("%m: X on we");
 
-  assert property (@(posedge clk) disable iff (!check_en) ce |-> !$isunknown(addr))
+  // the write port of a two-port macro ignores its address without we
+  logic addr_used;
+  assign addr_used = TWO_PORT ? ce && we : ce;
+
+  assert property (@(posedge clk) disable iff (!check_en) addr_used |-> !$isunknown(addr))
   else $error("%m: X on addr");
 
-  assert property (@(posedge clk) disable iff (!check_en) ce |-> addr < DEPTH)
+  assert property (@(posedge clk) disable iff (!check_en) addr_used |-> addr < DEPTH)
   else $error("%m: address %0d out of range (depth %0d)", addr, DEPTH);
 
   assert property (@(posedge clk) disable iff (!check_en) ce && we |-> !$isunknown(mask[WIDTH-1:0]))
   else $error("%m: X on mask");
+
+  if (TWO_PORT) begin : g_read_port_check
+    assert property (@(posedge clk) disable iff (!check_en) !$isunknown(re))
+    else $error("%m: X on re");
+
+    assert property (@(posedge clk) disable iff (!check_en) re |-> !$isunknown(raddr))
+    else $error("%m: X on raddr");
+
+    assert property (@(posedge clk) disable iff (!check_en) re |-> raddr < DEPTH)
+    else $error("%m: read address %0d out of range (depth %0d)", raddr, DEPTH);
+  end
 
   for (genvar k = 0; k < SPARE_MAX; k++) begin : g_spare_check
     if (k >= SPARE_ROWS) begin : g_row

@@ -18,7 +18,9 @@ package gmb_tb_pkg;
     FAULT_AD_ALIAS   = 4'd8,
     FAULT_AD_MULTI   = 4'd9,
     FAULT_READ_DESTR = 4'd10,
-    FAULT_RETENTION  = 4'd11
+    FAULT_RETENTION  = 4'd11,
+    FAULT_PORT_READ  = 4'd12,
+    FAULT_PORT_WRITE = 4'd13
   } gmb_fault_kind_e;
 
   typedef struct packed {

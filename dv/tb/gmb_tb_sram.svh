@@ -11,6 +11,7 @@ for (genvar m = 0; m < NUM_MACROS; m++) begin : g_macro
       .COL_MUX_LOG2(int'(MACRO_CFG[m].col_mux_log2)),
       .SPARE_ROWS(int'(MACRO_CFG[m].spare_rows)),
       .SPARE_COLS(int'(MACRO_CFG[m].spare_cols)),
+      .PORTS(int'(MACRO_CFG[m].ports)),
       .SCRAMBLE(MACRO_CFG[m].scramble)
   ) u_sram (
       .clk(clk),
@@ -21,6 +22,8 @@ for (genvar m = 0; m < NUM_MACROS; m++) begin : g_macro
       .wdata(mem_wdata[m]),
       .mask(mem_mask[m]),
       .rdata(mem_rdata[m]),
+      .re(mem_re[m]),
+      .raddr(mem_raddr[m]),
       .spare_row_en(mem_spare_row_en[m]),
       .spare_row_addr(mem_spare_row_addr[m]),
       .spare_col_en(mem_spare_col_en[m]),
