@@ -19,6 +19,8 @@ class FaultKind(IntEnum):
     AD_MULTI = 9
     READ_DESTRUCTIVE = 10
     RETENTION = 11
+    PORT_READ_DISTURB = 12
+    PORT_WRITE_DISTURB = 13
 
 
 @dataclass
@@ -175,12 +177,19 @@ class FaultPort:
         return int(value) if value.is_resolvable else None
 
 
-STATIC_KINDS = tuple(k for k in FaultKind if k not in (FaultKind.NONE, FaultKind.RETENTION))
+PORT_KINDS = (FaultKind.PORT_READ_DISTURB, FaultKind.PORT_WRITE_DISTURB)
+STATIC_KINDS = tuple(k for k in FaultKind if k not in (FaultKind.NONE, FaultKind.RETENTION) and k not in PORT_KINDS)
+TWO_PORT_KINDS = STATIC_KINDS + PORT_KINDS
 
 
 def random_faults(rng, macro, count, addresses, kinds=STATIC_KINDS):
     """count faults on the given logical addresses of one macro (a model MacroConfig); decoder
-    faults never share an aggressor address and couplings never act on their own cell."""
+    faults never share an aggressor address, couplings never act on their own cell and port
+    faults never on their own word. Port kinds are drawn for a two-port macro only."""
+    if getattr(macro, "ports", 1) != 2 and any(k in PORT_KINDS for k in kinds):
+        kinds = tuple(k for k in kinds if k not in PORT_KINDS)
+        if not kinds:
+            raise ValueError(f"{macro.name}: port faults need a two-port macro")
     faults = []
     decoder_sources = set()
     while len(faults) < count:
@@ -194,6 +203,8 @@ def random_faults(rng, macro, count, addresses, kinds=STATIC_KINDS):
                 continue
             decoder_sources.add(addr_a)
         if FaultKind.CFIN_RISE <= kind <= FaultKind.CFID_FALL and (addr_a, bit_a) == (addr_v, bit_v):
+            continue
+        if kind in PORT_KINDS and addr_a == addr_v:
             continue
         faults.append(Fault(kind, addr_a, bit_a, addr_v, bit_v, rng.randint(0, 1), rng.randint(50, 400)))
     return faults
