@@ -11,7 +11,9 @@ FULL_MASK = (1 << DATA_W) - 1
 class FuncDriver:
     """Functional owner of every macro: holds each request while func_stall is high.
 
-    A testbench without func_mask (the layout build) takes whole-word writes only."""
+    A testbench without func_mask (the layout build) takes whole-word writes only. A read of
+    a two-port macro goes to its read port, and port_access drives a write and a read there
+    in one cycle."""
 
     def __init__(self, dut, table):
         self.dut = dut
@@ -51,6 +53,9 @@ class FuncDriver:
         """Returns (accept cycle count, read data or None); the request is held until accepted."""
         if write and not self.has_mask and mask != FULL_MASK:
             raise ValueError(f"macro {macro}: the functional port has no write mask")
+        # a two-port macro reads on its read port only
+        if not write and self.table[macro].get("ports", 1) == 2:
+            return await self.port_access(macro, read_address=address, max_cycles=max_cycles)
         await FallingEdge(self.dut.clk)
         self.ce |= 1 << macro
         self.we = (self.we & ~(1 << macro)) | (int(write) << macro)
@@ -73,6 +78,51 @@ class FuncDriver:
         width = self.table[macro]["width"]
         word = _field(value, macro, DATA_W)
         return held, (word & ((1 << width) - 1)) if word is not None else None
+
+    async def port_access(self, macro, write_address=None, data=0, read_address=None, mask=FULL_MASK,
+                          max_cycles=100000):
+        """One cycle of a two-port macro: a write on the write port, a read on the read port, or
+        both. Returns (accept cycle count, read data or None); the request is held until accepted."""
+        if self.table[macro].get("ports", 1) != 2:
+            raise ValueError(f"macro {macro}: no read port on a single-port macro")
+        write = write_address is not None
+        read = read_address is not None
+        if not write and not read:
+            raise ValueError(f"macro {macro}: a cycle with neither a write nor a read")
+        if write and not self.has_mask and mask != FULL_MASK:
+            raise ValueError(f"macro {macro}: the functional port has no write mask")
+        await FallingEdge(self.dut.clk)
+        if write:
+            self.ce |= 1 << macro
+            self.we |= 1 << macro
+            self.addr[macro] = write_address
+            self.wdata[macro] = data
+            self.mask[macro] = mask
+        if read:
+            self.re |= 1 << macro
+            self.raddr[macro] = read_address
+        self._drive()
+        held = await self._held(macro, max_cycles)
+        await RisingEdge(self.dut.clk)
+        await FallingEdge(self.dut.clk)
+        self.ce &= ~(1 << macro)
+        self.we &= ~(1 << macro)
+        self.re &= ~(1 << macro)
+        self._drive()
+        if not read:
+            return held, None
+        latency = self.table[macro]["read_latency"]
+        for _ in range(latency - 1):
+            await FallingEdge(self.dut.clk)
+        word = _field(self.dut.func_rdata.value, macro, DATA_W)
+        width = self.table[macro]["width"]
+        return held, (word & ((1 << width) - 1)) if word is not None else None
+
+    async def read_port(self, macro, address):
+        return await self.port_access(macro, read_address=address)
+
+    async def write_read(self, macro, write_address, data, read_address, mask=FULL_MASK):
+        return await self.port_access(macro, write_address, data, read_address, mask)
 
     async def _held(self, macro, max_cycles):
         """Falling edges of clk, from this one on, that see the stall of the macro high.
