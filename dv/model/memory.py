@@ -195,6 +195,11 @@ class MacroMemory:
         for target in self.multiple.get(addr, ()):
             self._write_word(target, data, mask, now)
 
+    def write_masked(self, addr, data, mask, now=0):
+        """A write of the bits whose mask bit is 1."""
+        full = mask & self.width_mask == self.width_mask
+        self._write_cycle(addr, data, mask & self.width_mask, full, now)
+
     def _write_masked(self, addr, data, mask, now):
         data &= self.width_mask
         mask &= self.width_mask

@@ -324,3 +324,11 @@ def test_masked_write_to_spare_column():
     assert mem.read(5) == 0x0F
     mem.read_write(3, 5, 0xFF, mask=0x40)
     assert mem.read(5) == 0x4F and mem.words[5] == 0x0F
+
+
+def test_write_masked():
+    mem = memory(Fault(FaultKind.TRANSITION_UP, 3, 0), initial=0x30)
+    mem.write_masked(3, 0xCF, 0x0F)
+    assert mem.read(3) == 0x3E
+    mem.write_masked(3, 0x00, 0xFF)
+    assert mem.read(3) == 0x00
