@@ -10,12 +10,12 @@ from cocotb.utils import get_sim_time  # noqa: E402
 
 import model  # noqa: E402
 from env.clocks import CLK_PERIOD_PS, start_clk  # noqa: E402
-from env.faults import Fault, FaultKind, FaultPort  # noqa: E402
+from env.faults import PORT_KINDS, Fault, FaultKind, FaultPort  # noqa: E402
 from env.functional import _field  # noqa: E402
-from env.simulator import four_state_only  # noqa: E402
+from env.simulator import four_state_only, two_state  # noqa: E402
 from env.table import load_table  # noqa: E402
 
-TABLE = "small"
+TABLES = ("small", "twoport")
 DATA_W = 144
 ADDR_W = 14
 
@@ -32,6 +32,8 @@ class Pins:
         self.addr = [0] * self.count
         self.wdata = [0] * self.count
         self.mask = [0] * self.count
+        self.re = [0] * self.count
+        self.raddr = [0] * self.count
 
     def drive(self):
         def pack(values, width):
@@ -42,6 +44,8 @@ class Pins:
         self.dut.mem_addr.value = pack(self.addr, ADDR_W)
         self.dut.mem_wdata.value = pack(self.wdata, DATA_W)
         self.dut.mem_mask.value = pack(self.mask, DATA_W)
+        self.dut.mem_re.value = pack(self.re, 1)
+        self.dut.mem_raddr.value = pack(self.raddr, ADDR_W)
 
 
 def now():
@@ -64,7 +68,7 @@ def drive_repair(dut, repairs, count):
 
 
 async def setup(dut):
-    table = load_table(TABLE)
+    table = load_table(TABLES)
     start_clk(dut)
     dut.tb_check_en.value = 0
     pins = Pins(dut, len(table))
@@ -76,8 +80,15 @@ async def setup(dut):
     return table, model.Table.load(table.path), pins, port
 
 
-def random_fault(rng, macro, window):
-    kind = FaultKind(rng.randint(1, 11))
+def ports_of(table, index):
+    return table[index].get("ports", 1)
+
+
+def random_fault(rng, macro, window, ports=1, kinds=None):
+    if kinds is not None:
+        kind = FaultKind(rng.choice(kinds))
+    else:
+        kind = FaultKind(rng.randint(1, 13 if ports == 2 else 11))
     return Fault(
         kind,
         addr_a=rng.choice(window),
@@ -94,11 +105,13 @@ def random_fault(rng, macro, window):
 @cocotb.test()
 @four_state_only("rdata outside its read cycle is checked to be X")
 async def read_latency_and_x(dut):
-    """A read returns its word RL - 1 edges after it is sampled, for one cycle, and X otherwise."""
+    """A read returns its word RL - 1 edges after it is sampled, for one cycle, and X otherwise.
+    A two-port macro reads on its read port, and ce without we reads nothing there."""
     table, _, pins, port = await setup(dut)
     for macro in range(len(table)):
         width = table[macro]["width"]
         latency = table[macro]["read_latency"]
+        two_port = ports_of(table, macro) == 2
         await port.fill(macro, 0)
         word = (0x5A5A5A5A5A5A5A5A5A5A5A5A5A5A5A5A5A5A5A >> 3) & ((1 << width) - 1)
         await FallingEdge(dut.clk)
@@ -107,9 +120,12 @@ async def read_latency_and_x(dut):
         pins.drive()
         await FallingEdge(dut.clk)
         pins.we[macro] = 0
+        if two_port:
+            pins.re[macro], pins.raddr[macro] = 1, 7
         pins.drive()
         await FallingEdge(dut.clk)
         pins.ce[macro] = 0
+        pins.re[macro] = 0
         pins.drive()
         seen = []
         for _ in range(3):
@@ -118,78 +134,171 @@ async def read_latency_and_x(dut):
         expected = [None] * 3
         expected[latency - 1] = word
         assert seen == expected, f"macro {macro} RL {latency}: seen {seen}, expected {expected}"
+        if not two_port:
+            continue
+        pins.ce[macro], pins.addr[macro] = 1, 7
+        pins.drive()
+        await FallingEdge(dut.clk)
+        pins.ce[macro] = 0
+        pins.drive()
+        seen = []
+        for _ in range(3):
+            seen.append(_field(dut.mem_rdata.value, macro, DATA_W))
+            await FallingEdge(dut.clk)
+        assert seen == [None] * 3, f"macro {macro}: ce without we read {seen}"
+
+
+class Stream:
+    """Random requests on every macro of the table, checked against the Python memory."""
+
+    def __init__(self, dut, table, mtable, pins, port):
+        self.dut = dut
+        self.table = table
+        self.mtable = mtable
+        self.pins = pins
+        self.port = port
+
+    async def load(self, rng, with_faults, with_repair, kinds=None, window_size=16):
+        """Fills every macro, loads random faults and spares into the models and the memories."""
+        table, mtable = self.table, self.mtable
+        self.rng = rng
+        self.memories = {}
+        self.windows = {}
+        self.port_pairs = {}
+        repairs = {}
+        for index in range(len(table)):
+            macro = mtable[index]
+            ports = ports_of(table, index)
+            base = rng.randrange(0, macro.depth - window_size)
+            window = list(range(base, base + window_size))
+            self.windows[index] = window
+            faults = []
+            if with_faults:
+                faults = [random_fault(rng, macro, window, ports, kinds) for _ in range(rng.randint(1, 6))]
+            # overlapping decoder faults on one address are not part of the semantics
+            seen = set()
+            faults = [
+                f for f in faults
+                if f.kind not in (FaultKind.AD_ALIAS, FaultKind.AD_MULTI) or not (f.addr_a in seen or seen.add(f.addr_a))
+            ]
+            self.port_pairs[index] = [f for f in faults if f.kind in PORT_KINDS and f.addr_a != f.addr_v]
+            rows = cols = ()
+            if with_repair:
+                rows = tuple(sorted({macro.physical(a)[0] for a in rng.sample(window, macro.spare_rows)}))
+                cols = tuple(sorted(rng.sample(range(macro.width), macro.spare_cols)))
+            repairs[index] = model.Repair(rows=rows, cols=cols)
+            fill = rng.getrandbits(macro.width)
+            await self.port.fill(index, fill)
+            await self.port.program(index, faults)
+            self.memories[index] = model.MacroMemory(
+                macro,
+                faults=[model.Fault(**f.as_dict()) for f in faults],
+                initial=fill,
+                repair=repairs[index],
+                ports=ports,
+            )
+        drive_repair(self.dut, repairs, len(table))
+
+    def single_port(self, index, edge, pending):
+        rng, pins, macro = self.rng, self.pins, self.mtable[index]
+        address = rng.choice(self.windows[index])
+        pins.ce[index] = 1
+        pins.addr[index] = address
+        if rng.random() < 0.45:
+            data = rng.getrandbits(macro.width)
+            pins.we[index] = 1
+            pins.wdata[index] = data
+            pins.mask[index] = (1 << DATA_W) - 1
+            self.memories[index].write(address, data, edge)
+            return 0
+        try:
+            value = self.memories[index].read(address, edge)
+        except model.UndefinedRead:
+            value = None
+        pending.append((index, edge + macro.read_latency - 1, value))
+        return 1
+
+    def two_port(self, index, edge, pending):
+        """A write, a read or both in one cycle; ce without we and a read address without re
+        carry noise that the model must ignore."""
+        rng, pins, macro = self.rng, self.pins, self.mtable[index]
+        memory = self.memories[index]
+        window = self.windows[index]
+        write = rng.random() < 0.5
+        read = not write or rng.random() < 0.6
+        write_address = rng.choice(window)
+        read_address = rng.choice(window)
+        pairs = self.port_pairs[index]
+        if pairs and rng.random() < 0.25:
+            fault = rng.choice(pairs)
+            write, read = True, True
+            write_address, read_address = fault.addr_a, fault.addr_v
+        elif write and read and rng.random() < 0.05:
+            read_address = write_address
+        data = rng.getrandbits(macro.width)
+        mask = None if rng.random() < 0.75 else rng.getrandbits(macro.width)
+
+        pins.ce[index] = int(write or rng.random() < 0.3)
+        pins.we[index] = int(write)
+        pins.addr[index] = write_address
+        pins.wdata[index] = data
+        pins.mask[index] = (1 << DATA_W) - 1 if mask is None else mask
+        pins.re[index] = int(read)
+        pins.raddr[index] = read_address
+
+        value = None
+        try:
+            if write and read:
+                value = memory.read_write(read_address, write_address, data, edge, mask)
+            elif write:
+                memory.write_masked(write_address, data, macro.width_mask if mask is None else mask, edge)
+            else:
+                value = memory.read(read_address, edge)
+        except model.UndefinedRead:
+            value = None
+        if not read:
+            return 0
+        pending.append((index, edge + macro.read_latency - 1, value))
+        return 1
+
+    async def run(self, operations, label):
+        dut, table, pins, rng = self.dut, self.table, self.pins, self.rng
+        pending = []
+        mismatches = []
+        reads = 0
+        for _ in range(operations):
+            await FallingEdge(dut.clk)
+            edge = now()
+            for index, expected_at, expected in [p for p in pending if p[1] == edge - 1]:
+                got = _field(dut.mem_rdata.value, index, DATA_W)
+                if expected is None:
+                    # a two-state simulator has no X to compare
+                    if got is not None and not two_state():
+                        mismatches.append(f"macro {index} cycle {expected_at}: expected X bits, seen {got:#x}")
+                elif got != expected:
+                    mismatches.append(f"macro {index} cycle {expected_at}: expected {expected:#x}, seen {got}")
+            pending = [p for p in pending if p[1] >= edge]
+            pins.clear()
+            for index in range(len(table)):
+                if rng.random() < 0.3:
+                    continue
+                if ports_of(table, index) == 2:
+                    reads += self.two_port(index, edge, pending)
+                else:
+                    reads += self.single_port(index, edge, pending)
+            pins.drive()
+        pins.clear()
+        pins.drive()
+        await FallingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+        dut._log.info("%s: %d reads compared, %d mismatches", label, reads, len(mismatches))
+        return mismatches
 
 
 async def random_ops(dut, seed, with_faults, with_repair, operations=1500):
-    table, mtable, pins, port = await setup(dut)
-    rng = random.Random(seed)
-    memories = {}
-    repairs = {}
-    windows = {}
-    for index in range(len(table)):
-        macro = mtable[index]
-        base = rng.randrange(0, macro.depth - 16)
-        window = list(range(base, base + 16))
-        windows[index] = window
-        faults = [random_fault(rng, macro, window) for _ in range(rng.randint(1, 6))] if with_faults else []
-        # overlapping decoder faults on one address are not part of the semantics
-        seen = set()
-        faults = [
-            f for f in faults
-            if f.kind not in (FaultKind.AD_ALIAS, FaultKind.AD_MULTI) or not (f.addr_a in seen or seen.add(f.addr_a))
-        ]
-        rows = cols = ()
-        if with_repair:
-            rows = tuple(sorted({macro.physical(a)[0] for a in rng.sample(window, macro.spare_rows)}))
-            cols = tuple(sorted(rng.sample(range(macro.width), macro.spare_cols)))
-        repairs[index] = model.Repair(rows=rows, cols=cols)
-        fill = rng.getrandbits(macro.width)
-        await port.fill(index, fill)
-        await port.program(index, faults)
-        memories[index] = model.MacroMemory(
-            macro, faults=[model.Fault(**f.as_dict()) for f in faults], initial=fill, repair=repairs[index]
-        )
-    drive_repair(dut, repairs, len(table))
-
-    pending = []
-    mismatches = []
-    reads = 0
-    for _ in range(operations):
-        await FallingEdge(dut.clk)
-        edge = now()
-        for index, expected_at, expected in [p for p in pending if p[1] == edge - 1]:
-            got = _field(dut.mem_rdata.value, index, DATA_W)
-            if expected is None:
-                if got is not None:
-                    mismatches.append(f"macro {index} cycle {expected_at}: expected X bits, seen {got:#x}")
-            elif got != expected:
-                mismatches.append(f"macro {index} cycle {expected_at}: expected {expected:#x}, seen {got}")
-        pending = [p for p in pending if p[1] >= edge]
-        pins.clear()
-        for index in range(len(table)):
-            if rng.random() < 0.3:
-                continue
-            macro = mtable[index]
-            address = rng.choice(windows[index])
-            pins.ce[index] = 1
-            pins.addr[index] = address
-            if rng.random() < 0.45:
-                data = rng.getrandbits(macro.width)
-                pins.we[index] = 1
-                pins.wdata[index] = data
-                pins.mask[index] = (1 << DATA_W) - 1
-                memories[index].write(address, data, edge)
-            else:
-                try:
-                    value = memories[index].read(address, edge)
-                except model.UndefinedRead:
-                    value = None
-                reads += 1
-                pending.append((index, edge + macro.read_latency - 1, value))
-        pins.drive()
-    await FallingEdge(dut.clk)
-    await FallingEdge(dut.clk)
-    dut._log.info("%d reads compared, %d mismatches", reads, len(mismatches))
+    stream = Stream(dut, *(await setup(dut)))
+    await stream.load(random.Random(seed), with_faults, with_repair)
+    mismatches = await stream.run(operations, "random")
     assert not mismatches, f"{len(mismatches)} mismatches, first: {mismatches[:5]}"
 
 
@@ -209,3 +318,82 @@ async def random_faults(dut):
 @four_state_only("a spare read before its first write is expected to be X")
 async def random_faults_repaired(dut):
     await random_ops(dut, 13, True, True, operations=3000)
+
+
+@cocotb.test()
+async def every_kind_in_a_small_window(dut):
+    """One fault kind at a time on four words of every macro, so that most two-port cycles
+    write and read neighbouring faulty cells together. A single-port macro ignores kinds
+    12 and 13 and its read port."""
+    stream = Stream(dut, *(await setup(dut)))
+    rng = random.Random(14)
+    mismatches = []
+    for kind in range(1, 14):
+        await stream.load(rng, True, False, kinds=(kind,), window_size=4)
+        mismatches += await stream.run(400, FaultKind(kind).name)
+    assert not mismatches, f"{len(mismatches)} mismatches, first: {mismatches[:5]}"
+
+
+@cocotb.test()
+async def port_faults_by_hand(dut):
+    """Kinds 12 and 13 on every macro with values worked out by hand: bit 1 of word 2 reads
+    inverted while word 1 is written, bit 1 of word 4 is inverted after a read of it while
+    word 3 is written. A single-port macro ignores both and its read port."""
+    table, _, pins, port = await setup(dut)
+    drive_repair(dut, {}, len(table))
+    faults = [
+        Fault(FaultKind.PORT_READ_DISTURB, addr_a=1, bit_a=0, addr_v=2, bit_v=1),
+        Fault(FaultKind.PORT_WRITE_DISTURB, addr_a=3, bit_a=5, addr_v=4, bit_v=1),
+    ]
+    for macro in range(len(table)):
+        await port.fill(macro, 0)
+        await port.program(macro, faults)
+
+    def cycle(write=None, read=None):
+        pins.clear()
+        for macro in range(len(table)):
+            two_port = ports_of(table, macro) == 2
+            if write is not None:
+                pins.ce[macro], pins.we[macro], pins.addr[macro] = 1, 1, write
+                pins.mask[macro] = (1 << DATA_W) - 1
+            if read is not None and two_port:
+                pins.re[macro], pins.raddr[macro] = 1, read
+            elif read is not None and write is None:
+                pins.ce[macro], pins.addr[macro] = 1, read
+            else:
+                # noise on the read port of a single-port macro
+                pins.re[macro], pins.raddr[macro] = 1, 2
+        pins.drive()
+
+    # (write, read, word read on a two-port macro, on a single-port macro)
+    steps = [
+        (1, 2, 0x2, None),
+        (None, 2, 0x0, 0x0),
+        (3, 4, 0x0, None),
+        (None, 4, 0x2, 0x0),
+        (3, 4, 0x2, None),
+        (None, 4, 0x0, 0x0),
+        (2, 1, 0x0, None),
+        (4, 3, 0x0, None),
+        (None, 3, 0x0, 0x0),
+    ]
+    mismatches = []
+    for write, read, two_port_word, single_port_word in steps:
+        await FallingEdge(dut.clk)
+        cycle(write, read)
+        await FallingEdge(dut.clk)
+        pins.clear()
+        pins.drive()
+        seen = {}
+        for step in range(2):
+            for macro in range(len(table)):
+                if table[macro]["read_latency"] == step + 1:
+                    seen[macro] = _field(dut.mem_rdata.value, macro, DATA_W)
+            await FallingEdge(dut.clk)
+        for macro in range(len(table)):
+            expected = two_port_word if ports_of(table, macro) == 2 else single_port_word
+            if expected is None:
+                continue
+            if seen[macro] != expected:
+                mismatches.append(f"macro {macro} write {write} read {read}: expected {expected:#x}, seen {seen[macro]}")
+    assert not mismatches, f"{len(mismatches)} mismatches: {mismatches}"
