@@ -182,11 +182,14 @@ STATIC_KINDS = tuple(k for k in FaultKind if k not in (FaultKind.NONE, FaultKind
 TWO_PORT_KINDS = STATIC_KINDS + PORT_KINDS
 
 
-def random_faults(rng, macro, count, addresses, kinds=STATIC_KINDS):
+def random_faults(rng, macro, count, addresses, kinds=STATIC_KINDS, ports=None):
     """count faults on the given logical addresses of one macro (a model MacroConfig); decoder
     faults never share an aggressor address, couplings never act on their own cell and port
-    faults never on their own word. Port kinds are drawn for a two-port macro only."""
-    if getattr(macro, "ports", 1) != 2 and any(k in PORT_KINDS for k in kinds):
+    faults never on their own word. Port kinds are drawn for a two-port macro only, whose
+    port count is taken from the macro unless given."""
+    if ports is None:
+        ports = getattr(macro, "ports", 1)
+    if ports != 2 and any(k in PORT_KINDS for k in kinds):
         kinds = tuple(k for k in kinds if k not in PORT_KINDS)
         if not kinds:
             raise ValueError(f"{macro.name}: port faults need a two-port macro")
