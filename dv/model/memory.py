@@ -29,6 +29,7 @@ COUPLING_KINDS = {
 }
 
 PORT_KINDS = (FaultKind.PORT_READ_DISTURB, FaultKind.PORT_WRITE_DISTURB)
+VICTIM_KINDS = {FaultKind.DECODER_ALIAS, FaultKind.DECODER_MULTIPLE, *COUPLING_KINDS, *PORT_KINDS}
 
 
 @dataclass(frozen=True)
@@ -100,7 +101,7 @@ class MacroMemory:
             for col in range(macro.col_mux):
                 self.spare_row_of.setdefault(macro.logical(row, col), k)
         self.spare_row_words = [dict() for _ in self.repair.rows]
-        # bits of a spare row word that a masked write left undefined, absent when none
+        # known bits of a spare row word after a masked write, absent once all are known
         self.spare_row_known = [dict() for _ in self.repair.rows]
         self.spare_col_bits = [dict() for _ in self.repair.cols]
         col_mask = 0
@@ -131,7 +132,7 @@ class MacroMemory:
             if kind == FaultKind.NONE:
                 continue
             self._check_cell(fault.addr_a, fault.bit_a)
-            if kind in (FaultKind.DECODER_ALIAS, FaultKind.DECODER_MULTIPLE) or kind in COUPLING_KINDS or kind in PORT_KINDS:
+            if kind in VICTIM_KINDS:
                 self._check_cell(fault.addr_v, fault.bit_v)
             a, bit = fault.addr_a, 1 << fault.bit_a
 

@@ -395,5 +395,7 @@ async def port_faults_by_hand(dut):
             if expected is None:
                 continue
             if seen[macro] != expected:
-                mismatches.append(f"macro {macro} write {write} read {read}: expected {expected:#x}, seen {seen[macro]}")
+                mismatches.append(
+                    f"macro {macro} write {write} read {read}: expected {expected:#x}, seen {seen[macro]}"
+                )
     assert not mismatches, f"{len(mismatches)} mismatches: {mismatches}"
