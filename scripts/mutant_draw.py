@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Draw one-line RTL mutants of newly built units into dv/mutants/mutants.tsv."""
+"""Draw one-line RTL mutants of newly built units, or of the lines changed since a commit, into
+dv/mutants/mutants.tsv."""
 
 import argparse
 import csv
@@ -55,6 +56,30 @@ def committed(path):
 
 def unit_size(unit):
     return sum(len(committed(ROOT / "rtl" / f"{name}.sv").splitlines()) for name in unit[0])
+
+
+def changed_lines(rev):
+    """Line numbers in HEAD of every rtl/ line that is new or changed since rev, by file."""
+    result = subprocess.run(["git", "diff", "-U0", "--no-color", rev, "HEAD", "--", "rtl/"],
+                            cwd=ROOT, capture_output=True, text=True)
+    if result.returncode != 0:
+        sys.exit(f"mutant_draw: git diff against {rev} failed: {result.stderr.strip()}")
+    changed = {}
+    lines = None
+    for text in result.stdout.splitlines():
+        if text.startswith("+++ "):
+            name = text[4:]
+            lines = changed.setdefault(name[2:], set()) if name.startswith("b/") else None
+            continue
+        match = re.match(r"@@ -\S+ \+(\d+)(?:,(\d+))? @@", text)
+        if match and lines is not None:
+            start = int(match.group(1))
+            lines.update(range(start, start + int(match.group(2) or 1)))
+    return {name: numbers for name, numbers in changed.items() if numbers}
+
+
+def unit_files(names):
+    return {f"rtl/{module}.sv" for name in names for module in UNITS[name][0]}
 
 
 # line selection
@@ -320,9 +345,19 @@ def draw(args):
         sys.exit(f"mutant_draw: unknown unit {unknown}, known: {sorted(UNITS)}")
     drawn = {row["unit"] for row in rows}
     again = sorted(set(args.units) & drawn)
-    if again:
+    if again and not args.changed_since:
         sys.exit(f"mutant_draw: {again} drawn already; a later draw only adds units")
     BUILD.mkdir(parents=True, exist_ok=True)
+
+    # a draw since a commit sees only the lines that are new or changed since then
+    changed = changed_lines(args.changed_since) if args.changed_since else None
+    if changed is not None:
+        outside = sorted(name for name in changed
+                         if name.endswith(".sv") and name not in unit_files(UNITS)
+                         and not re.search(r"_(chk|bind)\.sv$", name))
+        for name in outside:
+            print(f"mutant_draw: {name} changed since {args.changed_since} but is in no unit",
+                  file=sys.stderr)
 
     # this draw's rows are shared out by the RTL lines of its units
     sizes = {name: unit_size(UNITS[name]) for name in args.units}
@@ -345,7 +380,10 @@ def draw(args):
         candidates = {"control": [], "data": []}
         for module in files:
             path = ROOT / "rtl" / f"{module}.sv"
+            relative = path.relative_to(ROOT).as_posix()
             for number, text in logic_lines(path):
+                if changed is not None and number not in changed.get(relative, ()):
+                    continue
                 # a line that already has a row, even under an earlier file name, is not drawn again
                 if re.sub(r"\s+", " ", text.strip()) in taken or not mutations(text):
                     continue
@@ -386,16 +424,20 @@ def draw(args):
     for row in added:
         print(f"mutant {row['id']:>3} {row['unit']:<10} {row['class']:<7} "
               f"{row['file']}:{row['line']} {row['operator']}")
+    since = f", lines changed since {args.changed_since}" if args.changed_since else ""
     print(f"{len(added)} rows added for {', '.join(args.units)} "
-          f"({sum(sizes.values())} lines)")
+          f"({sum(sizes.values())} lines{since})")
     return 0
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("units", nargs="+", help="units drawn for the first time")
+    parser.add_argument("units", nargs="+",
+                        help="units drawn for the first time, or any units with --changed-since")
     parser.add_argument("--rows", type=int, required=True, help="rows this draw adds in all")
     parser.add_argument("--seed", default=SEED)
+    parser.add_argument("--changed-since", metavar="REV",
+                        help="draw only lines of rtl/ that are new or changed since this commit")
     return draw(parser.parse_args())
 
 

@@ -12,6 +12,7 @@ mutants:
 mutants-check:
 	$(PYTHON) scripts/mutants.py check
 
-# make mutants-draw DRAW="bira online repair" ROWS=16 adds rows for units not drawn yet
+# make mutants-draw DRAW="bira online repair" ROWS=16 adds rows for units not drawn yet, and
+# SINCE=<commit> draws on the lines changed since that commit in units drawn before too
 mutants-draw:
-	$(PYTHON) scripts/mutant_draw.py $(DRAW) --rows $(ROWS)
+	$(PYTHON) scripts/mutant_draw.py $(DRAW) --rows $(ROWS) $(if $(SINCE),--changed-since $(SINCE))
