@@ -54,6 +54,7 @@ module gmb_collar
   localparam int unsigned ADDR_BITS = clog2_min1(int'(CFG.depth));
   localparam logic [DATA_W-1:0] WIDTH_MASK = DATA_W'({WIDTH{1'b1}});
   localparam logic [ADDR_W-1:0] ADDR_MASK = ADDR_W'({ADDR_BITS{1'b1}});
+  localparam bit TWO_PORT = cfg_two_port(CFG);
   // one word per read that can be in the macro or waiting for its run cycle, with one spare
   localparam int unsigned RETURN_DEPTH = READ_LAT + 1;
   localparam int unsigned RETURN_PTR_W = clog2_min1(RETURN_DEPTH);
@@ -73,6 +74,11 @@ module gmb_collar
   logic test_we_q;
   logic [ADDR_W-1:0] test_addr_q;
   logic [DATA_W-1:0] test_wdata_q;
+  logic test_write_ce;
+  logic test_read_valid_q;
+  logic [ADDR_W-1:0] test_raddr_q;
+  logic test_re;
+  logic win_write_ce;
 
   logic [READ_LAT-1:0] read_pend_q;
   logic return_valid;
@@ -166,7 +172,9 @@ module gmb_collar
 
   always_ff @(posedge clk) begin
     if (lane_collar_ce) begin
-      test_we_q   <= lane_collar_we;
+      test_we_q <= lane_collar_we;
+    end
+    if (lane_collar_ce && (lane_collar_we || !TWO_PORT)) begin
       test_addr_q <= lane_collar_addr & ADDR_MASK;
     end
     if (lane_collar_ce && lane_collar_we) begin
@@ -176,16 +184,71 @@ module gmb_collar
 
   assign test_ce = test_valid_q & wrap_collar_run_en;
 
-  // pin mux
+  // Read port of a two-port macro. Every test read goes here, an operation read as well as
+  // a concurrent read, and is held like the write for the next run cycle.
+  if (TWO_PORT) begin : g_two_port
+    logic test_read;
+
+    assign test_read = (lane_collar_ce & ~lane_collar_we) | lane_collar_re;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        test_read_valid_q <= 1'b0;
+      end else if (flush) begin
+        test_read_valid_q <= 1'b0;
+      end else if (wrap_collar_run_en) begin
+        test_read_valid_q <= test_read;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (test_read) begin
+        test_raddr_q <= (lane_collar_re ? lane_collar_raddr : lane_collar_addr) & ADDR_MASK;
+      end
+    end
+
+    assign test_re = test_read_valid_q & wrap_collar_run_en;
+    assign test_write_ce = test_ce & test_we_q;
+    assign win_write_ce = win_collar.ce & win_collar.we;
+
+    always_comb begin
+      if (win_open) begin
+        mem_re = win_collar.ce & ~win_collar.we;
+        mem_raddr = win_collar.addr & ADDR_MASK;
+      end else if (!func_stall) begin
+        mem_re = func_re;
+        mem_raddr = func_raddr & ADDR_MASK;
+      end else begin
+        mem_re = test_re;
+        mem_raddr = test_raddr_q;
+      end
+    end
+  end else begin : g_one_port
+    logic unused_read_port;
+
+    // no read port, the checker still sees its test flops at 0
+    assign test_read_valid_q = 1'b0;
+    assign test_raddr_q = '0;
+    assign unused_read_port = ^{
+        lane_collar_re, lane_collar_raddr, func_re, func_raddr, test_read_valid_q, test_raddr_q
+    };
+    assign test_re = test_ce & ~test_we_q;
+    assign test_write_ce = test_ce;
+    assign win_write_ce = win_collar.ce;
+    assign mem_re = 1'b0;
+    assign mem_raddr = '0;
+  end
+
+  // write port mux, the only port of a single-port macro
   always_comb begin
     if (win_open) begin
-      mem_ce = win_collar.ce;
+      mem_ce = win_write_ce;
       mem_we = win_collar.we;
       mem_addr = win_collar.addr & ADDR_MASK;
       mem_wdata = win_collar.wdata & WIDTH_MASK;
       mem_mask = WIDTH_MASK;
     end else if (func_stall) begin
-      mem_ce = test_ce;
+      mem_ce = test_write_ce;
       mem_we = test_we_q;
       mem_addr = test_addr_q;
       mem_wdata = test_wdata_q;
@@ -200,12 +263,6 @@ module gmb_collar
   end
   assign func_rdata = mem_rdata & WIDTH_MASK;
 
-  // read port, not yet muxed
-  logic unused_read_port;
-  assign unused_read_port = ^{lane_collar_re, lane_collar_raddr, func_re, func_raddr};
-  assign mem_re = 1'b0;
-  assign mem_raddr = '0;
-
   // read return, clk time
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -213,7 +270,7 @@ module gmb_collar
     end else if (flush) begin
       read_pend_q <= '0;
     end else begin
-      read_pend_q[0] <= test_mode_q & test_ce & ~test_we_q;
+      read_pend_q[0] <= test_mode_q & test_re;
       for (int unsigned stage = 1; stage < READ_LAT; stage++) begin
         read_pend_q[stage] <= read_pend_q[stage-1];
       end

@@ -21,12 +21,24 @@ module gmb_collar_chk
     input logic test_we_q,
     input logic [ADDR_W-1:0] test_addr_q,
     input logic [DATA_W-1:0] test_wdata_q,
+    // verilator lint_off UNUSEDSIGNAL
+    input logic test_read_valid_q,
+    input logic [ADDR_W-1:0] test_raddr_q,
     input logic lane_collar_ce,
+    input logic lane_collar_we,
+    input logic [ADDR_W-1:0] lane_collar_addr,
+    input logic lane_collar_re,
+    input logic [ADDR_W-1:0] lane_collar_raddr,
+    // verilator lint_on UNUSEDSIGNAL
     input logic func_ce,
     input logic func_we,
     input logic [ADDR_W-1:0] func_addr,
     input logic [DATA_W-1:0] func_wdata,
     input logic [DATA_W-1:0] func_mask,
+    // verilator lint_off UNUSEDSIGNAL
+    input logic func_re,
+    input logic [ADDR_W-1:0] func_raddr,
+    // verilator lint_on UNUSEDSIGNAL
     input logic [DATA_W-1:0] func_rdata,
     input logic func_stall,
     input logic mem_ce,
@@ -34,6 +46,8 @@ module gmb_collar_chk
     input logic [ADDR_W-1:0] mem_addr,
     input logic [DATA_W-1:0] mem_wdata,
     input logic [DATA_W-1:0] mem_mask,
+    input logic mem_re,
+    input logic [ADDR_W-1:0] mem_raddr,
     input logic [DATA_W-1:0] mem_rdata,
     input logic return_valid,
     input logic return_push,
@@ -48,11 +62,14 @@ module gmb_collar_chk
   localparam int unsigned ADDR_BITS = clog2_min1(int'(CFG.depth));
   localparam logic [ADDR_W-1:0] ADDR_MASK = ADDR_W'({ADDR_BITS{1'b1}});
   localparam int unsigned RETURN_DEPTH = READ_LAT + 1;
+  localparam bit TWO_PORT = cfg_two_port(CFG);
 
-  // isolation: in test mode the pins carry the test port only; address and data are
-  // compared only with chip enable, because the test port's data flops are not reset
+  // Isolation: in test mode the pins carry the test port only. Address and data are
+  // compared only with chip enable, because the test port's data flops are not reset. The
+  // write port of a two-port macro takes test writes alone.
   assert property (@(posedge clk) disable iff (!rst_n)
-      func_stall && !win_collar.open |-> mem_ce == (test_valid_q && run_en))
+      func_stall && !win_collar.open |->
+      mem_ce == (test_valid_q && run_en && (test_we_q || !TWO_PORT)))
   else $error("functional chip enable reaches the macro pins in test mode");
 
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -132,7 +149,8 @@ module gmb_collar_chk
   else $error("window bus open outside the window's stall");
 
   assert property (@(posedge clk) disable iff (!win_rst_n)
-      win_collar.open |-> mem_ce == win_collar.ce && !test_valid_q)
+      win_collar.open |->
+      mem_ce == (win_collar.ce && (win_collar.we || !TWO_PORT)) && !test_valid_q)
   else $error("macro pins not from the window bus while it is open");
 
   assert property (@(posedge clk) disable iff (!win_rst_n)
@@ -150,6 +168,59 @@ module gmb_collar_chk
   always @(win_collar) begin
     assert ($time == 0 || win_rst_n !== 1'b1 || clk !== 1'b0)
     else $error("window bus changed while clk is low");
+  end
+
+  // read port of a two-port macro
+  if (TWO_PORT) begin : g_two_port
+    assert property (@(posedge clk) disable iff (!rst_n)
+        func_stall && !win_collar.open |-> mem_re == (test_read_valid_q && run_en))
+    else $error("functional read enable reaches the read port in test mode");
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        func_stall && !win_collar.open && mem_re |-> mem_raddr == test_raddr_q)
+    else $error("functional read address reaches the read port in test mode");
+
+    assert property (@(negedge clk) disable iff (!rst_n && !win_rst_n)
+        !func_stall |-> mem_re === func_re && mem_raddr === (func_raddr & ADDR_MASK))
+    else $error("functional read port does not pass to the macro");
+
+    assert property (@(posedge clk) disable iff (!win_rst_n)
+        win_collar.open |-> mem_re == (win_collar.ce && !win_collar.we) &&
+        (!mem_re || mem_raddr == (win_collar.addr & ADDR_MASK)))
+    else $error("window read not on the read port");
+
+    assert property (@(posedge clk) disable iff (!win_rst_n)
+        win_collar.open |-> !(mem_ce && mem_re))
+    else $error("window uses both ports in one cycle");
+
+    // the test never reads the address it writes in the same cycle
+    assert property (@(posedge clk) disable iff (!rst_n)
+        lane_collar_re |-> (lane_collar_raddr & ADDR_MASK) != (lane_collar_addr & ADDR_MASK))
+    else $error("concurrent read issued at the write's address");
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        func_stall && !win_collar.open && mem_ce && mem_we && mem_re |-> mem_raddr != mem_addr)
+    else $error("test read and test write at one address in one cycle");
+
+    // at most one read per run cycle, an operation read or a concurrent read
+    assert property (@(posedge clk) disable iff (!rst_n)
+        lane_collar_re |-> lane_collar_ce && lane_collar_we)
+    else $error("concurrent read without a write");
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (lane_collar_re || (lane_collar_ce && !lane_collar_we)) && !flush |=>
+        test_read_valid_q && func_stall)
+    else $error("issued read not taken by the test read port");
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        func_stall && !win_collar.open && mem_re |-> run_en && test_mode_q)
+    else $error("test read outside a run cycle");
+  end else begin : g_one_port
+    assert property (@(posedge clk) disable iff (!rst_n) !lane_collar_re)
+    else $error("concurrent read on a single-port macro");
+
+    assert property (@(posedge clk) mem_re == 1'b0 && mem_raddr == '0)
+    else $error("read port driven on a single-port macro");
   end
 
   // read return buffer

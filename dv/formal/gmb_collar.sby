@@ -3,6 +3,9 @@ prove_safety prove safety
 prove_prod prove prod
 cover_safety cover safety
 cover_prod cover prod
+prove_safety_2p prove safety_2p
+prove_prod_2p prove prod_2p
+cover_safety_2p cover safety_2p
 
 [options]
 prove: mode prove
@@ -16,6 +19,8 @@ cover: smtbmc yices
 [script]
 safety: read_slang -G SAFETY=1 --top gmb_collar_fv gmb_pkg.sv gmb_collar.sv gmb_collar_fv.sv
 prod: read_slang -G SAFETY=0 --top gmb_collar_fv gmb_pkg.sv gmb_collar.sv gmb_collar_fv.sv
+safety_2p: read_slang -G SAFETY=1 -G TWO_PORT=1 --top gmb_collar_fv gmb_pkg.sv gmb_collar.sv gmb_collar_fv.sv
+prod_2p: read_slang -G SAFETY=0 -G TWO_PORT=1 --top gmb_collar_fv gmb_pkg.sv gmb_collar.sv gmb_collar_fv.sv
 prep -top gmb_collar_fv
 
 [files]

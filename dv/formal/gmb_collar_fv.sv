@@ -1,7 +1,8 @@
 module gmb_collar_fv
   import gmb_pkg::*;
 #(
-    parameter bit SAFETY = 1'b1
+    parameter bit SAFETY   = 1'b1,
+    parameter bit TWO_PORT = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -18,14 +19,20 @@ module gmb_collar_fv
     input logic lane_we,
     input logic [ADDR_W-1:0] lane_addr,
     input logic [DATA_W-1:0] lane_wdata,
+    input logic lane_re,
+    input logic [ADDR_W-1:0] lane_raddr,
     input logic lane_pop,
     input logic [DATA_W-1:0] mem_rdata,
     // two owners that differ in everything they drive
     input gmb_mem_req_t func_a,
-    input gmb_mem_req_t func_b
+    input gmb_mem_req_t func_b,
+    input logic func_re_a,
+    input logic func_re_b,
+    input logic [ADDR_W-1:0] func_raddr_a,
+    input logic [ADDR_W-1:0] func_raddr_b
 );
 
-  // 12 words x 8 bits, mux 2, read latency 2
+  // 12 words x 8 bits, mux 2, read latency 2, one or two ports
   function automatic gmb_macro_cfg_t make_cfg();
     gmb_macro_cfg_t cfg;
     cfg = '0;
@@ -33,6 +40,7 @@ module gmb_collar_fv
     cfg.width = WIDTH_W'(8);
     cfg.col_mux_log2 = COL_MUX_LOG2_W'(1);
     cfg.read_latency = RL_W'(2);
+    cfg.ports = PORTS_W'(TWO_PORT ? 2 : 1);
     return cfg;
   endfunction
 
@@ -48,10 +56,18 @@ module gmb_collar_fv
   logic stall_b;
   logic test_mode_a;
   logic test_mode_b;
+  logic mem_re_a;
+  logic mem_re_b;
+  logic [ADDR_W-1:0] mem_raddr_a;
+  logic [ADDR_W-1:0] mem_raddr_b;
 
   for (genvar copy = 0; copy < 2; copy++) begin : g_copy
     gmb_mem_req_t func;
     gmb_mem_req_t mem;
+    logic func_re;
+    logic [ADDR_W-1:0] func_raddr;
+    logic mem_re;
+    logic [ADDR_W-1:0] mem_raddr;
     gmb_win_up_t collar_win;
     logic [DATA_W-1:0] lane_rdata;
     logic [DATA_W-1:0] func_rdata;
@@ -59,6 +75,8 @@ module gmb_collar_fv
     logic test_mode;
 
     assign func = copy == 0 ? func_a : func_b;
+    assign func_re = copy == 0 ? func_re_a : func_re_b;
+    assign func_raddr = copy == 0 ? func_raddr_a : func_raddr_b;
 
     gmb_collar #(
         .CFG(CFG),
@@ -81,6 +99,8 @@ module gmb_collar_fv
         .lane_collar_we(lane_we),
         .lane_collar_addr(lane_addr),
         .lane_collar_wdata(lane_wdata),
+        .lane_collar_re(lane_re),
+        .lane_collar_raddr(lane_raddr),
         .lane_collar_pop(lane_pop),
         .collar_lane_rdata(lane_rdata),
         .func_ce(func.ce),
@@ -88,6 +108,8 @@ module gmb_collar_fv
         .func_addr(func.addr),
         .func_wdata(func.wdata),
         .func_mask(func.mask),
+        .func_re(func_re),
+        .func_raddr(func_raddr),
         .func_rdata(func_rdata),
         .func_stall(stall),
         .mem_ce(mem.ce),
@@ -95,6 +117,8 @@ module gmb_collar_fv
         .mem_addr(mem.addr),
         .mem_wdata(mem.wdata),
         .mem_mask(mem.mask),
+        .mem_re(mem_re),
+        .mem_raddr(mem_raddr),
         .mem_rdata(mem_rdata)
     );
   end
@@ -107,6 +131,10 @@ module gmb_collar_fv
   assign stall_b = g_copy[1].stall;
   assign test_mode_a = g_copy[0].test_mode;
   assign test_mode_b = g_copy[1].test_mode;
+  assign mem_re_a = g_copy[0].mem_re;
+  assign mem_re_b = g_copy[1].mem_re;
+  assign mem_raddr_a = g_copy[0].mem_raddr;
+  assign mem_raddr_b = g_copy[1].mem_raddr;
 
   // both copies start alike; the test port's data flops have no reset
   logic init_q = 1'b1;
@@ -121,6 +149,7 @@ module gmb_collar_fv
       assume (g_copy[0].u_collar.test_we_q == g_copy[1].u_collar.test_we_q);
       assume (g_copy[0].u_collar.test_addr_q == g_copy[1].u_collar.test_addr_q);
       assume (g_copy[0].u_collar.test_wdata_q == g_copy[1].u_collar.test_wdata_q);
+      assume (g_copy[0].u_collar.test_raddr_q == g_copy[1].u_collar.test_raddr_q);
     end
   end
 
@@ -144,6 +173,12 @@ module gmb_collar_fv
     if (win_collar.open) assume (SAFETY && win_held_q && win_req);
   end
 
+  // a concurrent read comes only with a write, on a two-port macro; on a single-port macro
+  // the lane's read port inputs stay free, because the collar must ignore them
+  always_comb begin
+    if (TWO_PORT && lane_re) assume (lane_ce && lane_we);
+  end
+
   // properties
   always_comb begin
     if (!init_q) begin
@@ -152,8 +187,9 @@ module gmb_collar_fv
       // the owner is stalled in test mode and while a window holds the macro
       if (test_mode_a) assert (stall_a);
       if (SAFETY && win_held_q && win_req) assert (stall_a);
-      // while stalled, no functional input reaches the macro pins
+      // while stalled, no functional input reaches either port
       if (stall_a) assert (mem_a == mem_b);
+      if (stall_a) assert (mem_re_a == mem_re_b && mem_raddr_a == mem_raddr_b);
       // otherwise the functional pins pass, on the macro's own bits
       if (!stall_a) begin
         assert (mem_a.ce == func_a.ce && mem_a.we == func_a.we);
@@ -161,6 +197,12 @@ module gmb_collar_fv
         assert (mem_a.wdata == (func_a.wdata & WIDTH_MASK));
         assert (mem_a.mask == (func_a.mask & WIDTH_MASK));
       end
+      if (!stall_a && TWO_PORT) begin
+        assert (mem_re_a == func_re_a);
+        assert (mem_raddr_a == (func_raddr_a & ADDR_MASK));
+      end
+      // a single-port macro keeps its read port at 0
+      if (!TWO_PORT) assert (mem_re_a == 1'b0 && mem_raddr_a == '0);
       // read data always follows the macro
       assert (func_rdata_a == (mem_rdata & WIDTH_MASK) && func_rdata_b == func_rdata_a);
     end
@@ -176,12 +218,24 @@ module gmb_collar_fv
     end
   end
 
+  if (TWO_PORT) begin : g_read_port_cover
+    always_comb begin
+      if (!init_q) begin
+        cover (test_mode_a && mem_a.ce && mem_a.we && mem_re_a && func_re_a &&
+               func_raddr_a != func_raddr_b);
+        cover (test_mode_a && mem_re_a && !mem_a.ce && func_a.ce);
+        cover (!stall_a && func_re_a && func_a.ce && func_a.we);
+      end
+    end
+  end
+
   if (SAFETY) begin : g_window_cover
     always_comb begin
       if (!init_q) begin
         cover (win_held_q && win_req && win_collar.open && mem_a.ce && func_a.ce);
         cover (win_held_q && win_req && !win_collar.open && func_a.ce && !test_mode_a);
         cover (win_held_q && win_req && !rst_n && func_a.ce);
+        if (TWO_PORT) cover (win_collar.open && mem_re_a && func_re_a);
       end
     end
   end
