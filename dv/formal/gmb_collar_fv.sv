@@ -179,6 +179,24 @@ module gmb_collar_fv
     if (TWO_PORT && lane_re) assume (lane_ce && lane_we);
   end
 
+  // test reads at the macro's read port, the only port of a single-port macro
+  logic port_read;
+  logic port_read_q;
+  logic win_open_q;
+
+  assign port_read = test_mode_a && !win_collar.open &&
+      (TWO_PORT ? mem_re_a : (mem_a.ce && !mem_a.we));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_read_q <= 1'b0;
+      win_open_q  <= 1'b0;
+    end else begin
+      port_read_q <= port_read && !run_clear && !abort;
+      win_open_q  <= win_collar.open;
+    end
+  end
+
   // properties
   always_comb begin
     if (!init_q) begin
@@ -203,6 +221,9 @@ module gmb_collar_fv
       end
       // a single-port macro keeps its read port at 0
       if (!TWO_PORT) assert (mem_re_a == 1'b0 && mem_raddr_a == '0);
+      // The read return counts exactly the test reads at the read port. A window open in
+      // test mode is left out, because the engine never opens one there.
+      if (!win_open_q) assert (g_copy[0].u_collar.read_pend_q[0] == port_read_q);
       // read data always follows the macro
       assert (func_rdata_a == (mem_rdata & WIDTH_MASK) && func_rdata_b == func_rdata_a);
     end

@@ -164,6 +164,11 @@ module gmb_top_layout
     localparam int unsigned RAM_BITS = int'(LAYOUT_RAM[m].bits);
     localparam int unsigned RAM_ADDR_W = clog2_min1(RAM_WORDS);
 
+    // the platform's macros have one port
+    if (cfg_two_port(MACRO_CFG[m])) begin : g_two_port
+      $error("%m: table entry %0d is a two-port macro, the platform has none", m);
+    end
+
     // The macros have no write mask, so the functional port writes whole words only and
     // the collar sees a full mask.
     assign core_addr[m]  = ADDR_W'(func_addr[m]);
