@@ -1,12 +1,15 @@
 from .background import Backgrounds, background_word
-from .lane import Access, Fail, LanePlan
+from .lane import Access, ConcurrentRead, Fail, LanePlan
 from .log import LOG_BITS, LogEntry
 from .memory import Fault, FaultKind, MacroMemory, Repair, UndefinedRead
 from .program import (
     ALGO_MARCH_CM,
+    ALGO_MARCH_CM_2P,
     ALGO_MARCH_X,
     ALGO_PROG,
     MARCH_CM,
+    MARCH_CM_2P,
+    MARCH_CM_2P_WORDS,
     MARCH_CM_WORDS,
     MARCH_X,
     MARCH_X_WORDS,
@@ -14,6 +17,7 @@ from .program import (
     Operation,
     decode_program,
     encode_program,
+    has_concurrent_reads,
     parse_program,
     program_for,
     walk_passes,
@@ -35,9 +39,11 @@ __all__ = [
     "Access",
     "analyze",
     "ALGO_MARCH_CM",
+    "ALGO_MARCH_CM_2P",
     "ALGO_MARCH_X",
     "ALGO_PROG",
     "Backgrounds",
+    "ConcurrentRead",
     "background_word",
     "decode_program",
     "Element",
@@ -47,6 +53,7 @@ __all__ = [
     "Fault",
     "FaultKind",
     "find_repair",
+    "has_concurrent_reads",
     "LanePlan",
     "LaneTiming",
     "LOG_BITS",
@@ -55,6 +62,8 @@ __all__ = [
     "MacroMemory",
     "MacroSetup",
     "MARCH_CM",
+    "MARCH_CM_2P",
+    "MARCH_CM_2P_WORDS",
     "MARCH_CM_WORDS",
     "MARCH_X",
     "MARCH_X_WORDS",

@@ -33,6 +33,15 @@ class Fail:
     op: int
     walk: int
     fail_bits: int
+    concurrent: int = 0
+
+
+@dataclass(frozen=True)
+class ConcurrentRead:
+    addr: int
+    row: int
+    col: int
+    data: int
 
 
 @dataclass(frozen=True)
@@ -46,14 +55,17 @@ class Access:
     op: int
     walk: int
     data: int
+    concurrent: object = None
 
 
 class LanePlan:
     """Operation sequence of one macro for one run, in run cycles from the first issue."""
 
-    def __init__(self, macro, program, bg, walk_setting, col_fast, either_down, row_first, row_last):
+    def __init__(self, macro, program, bg, walk_setting, col_fast, either_down, row_first, row_last,
+                 charge_concurrent=False):
         self.macro = macro
         self.program = tuple(program)
+        self.charge_concurrent = charge_concurrent
         self.bg = bg
         self.order = macro.order(row_first, row_last, col_fast)
         self.passes = walk_passes(bg, walk_setting, macro.width)
@@ -81,6 +93,28 @@ class LanePlan:
         return len(self.order)
 
     @property
+    def weight(self):
+        """Weight charged against the budget."""
+        if self.charge_concurrent and self.macro.two_port:
+            return self.macro.weight_concurrent
+        return self.macro.weight
+
+    @property
+    def concurrent_reads(self):
+        """True when the lane issues at least one concurrent read."""
+        if not self.macro.two_port or self.words < 2:
+            return False
+        return any(
+            op.has_concurrent_read for segment in self.segments if not segment.is_pause for op in segment.element.ops
+        )
+
+    def _concurrent_ops(self, segment):
+        """Polarity of the concurrent read of every operation, None where it has none."""
+        if not self.macro.two_port:
+            return [None] * len(segment.element.ops)
+        return [op.polarity if op.has_concurrent_read else None for op in segment.element.ops]
+
+    @property
     def operations(self):
         return sum(s.length for s in self.segments if not s.is_pause)
 
@@ -100,17 +134,28 @@ class LanePlan:
             if segment.is_pause:
                 continue
             cycle = first_issue + segment.offset
-            order = reversed(self.order) if segment.down else self.order
-            for row, col, addr in order:
+            order = self.order[::-1] if segment.down else self.order
+            creads = self._concurrent_ops(segment)
+            for index, (row, col, addr) in enumerate(order):
                 base = backgrounds.word(row, col, segment.walk)
                 for op_index, op in enumerate(segment.element.ops):
                     data = base ^ mask if op.invert else base
-                    yield Access(cycle, op.write, addr, row, col, segment.elem, op_index, segment.walk, data)
+                    concurrent = None
+                    if creads[op_index] is not None and index + 1 < len(order):
+                        next_row, next_col, next_addr = order[index + 1]
+                        expected = backgrounds.word(next_row, next_col, segment.walk)
+                        if creads[op_index]:
+                            expected ^= mask
+                        concurrent = ConcurrentRead(next_addr, next_row, next_col, expected)
+                    yield Access(
+                        cycle, op.write, addr, row, col, segment.elem, op_index, segment.walk, data, concurrent
+                    )
                     cycle += 1
 
     def run(self, memory, start, clk_offset=0):
         """Apply the lane to memory and return its fails in stamp order."""
-        if memory.fault_free:
+        # a concurrent read sees the next word at its own time, so words are not independent
+        if memory.fault_free and not self.concurrent_reads:
             return self._run_independent(memory, start)
         return self._run_in_order(memory, start, clk_offset)
 
@@ -125,16 +170,32 @@ class LanePlan:
         for segment in self.segments:
             if segment.is_pause:
                 continue
-            ops = [(op.write, mask if op.invert else 0, k) for k, op in enumerate(segment.element.ops)]
+            creads = self._concurrent_ops(segment)
+            ops = [
+                (op.write, mask if op.invert else 0, k, None if creads[k] is None else (mask if creads[k] else 0))
+                for k, op in enumerate(segment.element.ops)
+            ]
             walk = segment.walk
             elem = segment.elem
             cycle = first_issue + segment.offset
-            order = reversed(self.order) if segment.down else self.order
-            for row, col, addr in order:
+            order = self.order[::-1] if segment.down else self.order
+            last = len(order) - 1
+            for index, (row, col, addr) in enumerate(order):
                 base = backgrounds.word(row, col, walk)
-                for is_write, invert, k in ops:
+                for is_write, invert, k, cread in ops:
                     data = base ^ invert
-                    if is_write:
+                    if is_write and cread is not None and index < last:
+                        next_row, next_col, next_addr = order[index + 1]
+                        expected = backgrounds.word(next_row, next_col, walk) ^ cread
+                        got = memory.read_write(next_addr, addr, data, clk_offset + cycle)
+                        if got != expected:
+                            fails.append(
+                                Fail(
+                                    cycle + stamp_delay, next_addr, next_row, next_col, elem, k, walk,
+                                    got ^ expected, 1,
+                                )
+                            )
+                    elif is_write:
                         write(addr, data, clk_offset + cycle)
                     else:
                         got = read(addr, clk_offset + cycle)

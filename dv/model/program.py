@@ -9,10 +9,12 @@ DIR_PAUSE = 3
 ALGO_MARCH_CM = 0
 ALGO_MARCH_X = 1
 ALGO_PROG = 2
+ALGO_MARCH_CM_2P = 3
 
 PROG_ELEMS = 8
 PROG_OPS = 6
 ARG_MASK = (1 << 24) - 1
+CREAD_LSB = 12
 
 DIR_NAMES = {"up": DIR_UP, "down": DIR_DOWN, "either": DIR_EITHER, "pause": DIR_PAUSE}
 
@@ -21,9 +23,19 @@ DIR_NAMES = {"up": DIR_UP, "down": DIR_DOWN, "either": DIR_EITHER, "pause": DIR_
 class Operation:
     write: bool
     invert: bool
+    concurrent: bool = False
+    polarity: bool = False
+
+    @property
+    def has_concurrent_read(self):
+        """A write that carries a concurrent read (on a two-port macro)."""
+        return self.write and self.concurrent
 
     def __str__(self):
-        return ("w" if self.write else "r") + ("1" if self.invert else "0")
+        text = ("w" if self.write else "r") + ("1" if self.invert else "0")
+        if self.concurrent:
+            text += ":r" + ("1" if self.polarity else "0")
+        return text
 
 
 @dataclass(frozen=True)
@@ -51,11 +63,20 @@ class Element:
             return cls(DIR_PAUSE, (), arg)
         if not 1 <= op_count <= PROG_OPS:
             raise ValueError(f"element {word:#010x}: op_count {op_count} is refused by the store")
-        ops = tuple(
-            Operation(write=bool((arg >> (2 * k + 1)) & 1), invert=bool((arg >> (2 * k)) & 1))
-            for k in range(op_count)
-        )
-        return cls(direction, ops, 0)
+        ops = []
+        for k in range(op_count):
+            write = bool((arg >> (2 * k + 1)) & 1)
+            # a read carries no concurrent read, so its fields are dropped like reserved bits
+            concurrent = write and bool((arg >> (CREAD_LSB + 2 * k + 1)) & 1)
+            ops.append(
+                Operation(
+                    write=write,
+                    invert=bool((arg >> (2 * k)) & 1),
+                    concurrent=concurrent,
+                    polarity=concurrent and bool((arg >> (CREAD_LSB + 2 * k)) & 1),
+                )
+            )
+        return cls(direction, tuple(ops), 0)
 
     def encode(self):
         if self.is_pause:
@@ -63,11 +84,12 @@ class Element:
         arg = 0
         for k, op in enumerate(self.ops):
             arg |= (int(op.write) << (2 * k + 1)) | (int(op.invert) << (2 * k))
+            arg |= (int(op.concurrent) << (CREAD_LSB + 2 * k + 1)) | (int(op.polarity) << (CREAD_LSB + 2 * k))
         return (arg << 8) | (len(self.ops) << 5) | self.dir
 
     @classmethod
     def parse(cls, text):
-        """Element from March notation, for example "down(r1,w0)" or "pause(500)"."""
+        """Element from March notation, for example "down(r1,w0)", "up(r0,w1:r0)" or "pause(500)"."""
         match = re.fullmatch(r"\s*(\w+)\s*\(([^)]*)\)\s*", text)
         if not match or match.group(1) not in DIR_NAMES:
             raise ValueError(f"cannot parse element {text!r}")
@@ -77,10 +99,18 @@ class Element:
             return cls(DIR_PAUSE, (), int(body, 0))
         ops = []
         for item in body.split(","):
-            item = item.strip()
-            if item not in ("r0", "r1", "w0", "w1"):
+            match = re.fullmatch(r"\s*([rw])([01])\s*(?::\s*r([01]))?\s*", item)
+            if not match or (match.group(1) == "r" and match.group(3) is not None):
                 raise ValueError(f"cannot parse operation {item!r}")
-            ops.append(Operation(write=item[0] == "w", invert=item[1] == "1"))
+            kind, value, cread = match.groups()
+            ops.append(
+                Operation(
+                    write=kind == "w",
+                    invert=value == "1",
+                    concurrent=cread is not None,
+                    polarity=cread == "1",
+                )
+            )
         if not 1 <= len(ops) <= PROG_OPS:
             raise ValueError(f"{text!r}: 1 to 6 operations per element")
         return cls(direction, tuple(ops), 0)
@@ -111,12 +141,21 @@ def decode_program(words, count=None):
     return tuple(Element.decode(word) for word in words[:count])
 
 
+def has_concurrent_reads(program):
+    """True when a non-pause element has a write that carries a concurrent read."""
+    return any(
+        op.has_concurrent_read for element in program if not element.is_pause for op in element.ops
+    )
+
+
 MARCH_CM = parse_program("either(w0) up(r0,w1) up(r1,w0) down(r0,w1) down(r1,w0) either(r0)")
 MARCH_X = parse_program("up(w0) up(r0,w1) up(r1,w0)")
+MARCH_CM_2P = parse_program("either(w0) up(r0,w1:r0) up(r1,w0:r1) down(r0,w1:r0) down(r1,w0:r1) either(r0)")
 
 # reset contents of every program store
 MARCH_CM_WORDS = (0x0000_0222, 0x0000_0C40, 0x0000_0940, 0x0000_0C41, 0x0000_0941, 0x0000_0022)
 MARCH_X_WORDS = (0x0000_0220, 0x0000_0C40, 0x0000_0940)
+MARCH_CM_2P_WORDS = (0x0000_0222, 0x0080_0C40, 0x00C0_0940, 0x0080_0C41, 0x00C0_0941, 0x0000_0022)
 
 
 def program_for(algo, store_words=None, store_count=None):
@@ -124,6 +163,8 @@ def program_for(algo, store_words=None, store_count=None):
         return MARCH_CM
     if algo == ALGO_MARCH_X:
         return MARCH_X
+    if algo == ALGO_MARCH_CM_2P:
+        return MARCH_CM_2P
     if algo == ALGO_PROG:
         if store_words is None:
             return decode_program(MARCH_CM_WORDS)

@@ -3,7 +3,7 @@ from dataclasses import dataclass, field
 from .lane import LanePlan
 from .log import LogEntry
 from .memory import MacroMemory
-from .program import ALGO_PROG, MARCH_CM, program_for
+from .program import ALGO_MARCH_CM_2P, ALGO_PROG, MARCH_CM, has_concurrent_reads, program_for
 from .schedule import run_end, schedule
 from .table import CTRL_MAX, MACRO_MAX
 
@@ -63,8 +63,6 @@ class RunSettings:
         return words
 
     def check(self):
-        if self.algo == 3:
-            raise ValueError("ALGO 3 is refused (BAD_VALUE)")
         if self.bg in (6, 7):
             raise ValueError(f"BG {self.bg} is refused (BAD_VALUE)")
         if self.row_first > self.row_last:
@@ -79,6 +77,12 @@ class RunSettings:
             return program_for(self.algo)
         words = self.programs.get(ctrl) if isinstance(self.programs, dict) else self.programs
         return program_for(self.algo, words)
+
+    def concurrent(self, ctrl):
+        """The controller runs a program with concurrent reads, which charges weight_concurrent."""
+        if self.algo == ALGO_MARCH_CM_2P:
+            return True
+        return self.algo == ALGO_PROG and has_concurrent_reads(self.program(ctrl))
 
 
 @dataclass
@@ -153,6 +157,7 @@ def run(table, settings, link_stages=1, setups=None, clk_offset=0):
             settings.either_down,
             settings.row_first,
             settings.row_last,
+            charge_concurrent=settings.concurrent(macro.ctrl),
         )
     lanes = schedule(plans, settings.budget, link_stages)
     return run_plans(table, settings, link_stages, plans, lanes, setups, clk_offset, _clk_limit(table, plans))
@@ -189,6 +194,7 @@ def run_plans(table, settings, link_stages, plans, lanes, setups, clk_offset, cl
                     bg=settings.bg,
                     walk=fail.walk,
                     fail_bits=fail.fail_bits,
+                    concurrent=fail.concurrent,
                 )
             )
     for entries in logs.values():

@@ -30,7 +30,7 @@ def schedule(plans, budget, link_stages, strict=False):
         free = budget - sum(weight for ret, weight in started if ret > cycle)
         chosen = None
         for index in pending:
-            if min(plans[index].macro.weight, budget) <= free:
+            if min(plans[index].weight, budget) <= free:
                 chosen = index
                 break
             if strict:
@@ -41,7 +41,7 @@ def schedule(plans, budget, link_stages, strict=False):
             continue
 
         plan = plans[chosen]
-        weight = min(plan.macro.weight, budget)
+        weight = min(plan.weight, budget)
         finish = plan.finish(cycle)
         ret = weight_return(finish, link_stages)
         timings[chosen] = LaneTiming(

@@ -8,6 +8,10 @@ MACRO_MAX = 128
 DATA_W = 144
 
 
+def default_weight_concurrent(ports, weight):
+    return min(2 * weight, 255) if ports == 2 else weight
+
+
 @dataclass(frozen=True)
 class Scramble:
     row_bits: int = 0
@@ -42,6 +46,12 @@ class MacroConfig:
     powerup: int
     rank: int
     scramble: Scramble
+    ports: int = 1
+    weight_concurrent: int = 0
+
+    def __post_init__(self):
+        if not self.weight_concurrent:
+            object.__setattr__(self, "weight_concurrent", default_weight_concurrent(self.ports, self.weight))
 
     @classmethod
     def from_json(cls, index, entry):
@@ -59,7 +69,13 @@ class MacroConfig:
             powerup=int(entry.get("powerup", 1)),
             rank=int(entry["rank"]),
             scramble=Scramble.from_json(entry["scramble"]),
+            ports=int(entry.get("ports", 1)),
+            weight_concurrent=int(entry.get("weight_concurrent", 0)),
         )
+
+    @property
+    def two_port(self):
+        return self.ports == 2
 
     @property
     def rows(self):

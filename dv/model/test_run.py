@@ -65,8 +65,9 @@ def test_log_entry_packing():
         fail_bits=(0xBEEF << 128) | 0x0123456789ABCDEF,
     )
     packed = entry.pack()
-    assert LOG_BITS == 231
-    assert packed >> 224 == 0x55
+    assert LOG_BITS == 232
+    assert packed >> 225 == 0x55
+    assert (packed >> 224) & 1 == 0
     assert (packed >> 192) & 0xFFFFFFFF == 0x89ABCDEF
     assert packed & ((1 << 144) - 1) == entry.fail_bits
     assert LogEntry.unpack(packed) == entry
@@ -75,6 +76,12 @@ def test_log_entry_packing():
     assert words[1] == 0x1234 | (5 << 14) | (0x2345 << 18)
     assert words[7] == 0xBEEF
     assert LogEntry.from_head_words(words) == entry
+
+    concurrent = LogEntry(**{**entry.as_dict(), "concurrent": 1})
+    assert concurrent.pack() == packed | (1 << 224)
+    assert concurrent.head_words()[0] == words[0] | (1 << 17)
+    assert LogEntry.unpack(concurrent.pack()) == concurrent
+    assert LogEntry.from_head_words(concurrent.head_words()) == concurrent
 
 
 def test_settings_from_registers():

@@ -89,7 +89,7 @@ def test_no_selected_macro():
 
 def test_refused_settings():
     table = small_macros(1)
-    for settings in (RunSettings(algo=3), RunSettings(bg=6), RunSettings(row_first=5, row_last=4)):
+    for settings in (RunSettings(bg=6), RunSettings(bg=7), RunSettings(row_first=5, row_last=4)):
         with pytest.raises(ValueError):
             run(table, settings)
 
