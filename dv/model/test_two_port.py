@@ -1,3 +1,5 @@
+import random
+
 import pytest
 
 from model import (
@@ -12,6 +14,7 @@ from model import (
     FaultKind,
     LanePlan,
     LogEntry,
+    MacroMemory,
     MacroSetup,
     RunSettings,
     Table,
@@ -23,6 +26,7 @@ from model import (
     parse_program,
     run,
 )
+from model.lane import Fail
 
 PORT_READ_DISTURB = 12
 PORT_WRITE_DISTURB = 13
@@ -301,10 +305,10 @@ def test_port_write_disturb():
 
 def test_repair_takes_the_position_read():
     table = two_port_table(depth=256, col_mux=4, spare_rows=1)
-    setups = {0: MacroSetup(faults=[Fault(PORT_READ_DISTURB, addr_a=9, bit_a=0, addr_v=13, bit_v=1)])}
+    setups = {0: MacroSetup(faults=[Fault(PORT_READ_DISTURB, addr_a=9, bit_a=0, addr_v=10, bit_v=1)])}
     result = run(table, RunSettings(algo=ALGO_MARCH_CM_2P, col_fast=True, select=frozenset({0})), setups=setups)
-    assert result.entries() and all(e.concurrent for e in result.entries())
-    row, col = table[0].physical(13)
+    assert len(result.entries()) == 2 and all(e.concurrent for e in result.entries())
+    row, col = table[0].physical(10)
     assert failing_cells(result.entries()) == {(row, 1)}
     plan = find_repair(result.entries(), 1, 0)
     assert plan.repairable and plan.rows == (row,)
@@ -359,3 +363,74 @@ def test_charged_weight_in_the_schedule():
     assert (plain.lanes[0].start, plain.lanes[1].start) == (0, 1)
     # the single-port lane runs exactly March C-
     assert lanes[1].length == plain.lanes[1].length == 640
+
+
+# fast paths
+
+
+def random_program(rng, concurrent):
+    texts = ["r0", "r1", "w0", "w1"] + (["w0:r0", "w0:r1", "w1:r0", "w1:r1"] if concurrent else [])
+    elements = []
+    for _ in range(rng.randint(1, 5)):
+        if rng.random() < 0.15:
+            elements.append(f"pause({rng.randint(0, 9)})")
+        else:
+            ops = ",".join(rng.choice(texts) for _ in range(rng.randint(1, 6)))
+            elements.append(f"{rng.choice(['up', 'down', 'either'])}({ops})")
+    return parse_program(" ".join(elements))
+
+
+def replay(plan, memory, start):
+    """Fails of a lane replayed from its accesses, one memory cycle per access."""
+    stamp_delay = plan.macro.read_latency + 5
+    fails = []
+    for access in plan.accesses(start):
+        if access.concurrent is not None:
+            read = access.concurrent
+            got = memory.read_write(read.addr, access.addr, access.data, access.cycle)
+            if got != read.data:
+                fails.append(Fail(access.cycle + stamp_delay, read.addr, read.row, read.col, access.elem,
+                                  access.op, access.walk, got ^ read.data, 1))
+        elif access.write:
+            memory.write(access.addr, access.data, access.cycle)
+        else:
+            got = memory.read(access.addr, access.cycle)
+            if got != access.data:
+                fails.append(Fail(access.cycle + stamp_delay, access.addr, access.row, access.col, access.elem,
+                                  access.op, access.walk, got ^ access.data))
+    return fails
+
+
+def test_paths_agree_on_two_port_macros():
+    table = Table.from_entries([
+        {"ctrl": 0, "depth": 192, "width": 16, "col_mux": 2, "read_latency": 1, "ports": 2, "weight": 2},
+        {"ctrl": 0, "depth": 128, "width": 9, "col_mux": 4, "read_latency": 2, "ports": 2, "weight": 3,
+         "scramble": {"col_sel": [1, 0], "col_inv": 1}},
+        {"ctrl": 0, "depth": 64, "width": 8, "read_latency": 2, "ports": 2, "weight": 3},
+    ])
+    rng = random.Random(11)
+    concurrent_fails = 0
+    for trial in range(60):
+        macro = table[trial % 3]
+        concurrent = trial % 2 == 0
+        program = random_program(rng, concurrent)
+        first = rng.randint(0, macro.rows - 1)
+        last = rng.randint(first, min(first + 6, macro.rows + 2))
+        bg, col_fast, either_down, walk = rng.randint(0, 5), rng.random() < 0.5, rng.random() < 0.5, rng.randint(0, 2)
+        plan = LanePlan(macro, program, bg, walk, col_fast, either_down, first, last)
+        initial = [rng.getrandbits(macro.width) for _ in range(macro.depth)]
+        faults = []
+        if trial % 3 == 0:
+            a, v = rng.sample(range(macro.depth), 2)
+            faults = [Fault(rng.choice((PORT_READ_DISTURB, PORT_WRITE_DISTURB)), a, 0, v, 1)]
+        memories = [MacroMemory(macro, faults=faults, initial=initial) for _ in range(2)]
+        fails = plan.run(memories[0], 3)
+        assert fails == replay(plan, memories[1], 3)
+        assert memories[0].words == memories[1].words
+        concurrent_fails += sum(f.concurrent for f in fails)
+        if not plan.concurrent_reads and not faults:
+            fast = MacroMemory(macro, initial=initial)
+            slow = MacroMemory(macro, initial=initial)
+            assert plan._run_independent(fast, 3) == plan._run_in_order(slow, 3, 0)
+            assert fast.words == slow.words
+    assert concurrent_fails > 0
