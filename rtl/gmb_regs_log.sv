@@ -164,7 +164,8 @@ module gmb_regs_log
     head_words = '0;
     head_words[0] = {
       sel_entry.fail.walk,
-      7'd0,
+      6'd0,
+      sel_entry.fail.concurrent,
       sel_entry.fail.bg,
       sel_entry.fail.op,
       sel_entry.fail.elem,

@@ -23,7 +23,7 @@ module gmb_tdr_log
     output logic [CTRL_IDX_W-1:0] tdr_bridge_log_sel
 );
 
-  localparam int unsigned LOG_TDR_W = 234;
+  localparam int unsigned LOG_TDR_W = 235;
   localparam int unsigned LOG_IN_W = CTRL_IDX_W + 1;
 
   typedef struct packed {

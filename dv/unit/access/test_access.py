@@ -32,7 +32,8 @@ MARCH_CM = [0x00000222, 0x00000C40, 0x00000940, 0x00000C41, 0x00000941, 0x000000
 
 # gmb_log_t fields from the least significant bit
 LOG_FIELDS = [("fail_bits", 144), ("walk", 8), ("bg", 3), ("op", 3), ("elem", 3),
-              ("col", 3), ("row", 14), ("addr", 14), ("stamp", 32), ("macro", 7)]
+              ("col", 3), ("row", 14), ("addr", 14), ("stamp", 32), ("concurrent", 1),
+              ("macro", 7)]
 LOG_W = sum(width for _, width in LOG_FIELDS)
 
 
@@ -59,7 +60,7 @@ class Bench:
         device.add_jtag_reg("IDCODE", 32, IR_IDCODE)
         device.add_jtag_reg("REG_ACCESS", 46, IR_REG_ACCESS)
         device.add_jtag_reg("STATUS", 32, IR_STATUS)
-        device.add_jtag_reg("LOG", 234, IR_LOG)
+        device.add_jtag_reg("LOG", 235, IR_LOG)
         device.add_jtag_reg("UNUSED0", 9, 0x0)
         device.add_jtag_reg("UNUSED7", 9, 0x7)
         device.add_jtag_reg("BYPASS9", 9, IR_BYPASS)
@@ -366,7 +367,7 @@ async def test_register_errors(dut):
     for level, fields in zip(range(LOG_DEPTH, 0, -1), entries):
         await bench.read(LOG_STATUS, (0x100 if level == LOG_DEPTH else 0) | level)
         head0 = (1 | fields["macro"] << 1 | fields["elem"] << 8 | fields["op"] << 11
-                 | fields["bg"] << 14 | fields["walk"] << 24)
+                 | fields["bg"] << 14 | fields["concurrent"] << 17 | fields["walk"] << 24)
         await bench.read(LOG_HEAD0, head0)
         await bench.read(LOG_HEAD0 + 4, fields["row"] | fields["col"] << 14 | fields["addr"] << 18)
         await bench.read(LOG_HEAD0 + 8, fields["stamp"])
@@ -444,6 +445,38 @@ async def test_log_tdr(dut):
             break
     assert (entry >> (LOG_W - 7)) == 99
     assert bench.count("pop_count") == len(entries)
+
+
+@cocotb.test()
+async def test_log_concurrent_bit(dut):
+    bench = await setup(dut)
+    assert LOG_W == 232
+    zero = {name: 0 for name, _ in LOG_FIELDS}
+    lone = dict(zero, concurrent=1, macro=5)
+    plain = dict(zero, macro=6, walk=0xFF, bg=7)
+    await bench.push_log(3, lone)
+    await bench.push_log(3, plain)
+
+    # LOG_HEAD0[17], with bits 23:18 and the other words at 0
+    await bench.write(LOG_SEL, 3)
+    await bench.read(LOG_HEAD0, 1 | 5 << 1 | 1 << 17)
+    for word in range(1, 8):
+        await bench.read(LOG_HEAD0 + 4 * word, 0)
+    await bench.write(LOG_POP, 0)
+    await bench.read(LOG_HEAD0, 1 | 6 << 1 | 7 << 14 | 0xFF << 24)
+    await bench.push_log(3, lone)
+
+    # on the LOG TDR the bit sits at 227, below the macro index at 234:228
+    await log_scan(bench, 3, False)
+    got = []
+    for _ in range(400):
+        status, valid, entry = await log_scan(bench, 3, True)
+        if status == READY and valid:
+            got.append(entry)
+        elif status == READY and len(got) == 2:
+            break
+    assert got[0] << 3 == (6 << 228) | (7 << 155) | (0xFF << 147)
+    assert got[1] << 3 == (5 << 228) | (1 << 227)
 
 
 async def cut_by_rst(bench, park_tck, hold_ns):
