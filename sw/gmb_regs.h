@@ -99,9 +99,10 @@
 #define GMB_RUN_CFG_EITHER_DOWN_SHIFT 14u
 #define GMB_RUN_CFG_EITHER_DOWN_MASK  0x00004000u
 
-#define GMB_ALGO_MARCH_CM 0u
-#define GMB_ALGO_MARCH_X  1u
-#define GMB_ALGO_PROG     2u
+#define GMB_ALGO_MARCH_CM    0u
+#define GMB_ALGO_MARCH_X     1u
+#define GMB_ALGO_PROG        2u
+#define GMB_ALGO_MARCH_CM_2P 3u
 
 #define GMB_BG_SOLID      0u
 #define GMB_BG_CHECKER    1u
@@ -157,15 +158,17 @@
 #define GMB_PROG_INDEX_COUNT     8u
 
 /* PROG_DATA, element word */
-#define GMB_ELEM_DIR_SHIFT      0u
-#define GMB_ELEM_DIR_MASK       0x00000003u
-#define GMB_ELEM_OP_COUNT_SHIFT 5u
-#define GMB_ELEM_OP_COUNT_MASK  0x000000E0u
-#define GMB_ELEM_ARG_SHIFT      8u
-#define GMB_ELEM_ARG_MASK       0xFFFFFF00u
-#define GMB_ELEM_OP_INVERT(k)   (1u << (8u + 2u * (uint32_t)(k)))
-#define GMB_ELEM_OP_WRITE(k)    (1u << (9u + 2u * (uint32_t)(k)))
-#define GMB_PROG_COUNT_MASK     0x0000000Fu
+#define GMB_ELEM_DIR_SHIFT       0u
+#define GMB_ELEM_DIR_MASK        0x00000003u
+#define GMB_ELEM_OP_COUNT_SHIFT  5u
+#define GMB_ELEM_OP_COUNT_MASK   0x000000E0u
+#define GMB_ELEM_ARG_SHIFT       8u
+#define GMB_ELEM_ARG_MASK        0xFFFFFF00u
+#define GMB_ELEM_OP_INVERT(k)    (1u << (8u + 2u * (uint32_t)(k)))
+#define GMB_ELEM_OP_WRITE(k)     (1u << (9u + 2u * (uint32_t)(k)))
+#define GMB_ELEM_CREAD_INVERT(k) (1u << (20u + 2u * (uint32_t)(k)))
+#define GMB_ELEM_CREAD_ENABLE(k) (1u << (21u + 2u * (uint32_t)(k)))
+#define GMB_PROG_COUNT_MASK      0x0000000Fu
 
 #define GMB_DIR_UP     0u
 #define GMB_DIR_DOWN   1u
@@ -183,18 +186,20 @@
 #define GMB_LOG_STATUS_FULL_MASK   0x00000100u
 
 /* LOG_HEAD0 */
-#define GMB_LOG_HEAD0_VALID_SHIFT 0u
-#define GMB_LOG_HEAD0_VALID_MASK  0x00000001u
-#define GMB_LOG_HEAD0_MACRO_SHIFT 1u
-#define GMB_LOG_HEAD0_MACRO_MASK  0x000000FEu
-#define GMB_LOG_HEAD0_ELEM_SHIFT  8u
-#define GMB_LOG_HEAD0_ELEM_MASK   0x00000700u
-#define GMB_LOG_HEAD0_OP_SHIFT    11u
-#define GMB_LOG_HEAD0_OP_MASK     0x00003800u
-#define GMB_LOG_HEAD0_BG_SHIFT    14u
-#define GMB_LOG_HEAD0_BG_MASK     0x0001C000u
-#define GMB_LOG_HEAD0_WALK_SHIFT  24u
-#define GMB_LOG_HEAD0_WALK_MASK   0xFF000000u
+#define GMB_LOG_HEAD0_VALID_SHIFT      0u
+#define GMB_LOG_HEAD0_VALID_MASK       0x00000001u
+#define GMB_LOG_HEAD0_MACRO_SHIFT      1u
+#define GMB_LOG_HEAD0_MACRO_MASK       0x000000FEu
+#define GMB_LOG_HEAD0_ELEM_SHIFT       8u
+#define GMB_LOG_HEAD0_ELEM_MASK        0x00000700u
+#define GMB_LOG_HEAD0_OP_SHIFT         11u
+#define GMB_LOG_HEAD0_OP_MASK          0x00003800u
+#define GMB_LOG_HEAD0_BG_SHIFT         14u
+#define GMB_LOG_HEAD0_BG_MASK          0x0001C000u
+#define GMB_LOG_HEAD0_CONCURRENT_SHIFT 17u
+#define GMB_LOG_HEAD0_CONCURRENT_MASK  0x00020000u
+#define GMB_LOG_HEAD0_WALK_SHIFT       24u
+#define GMB_LOG_HEAD0_WALK_MASK        0xFF000000u
 
 /* LOG_HEAD1 */
 #define GMB_LOG_HEAD1_ROW_SHIFT  0u

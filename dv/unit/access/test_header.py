@@ -185,3 +185,45 @@ def test_every_field_of_the_specification(tmp_path):
         expected[key] = ((1 << (msb - lsb + 1)) - 1) << lsb
     assert len(names) >= 70
     assert header_values(tmp_path, names) == expected
+
+
+def test_algo_codes_match_package(tmp_path):
+    codes = dict(re.findall(r"\bALGO_(\w+)\s*=\s*2'd(\d)", PKG.read_text()))
+    assert set(codes) == {"MARCH_CM", "MARCH_X", "PROG", "MARCH_CM_2P"}
+    got = header_values(tmp_path, {name: f"GMB_ALGO_{name}" for name in codes})
+    assert got == {name: int(code) for name, code in codes.items()}
+
+
+def test_concurrent_read_fields(tmp_path):
+    # bit 2k+20 polarity and 2k+21 enable of the element word, arg bit CREAD_LSB + 2k
+    cread_lsb = int(re.search(r"CREAD_LSB\s*=\s*(\d+);", PKG.read_text()).group(1))
+    arg_lsb = 8
+    names, expected = {}, {}
+    for k in range(6):
+        names[f"invert{k}"] = f"GMB_ELEM_CREAD_INVERT({k})"
+        names[f"enable{k}"] = f"GMB_ELEM_CREAD_ENABLE({k})"
+        expected[f"invert{k}"] = 1 << (2 * k + 20)
+        expected[f"enable{k}"] = 1 << (2 * k + 21)
+        assert arg_lsb + cread_lsb + 2 * k == 2 * k + 20
+    assert header_values(tmp_path, names) == expected
+
+
+def test_two_port_element_words(tmp_path):
+    # the element words of the two-port March C- as the specification gives them
+    def word(direction, invert_ops, cread_invert):
+        return (f"(GMB_DIR_{direction} << GMB_ELEM_DIR_SHIFT) | (2u << GMB_ELEM_OP_COUNT_SHIFT)"
+                f" | GMB_ELEM_OP_WRITE(1) | GMB_ELEM_OP_INVERT({invert_ops})"
+                f" | GMB_ELEM_CREAD_ENABLE(1)"
+                + (" | GMB_ELEM_CREAD_INVERT(1)" if cread_invert else ""))
+    names = {
+        "up_r0_w1": word("UP", 1, False),
+        "up_r1_w0": word("UP", 0, True),
+        "down_r0_w1": word("DOWN", 1, False),
+        "down_r1_w0": word("DOWN", 0, True),
+    }
+    assert header_values(tmp_path, names) == {
+        "up_r0_w1": 0x00800C40,
+        "up_r1_w0": 0x00C00940,
+        "down_r0_w1": 0x00800C41,
+        "down_r1_w0": 0x00C00941,
+    }
