@@ -20,7 +20,11 @@ module gmb_addr_gen
 
     output logic [ ROW_W-1:0] addr_issue_row,
     output logic [ COL_W-1:0] addr_issue_col,
-    output logic [ADDR_W-1:0] addr_issue_addr
+    output logic [ADDR_W-1:0] addr_issue_addr,
+
+    output logic [ ROW_W-1:0] addr_issue_next_row,
+    output logic [ COL_W-1:0] addr_issue_next_col,
+    output logic [ADDR_W-1:0] addr_issue_next_addr
 );
 
   localparam int unsigned COL_BITS = int'(CFG.col_mux_log2);
@@ -30,6 +34,28 @@ module gmb_addr_gen
   localparam logic [COL_W-1:0] COL_MAX = COL_W'((1 << COL_BITS) - 1);
   localparam logic [COL_W-1:0] COL_MAX_DEC = COL_W'(COL_BITS > 0 ? (1 << COL_BITS) - 2 : 0);
   localparam bit SINGLE_COL = COL_BITS == 0;
+  localparam bit TWO_PORT = cfg_two_port(CFG);
+
+  // physical position to pin address, wiring and inverters only
+  function automatic logic [ADDR_W-1:0] scramble(logic [ROW_W-1:0] row, logic [COL_W-1:0] col);
+    logic [ROW_W-1:0] logical_row;
+    logic [COL_W-1:0] logical_col;
+    logical_row = row;
+    for (int unsigned bit_index = 0; bit_index < SCR_ROW_BITS_MAX; bit_index++) begin
+      if (bit_index < int'(CFG.scramble.row_bits)) begin
+        logical_row[bit_index] = row[CFG.scramble.row_sel[bit_index]]
+            ^ CFG.scramble.row_inv[bit_index];
+      end
+    end
+    logical_col = '0;
+    for (int unsigned bit_index = 0; bit_index < COL_W; bit_index++) begin
+      if (bit_index < COL_BITS) begin
+        logical_col[bit_index] = col[CFG.scramble.col_sel[bit_index]]
+            ^ CFG.scramble.col_inv[bit_index];
+      end
+    end
+    return ADDR_W'(logical_row) << COL_BITS | ADDR_W'(logical_col);
+  endfunction
 
   // clipped range, held for the lane
   logic [ROW_W-1:0] range_first_q;
@@ -80,7 +106,8 @@ module gmb_addr_gen
     end
   end
 
-  // position stepping
+  // Position stepping. On a two-port macro these registers run one position ahead of the
+  // issued one, so that a write's concurrent read finds the next position in registers.
   logic [ROW_W-1:0] row_q;
   logic [COL_W-1:0] col_q;
   logic [ADDR_W-1:0] addr_q;
@@ -98,6 +125,10 @@ module gmb_addr_gen
   logic row_reaches_stop;
   logic col_reaches_stop;
   logic row_carry;
+  logic [ROW_W-1:0] row_load;
+  logic [COL_W-1:0] col_load;
+  logic row_at_stop_load;
+  logic col_at_stop_load;
 
   assign row_stepped = down_q ? row_q - ROW_W'(1) : row_q + ROW_W'(1);
   assign col_stepped = (down_q ? col_q - COL_W'(1) : col_q + COL_W'(1)) & COL_MAX;
@@ -116,10 +147,10 @@ module gmb_addr_gen
     col_at_stop_next = col_at_stop_q;
 
     if (seq_addr_load) begin
-      row_next = seq_addr_load_down ? range_last_q : range_first_q;
-      col_next = seq_addr_load_down ? COL_MAX : '0;
-      row_at_stop_next = range_single_q;
-      col_at_stop_next = SINGLE_COL;
+      row_next = row_load;
+      col_next = col_load;
+      row_at_stop_next = row_at_stop_load;
+      col_at_stop_next = col_at_stop_load;
     end else if (seq_addr_step) begin
       if (col_fast_q) begin
         if (col_at_stop_q) begin
@@ -146,30 +177,9 @@ module gmb_addr_gen
     end
   end
 
-  // physical position to pin address, wiring and inverters only
-  logic [ ROW_W-1:0] logical_row;
-  logic [ COL_W-1:0] logical_col;
   logic [ADDR_W-1:0] addr_next;
 
-  for (genvar bit_index = 0; bit_index < ROW_W; bit_index++) begin : g_row_map
-    if (bit_index < int'(CFG.scramble.row_bits)) begin : g_scrambled
-      localparam int unsigned SOURCE = int'(CFG.scramble.row_sel[bit_index]);
-      assign logical_row[bit_index] = row_next[SOURCE] ^ CFG.scramble.row_inv[bit_index];
-    end else begin : g_straight
-      assign logical_row[bit_index] = row_next[bit_index];
-    end
-  end
-
-  for (genvar bit_index = 0; bit_index < COL_W; bit_index++) begin : g_col_map
-    if (bit_index < COL_BITS) begin : g_scrambled
-      localparam int unsigned SOURCE = int'(CFG.scramble.col_sel[bit_index]);
-      assign logical_col[bit_index] = col_next[SOURCE] ^ CFG.scramble.col_inv[bit_index];
-    end else begin : g_unused
-      assign logical_col[bit_index] = 1'b0;
-    end
-  end
-
-  assign addr_next = ADDR_W'(logical_row) << COL_BITS | ADDR_W'(logical_col);
+  assign addr_next = scramble(row_next, col_next);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -187,9 +197,88 @@ module gmb_addr_gen
     end
   end
 
-  assign addr_seq_elem_end = row_at_stop_q && col_at_stop_q;
-  assign addr_issue_row = row_q;
-  assign addr_issue_col = col_q;
-  assign addr_issue_addr = addr_q;
+  if (TWO_PORT) begin : g_ahead
+    // second position of the element, from registers of the range
+    logic move_row_q;
+    logic range_double_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        move_row_q <= 1'b0;
+        range_double_q <= 1'b0;
+      end else if (run_en && issue_addr_setup) begin
+        move_row_q <= issue_addr_col_fast ? SINGLE_COL
+            : last_clipped ? issue_addr_row_first != ROW_MAX
+                           : issue_addr_row_first != issue_addr_row_last;
+        range_double_q <= last_clipped ? ROWS > 1 && issue_addr_row_first == ROW_MAX_DEC
+                                       : issue_addr_row_first + ROW_W'(1) == issue_addr_row_last;
+      end
+    end
+
+    always_comb begin
+      if (move_row_q) begin
+        row_load = seq_addr_load_down ? range_last_dec_q : range_first_inc_q;
+        col_load = seq_addr_load_down ? COL_MAX : '0;
+        row_at_stop_load = range_double_q;
+        col_at_stop_load = SINGLE_COL;
+      end else begin
+        row_load = seq_addr_load_down ? range_last_q : range_first_q;
+        col_load = (seq_addr_load_down ? COL_MAX_DEC : COL_W'(1)) & COL_MAX;
+        row_at_stop_load = range_single_q;
+        col_at_stop_load = COL_BITS == 1;
+      end
+    end
+
+    // issued position, one step behind
+    logic [ROW_W-1:0] issue_row_q;
+    logic [COL_W-1:0] issue_col_q;
+    logic [ADDR_W-1:0] issue_addr_q;
+    logic issue_last_q;
+    logic [ROW_W-1:0] start_row;
+    logic [COL_W-1:0] start_col;
+
+    assign start_row = seq_addr_load_down ? range_last_q : range_first_q;
+    assign start_col = seq_addr_load_down ? COL_MAX : '0;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        issue_row_q  <= '0;
+        issue_col_q  <= '0;
+        issue_addr_q <= '0;
+        issue_last_q <= 1'b0;
+      end else if (run_en && seq_addr_load) begin
+        issue_row_q  <= start_row;
+        issue_col_q  <= start_col;
+        issue_addr_q <= scramble(start_row, start_col);
+        issue_last_q <= range_single_q && SINGLE_COL;
+      end else if (run_en && seq_addr_step) begin
+        issue_row_q  <= row_q;
+        issue_col_q  <= col_q;
+        issue_addr_q <= addr_q;
+        issue_last_q <= row_at_stop_q && col_at_stop_q;
+      end
+    end
+
+    assign addr_seq_elem_end = issue_last_q;
+    assign addr_issue_row = issue_row_q;
+    assign addr_issue_col = issue_col_q;
+    assign addr_issue_addr = issue_addr_q;
+    assign addr_issue_next_row = row_q;
+    assign addr_issue_next_col = col_q;
+    assign addr_issue_next_addr = addr_q;
+  end else begin : g_current
+    assign row_load = seq_addr_load_down ? range_last_q : range_first_q;
+    assign col_load = seq_addr_load_down ? COL_MAX : '0;
+    assign row_at_stop_load = range_single_q;
+    assign col_at_stop_load = SINGLE_COL;
+
+    assign addr_seq_elem_end = row_at_stop_q && col_at_stop_q;
+    assign addr_issue_row = row_q;
+    assign addr_issue_col = col_q;
+    assign addr_issue_addr = addr_q;
+    assign addr_issue_next_row = '0;
+    assign addr_issue_next_col = '0;
+    assign addr_issue_next_addr = '0;
+  end
 
 endmodule

@@ -19,7 +19,10 @@ module gmb_addr_gen_chk
     input logic addr_seq_elem_end,
     input logic [ROW_W-1:0] addr_issue_row,
     input logic [COL_W-1:0] addr_issue_col,
-    input logic [ADDR_W-1:0] addr_issue_addr
+    input logic [ADDR_W-1:0] addr_issue_addr,
+    input logic [ROW_W-1:0] addr_issue_next_row,
+    input logic [COL_W-1:0] addr_issue_next_col,
+    input logic [ADDR_W-1:0] addr_issue_next_addr
 );
 
   localparam int unsigned COL_BITS = int'(CFG.col_mux_log2);
@@ -29,6 +32,7 @@ module gmb_addr_gen_chk
   localparam logic [ROW_W-1:0] ROW_MAX = ROW_W'(ROWS > 0 ? ROWS - 1 : 0);
   localparam logic [COL_W-1:0] COL_MAX = COL_W'(COL_MUX - 1);
   localparam int unsigned COUNT_W = ROW_W + COL_W + 1;
+  localparam bit TWO_PORT = cfg_two_port(CFG);
 
   // logical address of a physical position by the scramble rule
   function automatic logic [ADDR_W-1:0] logical_addr(logic [ROW_W-1:0] row, logic [COL_W-1:0] col);
@@ -135,6 +139,47 @@ module gmb_addr_gen_chk
     end
   end
 
+  // position after the current one, for the two-port look-ahead
+  logic [ROW_W-1:0] ahead_row;
+  logic [COL_W-1:0] ahead_col;
+
+  always_comb begin
+    ahead_row = addr_issue_row;
+    ahead_col = addr_issue_col;
+    if (col_fast_q) begin
+      if (addr_issue_col == (down_q ? '0 : COL_MAX)) begin
+        ahead_col = down_q ? COL_MAX : '0;
+        ahead_row = down_q ? addr_issue_row - 1'b1 : addr_issue_row + 1'b1;
+      end else begin
+        ahead_col = down_q ? addr_issue_col - 1'b1 : addr_issue_col + 1'b1;
+      end
+    end else begin
+      if (addr_issue_row == (down_q ? first_q : last_q)) begin
+        ahead_row = down_q ? last_q : first_q;
+        ahead_col = down_q ? addr_issue_col - 1'b1 : addr_issue_col + 1'b1;
+      end else begin
+        ahead_row = down_q ? addr_issue_row - 1'b1 : addr_issue_row + 1'b1;
+      end
+    end
+  end
+
+  if (TWO_PORT) begin : g_ahead
+    assert property (@(posedge clk) disable iff (!rst_n)
+        in_elem_q && !addr_seq_elem_end |-> addr_issue_next_row == ahead_row &&
+        addr_issue_next_col == ahead_col &&
+        addr_issue_next_addr == logical_addr(
+        ahead_row, ahead_col
+    ))
+    else
+      $error(
+          "next position not the one after %0d,%0d in the order", addr_issue_row, addr_issue_col
+      );
+  end else begin : g_no_ahead
+    assert property (@(posedge clk) disable iff (!rst_n)
+        addr_issue_next_row == '0 && addr_issue_next_col == '0 && addr_issue_next_addr == '0)
+    else $error("next position driven on a single-port macro");
+  end
+
   assert property (@(posedge clk) disable iff (!rst_n)
       issue_addr_setup |-> addr_seq_range_empty_next == (issue_addr_row_first > issue_addr_row_last
       || issue_addr_row_first > ROW_MAX))
@@ -191,5 +236,8 @@ bind gmb_addr_gen gmb_addr_gen_chk #(
     .addr_seq_elem_end(addr_seq_elem_end),
     .addr_issue_row(addr_issue_row),
     .addr_issue_col(addr_issue_col),
-    .addr_issue_addr(addr_issue_addr)
+    .addr_issue_addr(addr_issue_addr),
+    .addr_issue_next_row(addr_issue_next_row),
+    .addr_issue_next_col(addr_issue_next_col),
+    .addr_issue_next_addr(addr_issue_next_addr)
 );

@@ -25,22 +25,36 @@ module gmb_compare
   // the entry register is filled in run cycle i + RL + 3, so its stamp is W + 2
   localparam int unsigned STAMP_AHEAD = 2;
 
+  // what a read carries to its compare
+  typedef struct packed {
+    logic concurrent;
+    logic invert;
+    logic [ELEM_IDX_W-1:0] elem;
+    logic [OP_IDX_W-1:0] op;
+    logic [ROW_W-1:0] row;
+    logic [COL_W-1:0] col;
+    logic [ADDR_W-1:0] addr;
+    gmb_bg_e bg;
+    logic [WALK_W-1:0] walk;
+  } read_tag_t;
+
   logic run_en;
   logic flush;
-  gmb_issue_t issue_read;
+  logic read_valid;
+  read_tag_t read_tag;
 
   logic [READ_LAT:0] tag_valid_q;
-  gmb_issue_t [READ_LAT:0] tag_q;
+  read_tag_t [READ_LAT:0] tag_q;
 
   logic valid_c1_q;
-  gmb_issue_t tag_c1_q;
+  read_tag_t tag_c1_q;
   logic [WIDTH-1:0] rdata_c1_q;
   logic [DATA_W-1:0] expect_c1;
   logic [WIDTH-1:0] diff_c1;
   logic [GROUPS-1:0] group_c1;
 
   logic valid_c2_q;
-  gmb_issue_t tag_c2_q;
+  read_tag_t tag_c2_q;
   logic [WIDTH-1:0] diff_c2_q;
   logic [GROUPS-1:0] group_c2_q;
   logic fail_c2;
@@ -51,12 +65,23 @@ module gmb_compare
   logic data_unused;
 
   assign run_en = wrap_compare_run_en;
-  assign flush  = wrap_compare_flush;
+  assign flush = wrap_compare_flush;
 
-  // tag of a read, delayed to its data
+  // Tag of a read, delayed to its data. A write has no operation read, so the concurrent
+  // read it carries takes the one read slot of the run cycle.
+  assign read_valid = issue_compare_op.valid & ~issue_compare_op.write | issue_compare_op.cread;
+
   always_comb begin
-    issue_read = issue_compare_op;
-    issue_read.valid = issue_compare_op.valid & ~issue_compare_op.write;
+    read_tag.concurrent = issue_compare_op.cread;
+    read_tag.invert = issue_compare_op.cread ? issue_compare_op.cread_invert
+                                             : issue_compare_op.invert;
+    read_tag.elem = issue_compare_op.elem;
+    read_tag.op = issue_compare_op.op;
+    read_tag.row = issue_compare_op.cread ? issue_compare_op.next_row : issue_compare_op.row;
+    read_tag.col = issue_compare_op.cread ? issue_compare_op.next_col : issue_compare_op.col;
+    read_tag.addr = issue_compare_op.cread ? issue_compare_op.next_addr : issue_compare_op.addr;
+    read_tag.bg = issue_compare_op.bg;
+    read_tag.walk = issue_compare_op.walk;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -65,13 +90,13 @@ module gmb_compare
     end else if (flush) begin
       tag_valid_q <= '0;
     end else if (run_en) begin
-      tag_valid_q <= {tag_valid_q[READ_LAT-1:0], issue_read.valid};
+      tag_valid_q <= {tag_valid_q[READ_LAT-1:0], read_valid};
     end
   end
 
   always_ff @(posedge clk) begin
-    if (run_en && issue_read.valid) begin
-      tag_q[0] <= issue_read;
+    if (run_en && read_valid) begin
+      tag_q[0] <= read_tag;
     end
     for (int unsigned stage = 1; stage <= READ_LAT; stage++) begin
       if (run_en && tag_valid_q[stage-1]) begin
@@ -124,6 +149,7 @@ module gmb_compare
 
   always_ff @(posedge clk) begin
     if (run_en && fail_c2) begin
+      entry_c3_q.concurrent <= tag_c2_q.concurrent;
       entry_c3_q.stamp <= wrap_compare_run_count + STAMP_W'(STAMP_AHEAD);
       entry_c3_q.addr <= tag_c2_q.addr;
       entry_c3_q.row <= tag_c2_q.row;
@@ -157,6 +183,6 @@ module gmb_compare
   assign compare_fifo_push = run_en & push_c3_q & ~flush;
   assign compare_fifo_entry = entry_c3_q;
 
-  assign data_unused = ^{collar_compare_rdata, expect_c1, tag_c2_q.valid, tag_c2_q.write, tag_c2_q.invert};
+  assign data_unused = ^{collar_compare_rdata, expect_c1, tag_c2_q.invert};
 
 endmodule

@@ -29,12 +29,17 @@ module gmb_issue
   logic [ELEM_IDX_W-1:0] seq_issue_elem;
   logic [OP_IDX_W-1:0] seq_issue_op;
   logic [WALK_W-1:0] seq_issue_walk;
+  logic seq_issue_cread;
+  logic seq_issue_cread_invert;
   logic seq_issue_busy;
   logic seq_issue_last;
 
   logic [ROW_W-1:0] addr_issue_row;
   logic [COL_W-1:0] addr_issue_col;
   logic [ADDR_W-1:0] addr_issue_addr;
+  logic [ROW_W-1:0] addr_issue_next_row;
+  logic [COL_W-1:0] addr_issue_next_col;
+  logic [ADDR_W-1:0] addr_issue_next_addr;
 
   gmb_bg_e bg_q;
 
@@ -71,6 +76,8 @@ module gmb_issue
       .seq_issue_elem(seq_issue_elem),
       .seq_issue_op(seq_issue_op),
       .seq_issue_walk(seq_issue_walk),
+      .seq_issue_cread(seq_issue_cread),
+      .seq_issue_cread_invert(seq_issue_cread_invert),
       .seq_issue_busy(seq_issue_busy),
       .seq_issue_last(seq_issue_last)
   );
@@ -92,7 +99,10 @@ module gmb_issue
       .addr_seq_elem_end(addr_seq_elem_end),
       .addr_issue_row(addr_issue_row),
       .addr_issue_col(addr_issue_col),
-      .addr_issue_addr(addr_issue_addr)
+      .addr_issue_addr(addr_issue_addr),
+      .addr_issue_next_row(addr_issue_next_row),
+      .addr_issue_next_col(addr_issue_next_col),
+      .addr_issue_next_addr(addr_issue_next_addr)
   );
 
   always_comb begin
@@ -107,6 +117,11 @@ module gmb_issue
     issue_lane_op.addr = addr_issue_addr;
     issue_lane_op.bg = bg_q;
     issue_lane_op.walk = seq_issue_walk;
+    issue_lane_op.cread = seq_issue_valid && seq_issue_cread && !addr_seq_elem_end;
+    issue_lane_op.cread_invert = seq_issue_cread_invert;
+    issue_lane_op.next_row = addr_issue_next_row;
+    issue_lane_op.next_col = addr_issue_next_col;
+    issue_lane_op.next_addr = addr_issue_next_addr;
   end
 
   assign issue_lane_busy = seq_issue_busy;

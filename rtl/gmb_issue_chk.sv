@@ -22,6 +22,22 @@ module gmb_issue_chk
   localparam logic [ROW_W-1:0] ROW_MAX = ROW_W'(ROWS > 0 ? ROWS - 1 : 0);
   localparam logic [COL_W-1:0] COL_MAX = COL_W'(COL_MUX - 1);
   localparam int unsigned WIDTH = int'(CFG.width);
+  localparam bit TWO_PORT = cfg_two_port(CFG);
+
+  // logical address of a physical position by the scramble rule
+  function automatic logic [ADDR_W-1:0] logical_addr(logic [ROW_W-1:0] row, logic [COL_W-1:0] col);
+    logic [ROW_W-1:0] row_out;
+    logic [COL_W-1:0] col_out;
+    row_out = row;
+    for (int unsigned j = 0; j < int'(CFG.scramble.row_bits); j++) begin
+      row_out[j] = row[CFG.scramble.row_sel[j]] ^ CFG.scramble.row_inv[j];
+    end
+    col_out = '0;
+    for (int unsigned j = 0; j < COL_BITS; j++) begin
+      col_out[j] = col[CFG.scramble.col_sel[j]] ^ CFG.scramble.col_inv[j];
+    end
+    return ADDR_W'(row_out) * ADDR_W'(COL_MUX) + ADDR_W'(col_out);
+  endfunction
 
   // scramble table must be a bijection
   function automatic bit scramble_ok();
@@ -156,6 +172,33 @@ module gmb_issue_chk
     end
   end
 
+  // position after the issued one in the element's order, and the concurrent-read field
+  logic [ROW_W-1:0] order_row;
+  logic [COL_W-1:0] order_col;
+  logic order_row_wrap;
+  logic order_col_wrap;
+  logic [1:0] cread_code;
+
+  assign order_row_wrap = issue_lane_op.row == (elem_down ? first_q : last_q);
+  assign order_col_wrap = issue_lane_op.col == (elem_down ? '0 : COL_MAX);
+  assign cread_code = elem_arg[CREAD_LSB+2*issue_lane_op.op+:2];
+
+  always_comb begin
+    order_row = issue_lane_op.row;
+    order_col = issue_lane_op.col;
+    if (settings.col_fast) begin
+      order_col = order_col_wrap ? (elem_down ? COL_MAX : '0)
+                                 : (elem_down ? issue_lane_op.col - 1'b1 : issue_lane_op.col + 1'b1);
+      if (order_col_wrap)
+        order_row = elem_down ? issue_lane_op.row - 1'b1 : issue_lane_op.row + 1'b1;
+    end else begin
+      order_row = order_row_wrap ? (elem_down ? last_q : first_q)
+                                 : (elem_down ? issue_lane_op.row - 1'b1 : issue_lane_op.row + 1'b1);
+      if (order_row_wrap)
+        order_col = elem_down ? issue_lane_op.col - 1'b1 : issue_lane_op.col + 1'b1;
+    end
+  end
+
   always_comb begin
     nothing = 1'b1;
     for (int unsigned elem = 0; elem < PROG_ELEMS; elem++) begin
@@ -255,6 +298,23 @@ module gmb_issue_chk
   assert property (run_en && issue_lane_op.valid && issue_lane_op.op == '0 && count_q != '0
       |-> prev_valid_q && prev_op_q == op_last && prev_elem_q == issue_lane_op.elem
       && issue_lane_op.row == next_row && issue_lane_op.col == next_col);
+  // a concurrent read goes with a write that enables it, to the next position of the order
+  a_cread_valid :
+  assert property (issue_lane_op.cread |-> issue_lane_op.valid && issue_lane_op.write);
+  a_cread_when :
+  assert property (run_en && issue_lane_op.valid |-> issue_lane_op.cread
+      == (TWO_PORT && issue_lane_op.write && cread_code[1] && !at_end));
+  a_cread_position :
+  assert property (run_en && issue_lane_op.cread |-> issue_lane_op.next_row == order_row
+      && issue_lane_op.next_col == order_col
+      && issue_lane_op.next_addr == logical_addr(
+      order_row, order_col
+  ) && issue_lane_op.cread_invert == cread_code[0]);
+  a_cread_other_addr :
+  assert property (issue_lane_op.cread |-> issue_lane_op.next_addr != issue_lane_op.addr);
+  a_cread_single_port :
+  assert property (!TWO_PORT |-> !issue_lane_op.cread);
+
   a_addr_count :
   assert property (run_en && issue_lane_op.valid |-> count_now <= total_q);
   a_elem_count :

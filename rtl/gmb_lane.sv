@@ -91,8 +91,9 @@ module gmb_lane
   assign lane_collar_we = issue_lane_op.write;
   assign lane_collar_addr = issue_lane_op.addr;
   assign lane_collar_wdata = write_data;
-  assign lane_collar_re = 1'b0;
-  assign lane_collar_raddr = '0;
+  assign lane_collar_re = wrap_lane_issue_run.run_en & issue_lane_op.cread &
+      !wrap_lane_issue_run.run_abort;
+  assign lane_collar_raddr = issue_lane_op.next_addr;
 
   // compare
   gmb_compare #(

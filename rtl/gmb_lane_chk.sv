@@ -24,6 +24,11 @@ module gmb_lane_chk
   localparam int unsigned READ_LAT = (CFG.read_latency == 2'd2) ? 2 : 1;
   // a read issued in run cycle i pushes in run cycle i + RL + 4
   localparam int unsigned PUSH_LAT = READ_LAT + COMPARE_LAT - 1;
+  localparam bit TWO_PORT = cfg_two_port(CFG);
+
+  logic op_read;
+
+  assign op_read = issue_lane_op.valid & ~issue_lane_op.write;
 
   logic [PUSH_LAT-1:0] read_valid_q;
   logic [PUSH_LAT-1:0][STAMP_W-1:0] read_count_q;
@@ -39,7 +44,7 @@ module gmb_lane_chk
     end else if (lane_flush) begin
       read_valid_q <= '0;
     end else if (wrap_lane_run_en) begin
-      read_valid_q <= {read_valid_q[PUSH_LAT-2:0], issue_lane_op.valid & ~issue_lane_op.write};
+      read_valid_q <= {read_valid_q[PUSH_LAT-2:0], op_read | issue_lane_op.cread};
       read_count_q <= {read_count_q[PUSH_LAT-2:0], wrap_lane_run_count};
     end
   end
@@ -85,6 +90,21 @@ module gmb_lane_chk
 
   assert property (@(posedge clk) disable iff (!rst_n) issue_lane_op.valid |-> issue_lane_busy)
   else $error("operation from an idle issue stage");
+
+  // concurrent reads
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue_lane_op.cread |-> issue_lane_op.valid && issue_lane_op.write)
+  else $error("concurrent read outside a write's run cycle");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !(op_read && issue_lane_op.cread))
+  else $error("two reads in one run cycle");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue_lane_op.cread |-> issue_lane_op.next_addr != issue_lane_op.addr)
+  else $error("concurrent read at the write's address %0d", issue_lane_op.addr);
+
+  assert property (@(posedge clk) disable iff (!rst_n) !TWO_PORT |-> !issue_lane_op.cread)
+  else $error("concurrent read on a single-port macro");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       compare_fifo_push |-> read_valid_q[PUSH_LAT-1] &&

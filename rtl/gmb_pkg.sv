@@ -100,9 +100,9 @@ package gmb_pkg;
   } gmb_bg_e;
 
   typedef enum logic [1:0] {
-    ALGO_MARCH_CM = 2'd0,
-    ALGO_MARCH_X  = 2'd1,
-    ALGO_PROG     = 2'd2,
+    ALGO_MARCH_CM    = 2'd0,
+    ALGO_MARCH_X     = 2'd1,
+    ALGO_PROG        = 2'd2,
     ALGO_MARCH_CM_2P = 2'd3
   } gmb_algo_e;
 
@@ -184,7 +184,8 @@ package gmb_pkg;
     gmb_fail_t fail;
   } gmb_log_t;
 
-  // operation leaving the issue stage, and the tag that follows it to the compare
+  // operation leaving the issue stage, and the tag that follows it to the compare; cread
+  // marks a write that carries a concurrent read of the next position of the order
   typedef struct packed {
     logic valid;
     logic write;
@@ -196,6 +197,11 @@ package gmb_pkg;
     logic [ADDR_W-1:0] addr;
     gmb_bg_e bg;
     logic [WALK_W-1:0] walk;
+    logic cread;
+    logic cread_invert;
+    logic [ROW_W-1:0] next_row;
+    logic [COL_W-1:0] next_col;
+    logic [ADDR_W-1:0] next_addr;
   } gmb_issue_t;
 
   // memory port request, used on the functional side, the test port and the window bus

@@ -26,12 +26,15 @@ module gmb_sequencer
     output logic [ELEM_IDX_W-1:0] seq_issue_elem,
     output logic [OP_IDX_W-1:0] seq_issue_op,
     output logic [WALK_W-1:0] seq_issue_walk,
+    output logic seq_issue_cread,
+    output logic seq_issue_cread_invert,
     output logic seq_issue_busy,
     output logic seq_issue_last
 );
 
   localparam int unsigned OPS_W = 2 * PROG_OPS;
   localparam int unsigned WIDTH = int'(CFG.width) > 0 ? int'(CFG.width) : 1;
+  localparam bit TWO_PORT = cfg_two_port(CFG);
 
   // next element that issues anything, in program order
   typedef struct packed {
@@ -319,6 +322,50 @@ module gmb_sequencer
       pause_left_q <= pause_left_q - ELEM_ARG_W'(1);
       pause_last_q <= pause_left_q == ELEM_ARG_W'(1);
     end
+  end
+
+  // Concurrent reads of a two-port macro, kept beside ops_q. Each enable is cleared where
+  // its operation is a read or its element a pause, so the issue stage needs no decode.
+  if (TWO_PORT) begin : g_cread
+    logic [PROG_ELEMS-1:0][OPS_W-1:0] elem_creads;
+    logic [OPS_W-1:0] elem_creads_q;
+    logic [OPS_W-1:0] next_creads_q;
+    logic [OPS_W-1:0] creads_q;
+    logic [OPS_W-1:0] source_creads;
+
+    for (genvar elem = 0; elem < PROG_ELEMS; elem++) begin : g_elem
+      assign elem_creads[elem] = issue_seq_prog.elems[elem].dir == DIR_PAUSE ? '0
+          : issue_seq_prog.elems[elem].arg[CREAD_LSB+:OPS_W]
+          & (issue_seq_prog.elems[elem].arg[OPS_W-1:0] | {PROG_OPS{2'b01}});
+    end
+
+    assign source_creads = prepare_q ? elem_creads[first_index_q] : next_creads_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        elem_creads_q <= '0;
+        next_creads_q <= '0;
+      end else if (run_en && elem_load) begin
+        elem_creads_q <= source_creads;
+        next_creads_q <= elem_creads[next_step_q.index];
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        creads_q <= '0;
+      end else if (run_en && elem_load) begin
+        creads_q <= source_creads;
+      end else if (run_en && run_q && !elem_q.pause) begin
+        creads_q <= op_is_last_q ? elem_creads_q : creads_q >> 2;
+      end
+    end
+
+    assign seq_issue_cread = creads_q[1];
+    assign seq_issue_cread_invert = creads_q[0];
+  end else begin : g_no_cread
+    assign seq_issue_cread = 1'b0;
+    assign seq_issue_cread_invert = 1'b0;
   end
 
   assign seq_addr_load = prepare_addr_q ? first_addr_load_q

@@ -1,6 +1,10 @@
+`ifndef GMB_ISSUE_TABLE
+`define GMB_ISSUE_TABLE gmb_table_small_pkg
+`endif
+
 module tb_gmb_issue;
   import gmb_pkg::*;
-  import gmb_table_small_pkg::*;
+  import `GMB_ISSUE_TABLE::*;
 
   localparam int unsigned RUN_CYCLE_LIMIT = 400_000;
 
@@ -16,6 +20,7 @@ module tb_gmb_issue;
   logic [NUM_MACROS-1:0] issue_busy;
   logic [NUM_MACROS-1:0] issue_last;
   logic [NUM_MACROS-1:0][DATA_W-1:0] data_word;
+  logic [NUM_MACROS-1:0][DATA_W-1:0] cread_word;
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
@@ -46,6 +51,17 @@ module tb_gmb_issue;
         .data_walk(issue_op[macro].walk),
         .data_invert(issue_op[macro].invert),
         .data_word(data_word[macro])
+    );
+
+    gmb_data_gen #(
+        .CFG(MACRO_CFG[macro])
+    ) u_cread_data (
+        .data_row(issue_op[macro].next_row),
+        .data_col(issue_op[macro].next_col),
+        .data_bg(issue_op[macro].bg),
+        .data_walk(issue_op[macro].walk),
+        .data_invert(issue_op[macro].cread_invert),
+        .data_word(cread_word[macro])
     );
   end
 
@@ -93,10 +109,15 @@ module tb_gmb_issue;
       $fdisplay(trace_file, "%0d %0d %0d -", offset, issue_last[macro], op.valid);
     end else if (!op.valid) begin
       $fdisplay(trace_file, "%0d %0d 0 %0d", offset, issue_last[macro], op.elem);
-    end else begin
-      $fdisplay(trace_file, "%0d %0d 1 %0d %0d %0d %0d %0d %0d %0d %0d %0d %0h", offset,
+    end else if (!op.cread) begin
+      $fdisplay(trace_file, "%0d %0d 1 %0d %0d %0d %0d %0d %0d %0d %0d %0d %0h -", offset,
                 issue_last[macro], op.elem, op.op, op.walk, op.bg, op.write, op.invert, op.row,
                 op.col, op.addr, data_word[macro]);
+    end else begin
+      $fdisplay(trace_file, "%0d %0d 1 %0d %0d %0d %0d %0d %0d %0d %0d %0d %0h %0d %0d %0d %0h",
+                offset, issue_last[macro], op.elem, op.op, op.walk, op.bg, op.write, op.invert,
+                op.row, op.col, op.addr, data_word[macro], op.next_row, op.next_col, op.next_addr,
+                cread_word[macro]);
     end
   endtask
 
