@@ -434,3 +434,16 @@ def test_paths_agree_on_two_port_macros():
             assert plan._run_independent(fast, 3) == plan._run_in_order(slow, 3, 0)
             assert fast.words == slow.words
     assert concurrent_fails > 0
+
+
+def test_powerup_charges_weight():
+    from model.powerup import run_powerup
+
+    table = Table.from_entries([
+        {"ctrl": 0, "depth": 64, "width": 8, "ports": 2, "weight": 5, "weight_concurrent": 9, "powerup": 1},
+        {"ctrl": 0, "depth": 64, "width": 8, "ports": 2, "weight": 4, "powerup": 1},
+    ])
+    result = run_powerup(table, {0}, 9)
+    assert {i: lane.effective_weight for i, lane in result.run.lanes.items()} == {0: 5, 1: 4}
+    assert result.run.lanes[1].start == 1
+    assert not any(e.concurrent for e in result.run.entries())
