@@ -240,7 +240,8 @@ async def loaded_programs(dut):
         for macro in sorted(ALL):
             config = bench.mtable[macro]
             addresses = [addr for _, _, addr in up_order(config, settings)]
-            faults[macro] = random_faults(bench.rng, config, 2, addresses, kinds=SINGLE_PORT_KINDS[:-1])
+            if addresses:
+                faults[macro] = random_faults(bench.rng, config, 2, addresses, kinds=SINGLE_PORT_KINDS[:-1])
         result = await check(bench, settings, faults)
     bench.finish()
 
