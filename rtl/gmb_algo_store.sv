@@ -8,12 +8,35 @@ module gmb_algo_store
     input logic [PROG_WORD_W-1:0] access_store_write_data,
     input logic [PROG_IDX_W-1:0] access_store_read_index,
     output logic [PROG_WORD_W-1:0] store_access_read_data,
-    output gmb_prog_t store_ctrl_prog
+    output gmb_prog_t store_ctrl_prog,
+    output logic store_ctrl_concurrent
 );
 
   localparam logic [PROG_IDX_W-1:0] INDEX_COUNT = PROG_IDX_W'(PROG_ELEMS);
 
   gmb_prog_t prog_q;
+  logic [PROG_ELEMS-1:0] elem_concurrent_q;
+  logic [PROG_ELEMS-1:0] elem_counted;
+
+  // a write that carries a concurrent read, judged from one element word
+  function automatic logic elem_has_concurrent(gmb_elem_t elem);
+    logic found = 1'b0;
+    for (int unsigned op = 0; op < PROG_OPS; op++) begin
+      found = found || ((OP_CNT_W'(op) < elem.op_count) && elem.arg[2*op+1] &&
+          elem.arg[CREAD_LSB+2*op+1]);
+    end
+    return found && (elem.dir != DIR_PAUSE);
+  endfunction
+
+  function automatic logic [PROG_ELEMS-1:0] prog_elem_concurrent(gmb_prog_t prog);
+    logic [PROG_ELEMS-1:0] flags;
+    for (int unsigned elem = 0; elem < PROG_ELEMS; elem++) begin
+      flags[elem] = elem_has_concurrent(prog.elems[elem]);
+    end
+    return flags;
+  endfunction
+
+  localparam logic [PROG_ELEMS-1:0] RESET_CONCURRENT = prog_elem_concurrent(PROG_MARCH_CM);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -26,6 +49,25 @@ module gmb_algo_store
       end
     end
   end
+
+  // The flag is kept per element at the write, so that START reads only an eight-bit
+  // reduction and not the whole store.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      elem_concurrent_q <= RESET_CONCURRENT;
+    end else if (access_store_write && (access_store_write_index < INDEX_COUNT)) begin
+      elem_concurrent_q[access_store_write_index[ELEM_IDX_W-1:0]] <=
+          elem_has_concurrent(gmb_elem_t'(access_store_write_data));
+    end
+  end
+
+  always_comb begin
+    for (int unsigned elem = 0; elem < PROG_ELEMS; elem++) begin
+      elem_counted[elem] = (ELEM_CNT_W'(elem) < prog_q.elem_count);
+    end
+  end
+
+  assign store_ctrl_concurrent = |(elem_concurrent_q & elem_counted);
 
   // readback
   always_comb begin

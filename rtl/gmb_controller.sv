@@ -30,6 +30,7 @@ module gmb_controller
     input gmb_prog_wr_t access_ctrl_prog_wr,
     input logic [PROG_IDX_W-1:0] access_ctrl_prog_sel_index,
     output logic [PROG_WORD_W-1:0] ctrl_access_prog_rdata,
+    output logic ctrl_sched_prog_concurrent,
     input logic access_ctrl_log_pop,
     output gmb_log_head_t ctrl_access_log_head,
     output logic ctrl_hub_log_write,
@@ -122,7 +123,8 @@ module gmb_controller
       .access_store_write_data(access_ctrl_prog_wr.data),
       .access_store_read_index(access_ctrl_prog_sel_index),
       .store_access_read_data(ctrl_access_prog_rdata),
-      .store_ctrl_prog(store_ctrl_prog)
+      .store_ctrl_prog(store_ctrl_prog),
+      .store_ctrl_concurrent(ctrl_sched_prog_concurrent)
   );
 
   // load broadcast
@@ -132,6 +134,7 @@ module gmb_controller
     case (sched_ctrl_algo)
       ALGO_MARCH_X: ctrl_load_prog = PROG_MARCH_X;
       ALGO_PROG: ctrl_load_prog = store_ctrl_prog;
+      ALGO_MARCH_CM_2P: ctrl_load_prog = PROG_MARCH_CM_2P;
       default: ctrl_load_prog = PROG_MARCH_CM;
     endcase
   end

@@ -219,6 +219,7 @@ module gmb_hub
   logic sched_ctrl_log_clear_next;
   logic [NUM_CTRLS-1:0] ctrl_sched_load_done;
   logic [NUM_CTRLS-1:0] ctrl_sched_drained;
+  logic [NUM_CTRLS-1:0] ctrl_sched_prog_concurrent;
   gmb_run_cmd_t powerup_sched_cmd;
   logic sched_powerup_run;
   logic online_sched_busy;
@@ -248,6 +249,7 @@ module gmb_hub
       .sched_ctrl_log_clear_next(sched_ctrl_log_clear_next),
       .ctrl_sched_load_done(ctrl_sched_load_done),
       .ctrl_sched_drained(ctrl_sched_drained),
+      .ctrl_sched_prog_concurrent(ctrl_sched_prog_concurrent),
       .sched_hub_ctrl_done(ctrl_done),
       .sched_hub_ctrl_pass(ctrl_pass)
   );
@@ -289,6 +291,7 @@ module gmb_hub
         .access_ctrl_prog_wr(access_ctrl_prog_wr),
         .access_ctrl_prog_sel_index(access_ctrl_prog_sel_index),
         .ctrl_access_prog_rdata(ctrl_prog_rdata[ctrl]),
+        .ctrl_sched_prog_concurrent(ctrl_sched_prog_concurrent[ctrl]),
         .access_ctrl_log_pop(access_ctrl_log_pop[ctrl]),
         .ctrl_access_log_head(ctrl_access_log_head[ctrl]),
         .ctrl_hub_log_write(ctrl_hub_log_write[ctrl]),

@@ -213,7 +213,7 @@ module gmb_regs_run
     end
 
     if (exec_decode_q.run_cfg && exec_write_q) begin
-      if (wdata_run_cfg.algo > ALGO_PROG || wdata_run_cfg.bg > BG_WALK0) begin
+      if (wdata_run_cfg.bg > BG_WALK0) begin
         fail[ERR_BAD_VALUE] = 1'b1;
       end else begin
         write_run_cfg = 1'b1;

@@ -31,6 +31,7 @@ module gmb_scheduler
     output logic sched_ctrl_log_clear_next,
     input logic [NUM_CTRLS-1:0] ctrl_sched_load_done,
     input logic [NUM_CTRLS-1:0] ctrl_sched_drained,
+    input logic [NUM_CTRLS-1:0] ctrl_sched_prog_concurrent,
 
     output logic [NUM_CTRLS-1:0] sched_hub_ctrl_done,
     output logic [NUM_CTRLS-1:0] sched_hub_ctrl_pass
@@ -75,6 +76,18 @@ module gmb_scheduler
     return macros;
   endfunction
 
+  function automatic macro_vec_t two_port_macros();
+    macro_vec_t two_port = '0;
+    for (int unsigned macro = 0; macro < NUM_MACROS; macro++) begin
+      two_port[macro] = cfg_two_port(MACRO_CFG[macro]);
+    end
+    return two_port;
+  endfunction
+
+  function automatic logic [WEIGHT_W-1:0] charged_weight(int unsigned macro, logic concurrent);
+    return concurrent ? MACRO_CFG[macro].weight_concurrent : MACRO_CFG[macro].weight;
+  endfunction
+
   // lowest set bit, with a log-depth prefix OR
   function automatic macro_vec_t first_one(macro_vec_t request);
     macro_vec_t below = request;
@@ -86,6 +99,7 @@ module gmb_scheduler
 
   localparam macro_order_t START_ORDER = start_order();
   localparam ctrl_macros_t CTRL_MACROS = ctrl_macros();
+  localparam macro_vec_t TWO_PORT = two_port_macros();
 
   typedef enum logic [2:0] {
     RUN_IDLE  = 3'd0,
@@ -105,6 +119,7 @@ module gmb_scheduler
   macro_vec_t sel_q;
   logic [BUDGET_W-1:0] budget_q;
   logic powerup_q;
+  macro_vec_t concurrent_q;
   logic aborted_q;
 
   // run progress
@@ -144,6 +159,8 @@ module gmb_scheduler
   logic wait_enter;
   gmb_run_cmd_t start_cmd;
   logic unused_start_cmd;
+  logic [NUM_CTRLS-1:0] ctrl_concurrent;
+  macro_vec_t concurrent_d;
   logic cmd_abort;
   logic abort_take;
   logic stop_seen;
@@ -261,6 +278,18 @@ module gmb_scheduler
     end
   end
 
+  // Macros charged weight_concurrent: two-port macros of controllers whose program has
+  // concurrent reads. The store's flag is a register reduction, ready in the cycle of START.
+  always_comb begin
+    for (int unsigned ctrl = 0; ctrl < NUM_CTRLS; ctrl++) begin
+      ctrl_concurrent[ctrl] = !powerup_start && ((start_cmd.algo == ALGO_MARCH_CM_2P) ||
+          ((start_cmd.algo == ALGO_PROG) && ctrl_sched_prog_concurrent[ctrl]));
+    end
+    for (int unsigned macro = 0; macro < NUM_MACROS; macro++) begin
+      concurrent_d[macro] = TWO_PORT[macro] && ctrl_concurrent[MACRO_CFG[macro].ctrl];
+    end
+  end
+
   // run command capture
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -269,12 +298,14 @@ module gmb_scheduler
       sel_q <= '0;
       budget_q <= '0;
       powerup_q <= 1'b0;
+      concurrent_q <= '0;
     end else if ((state_q == RUN_IDLE) && run_start) begin
       algo_q <= start_cmd.algo;
       settings_q <= start_cmd.settings;
       sel_q <= start_cmd.sel[NUM_MACROS-1:0];
       budget_q <= start_cmd.budget;
       powerup_q <= powerup_start;
+      concurrent_q <= concurrent_d;
     end
   end
 
@@ -326,7 +357,8 @@ module gmb_scheduler
   always_comb begin
     return_pick_weight = '0;
     for (int unsigned macro = 0; macro < NUM_MACROS; macro++) begin
-      return_pick_weight = return_pick_weight | (return_pick[macro] ? MACRO_CFG[macro].weight : '0);
+      return_pick_weight = return_pick_weight |
+          (return_pick[macro] ? charged_weight(macro, concurrent_q[macro]) : '0);
     end
   end
 
@@ -335,8 +367,8 @@ module gmb_scheduler
   always_comb begin
     return_pick_heavy = 1'b0;
     for (int unsigned macro = 0; macro < NUM_MACROS; macro++) begin
-      return_pick_heavy = return_pick_heavy ||
-          (return_pick[macro] && (BUDGET_W'(MACRO_CFG[macro].weight) > budget_q));
+      return_pick_heavy = return_pick_heavy || (
+          return_pick[macro] && (BUDGET_W'(charged_weight(macro, concurrent_q[macro])) > budget_q));
     end
   end
 
@@ -368,8 +400,8 @@ module gmb_scheduler
     for (int unsigned position = 0; position < NUM_MACROS; position++) begin
       pending_by_rank[position] = pending_q[START_ORDER[position]];
       fit_by_rank[position] = pending_by_rank[position] &&
-          ((BUDGET_W'(MACRO_CFG[START_ORDER[position]].weight) <= free_q) ||
-           (free_q == budget_q));
+          ((BUDGET_W'(charged_weight(START_ORDER[position], concurrent_q[START_ORDER[position]])) <=
+            free_q) || (free_q == budget_q));
     end
   end
 
@@ -385,7 +417,8 @@ module gmb_scheduler
     for (int unsigned position = 0; position < NUM_MACROS; position++) begin
       winner_d[START_ORDER[position]] = winner_by_rank[position];
       winner_weight = winner_weight |
-          (winner_by_rank[position] ? MACRO_CFG[START_ORDER[position]].weight : '0);
+          (winner_by_rank[position] ?
+           charged_weight(START_ORDER[position], concurrent_q[START_ORDER[position]]) : '0);
     end
   end
 

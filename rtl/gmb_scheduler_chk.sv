@@ -30,6 +30,8 @@ module gmb_scheduler_chk
     input logic [BUDGET_W-1:0] free,
     input logic [BUDGET_W-1:0] budget,
     input logic [BUDGET_W-1:0] winner_weight,
+    input logic [NUM_MACROS-1:0] winner,
+    input logic [NUM_MACROS-1:0] concurrent,
     input logic [NUM_CTRLS-1:0] ctrl_left,
     input logic [NUM_CTRLS-1:0] drained,
     input logic [NUM_CTRLS-1:0] ctrl_done,
@@ -55,6 +57,10 @@ module gmb_scheduler_chk
 
   localparam macro_sets_t AHEAD = ahead_sets();
 
+  function automatic logic [BUDGET_W-1:0] charged(int unsigned macro, logic heavy);
+    return BUDGET_W'(heavy ? MACRO_CFG[macro].weight_concurrent : MACRO_CFG[macro].weight);
+  endfunction
+
   // the first pending macro in start order and whether its effective weight fits
   logic [NUM_MACROS-1:0] head;
   logic head_fits;
@@ -65,7 +71,7 @@ module gmb_scheduler_chk
     for (int unsigned macro = 0; macro < NUM_MACROS; macro++) begin
       if (pending[macro] && ((pending & AHEAD[macro]) == '0)) begin
         head[macro] = 1'b1;
-        head_fits   = (BUDGET_W'(MACRO_CFG[macro].weight) <= free) || (free == budget);
+        head_fits   = (charged(macro, concurrent[macro]) <= free) || (free == budget);
       end
     end
   end
@@ -78,6 +84,19 @@ module gmb_scheduler_chk
       started_q <= '0;
     end else begin
       started_q <= (started_q & ~run_clear) | lane_start;
+    end
+  end
+
+  // effective weight of the macro that starts
+  logic [BUDGET_W-1:0] winner_effective;
+
+  always_comb begin
+    winner_effective = '0;
+    for (int unsigned macro = 0; macro < NUM_MACROS; macro++) begin
+      if (winner[macro]) begin
+        winner_effective = (charged(macro, concurrent[macro]) > budget) ? budget :
+            charged(macro, concurrent[macro]);
+      end
     end
   end
 
@@ -144,6 +163,28 @@ module gmb_scheduler_chk
   start_fits_free :
   assert property (@(posedge clk) disable iff (!rst_n) start_fire |-> (winner_weight <= free));
 
+  start_charges_effective_weight :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start_fire |-> (winner_weight == winner_effective));
+
+  // the second weight: two-port macros only, never in a power-up run, fixed for the run
+  for (genvar macro = 0; macro < NUM_MACROS; macro++) begin : g_concurrent
+    concurrent_two_port_only :
+    assert property (@(posedge clk) disable iff (!rst_n) concurrent[macro] |-> cfg_two_port(
+        MACRO_CFG[macro]
+    ));
+  end
+
+  powerup_charges_weight :
+  assert property (@(posedge clk) disable iff (!rst_n) powerup |-> (concurrent == '0));
+
+  concurrent_fixed_in_run :
+  assert property (@(posedge clk) disable iff (!rst_n) (running && $past(
+      running
+  )) |-> $stable(
+      concurrent
+  ));
+
   // results
   for (genvar ctrl = 0; ctrl < NUM_CTRLS; ctrl++) begin : g_ctrl
     done_after_drain :
@@ -191,6 +232,8 @@ bind gmb_scheduler gmb_scheduler_chk #(
     .free(free_q),
     .budget(budget_q),
     .winner_weight(winner_weight_s2),
+    .winner(winner_s2),
+    .concurrent(concurrent_q),
     .ctrl_left(ctrl_left),
     .drained(drained_q),
     .ctrl_done(ctrl_done_q),

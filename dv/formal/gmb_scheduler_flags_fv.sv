@@ -12,12 +12,14 @@ module gmb_scheduler_flags_fv
     input logic online_busy,
     input gmb_link_up_t [NUM_MACROS-1:0] link,
     input logic [NUM_CTRLS-1:0] load_done,
-    input logic [NUM_CTRLS-1:0] drained
+    input logic [NUM_CTRLS-1:0] drained,
+    input logic [NUM_CTRLS-1:0] prog_concurrent
 );
 
   typedef gmb_macro_cfg_t [NUM_MACROS-1:0] macro_table_t;
 
-  // weights 2, 1, 3, 1 in turn, ranks rotated by one, controllers in turn
+  // weights 2, 1, 3, 1 in turn, ranks rotated by one, controllers in turn, every third
+  // macro two-port with a second weight one above its first
   function automatic macro_table_t make_table();
     macro_table_t table_cfg;
     table_cfg = '0;
@@ -27,6 +29,9 @@ module gmb_scheduler_flags_fv
       table_cfg[macro].width = WIDTH_W'(8);
       table_cfg[macro].read_latency = RL_W'(1);
       table_cfg[macro].weight = WEIGHT_W'((macro % 4 == 0) ? 2 : (macro % 4 == 2) ? 3 : 1);
+      table_cfg[macro].ports = PORTS_W'((macro % 3 == 1) ? 2 : 1);
+      table_cfg[macro].weight_concurrent = table_cfg[macro].weight +
+          WEIGHT_W'((macro % 3 == 1) ? 1 : 0);
       table_cfg[macro].rank = RANK_W'((macro + 1) % NUM_MACROS);
     end
     return table_cfg;
@@ -75,6 +80,7 @@ module gmb_scheduler_flags_fv
       .sched_ctrl_log_clear_next(ctrl_log_clear_next),
       .ctrl_sched_load_done(load_done),
       .ctrl_sched_drained(drained),
+      .ctrl_sched_prog_concurrent(prog_concurrent),
       .sched_hub_ctrl_done(ctrl_done),
       .sched_hub_ctrl_pass(ctrl_pass)
   );
@@ -166,6 +172,16 @@ module gmb_scheduler_flags_fv
     end
   end
 
+  // the second weight only on two-port macros, never in a power-up run
+  always_comb begin
+    if (rst_n) begin
+      for (int unsigned macro = 0; macro < NUM_MACROS; macro++) begin
+        if (MACRO_CFG[macro].ports != PORTS_W'(2)) assert (!u_sched.concurrent_q[macro]);
+      end
+      if (u_sched.powerup_q) assert (u_sched.concurrent_q == '0);
+    end
+  end
+
   // induction helpers: a pending lane is neither charged nor finished
   always_comb begin
     if (rst_n) begin
@@ -192,6 +208,7 @@ module gmb_scheduler_flags_fv
       end
       cover (u_sched.return_any_q && run_en_q);
       cover ((u_sched.charged_q & (u_sched.charged_q - 1'b1)) != '0);
+      cover ((u_sched.charged_q & u_sched.concurrent_q) != '0);
       cover ((&ctrl_done) && (&status.macro_done[NUM_MACROS-1:0]) && !status.aborted);
     end
   end
