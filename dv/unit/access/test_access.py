@@ -289,10 +289,16 @@ async def test_register_errors(dut):
 
     # bad values change nothing
     await bench.write(RUN_CFG, 0x21)
-    await bench.expect_error(True, RUN_CFG, 3, ERR_BAD_VALUE)
+    await bench.expect_error(True, RUN_CFG, 3 | 6 << 2, ERR_BAD_VALUE)
     await bench.expect_error(True, RUN_CFG, 6 << 2, ERR_BAD_VALUE)
     await bench.expect_error(True, RUN_CFG, 7 << 2, ERR_BAD_VALUE)
     await bench.read(RUN_CFG, 0x21)
+
+    # ALGO 3 is the two-port March C-, a value like any other
+    await bench.write(RUN_CFG, 0x23)
+    await bench.read(RUN_CFG, 0x23)
+    await bench.read(ERR, 0)
+    await bench.write(RUN_CFG, 0x21)
     await bench.write(RUN_RANGE, 0x00040005)
     await bench.expect_error(True, RUN_CTRL, 1, ERR_BAD_VALUE)
     assert bench.count("start_count") == 0

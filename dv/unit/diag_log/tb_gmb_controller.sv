@@ -50,6 +50,7 @@ module tb_gmb_controller;
   gmb_prog_wr_t access_ctrl_prog_wr = '0;
   logic [PROG_IDX_W-1:0] access_ctrl_prog_sel_index = '0;
   logic [PROG_WORD_W-1:0] ctrl_access_prog_rdata;
+  logic ctrl_sched_prog_concurrent;
   logic access_ctrl_log_pop = 1'b0;
   gmb_log_head_t ctrl_access_log_head;
 
@@ -93,6 +94,7 @@ module tb_gmb_controller;
       .access_ctrl_prog_wr(access_ctrl_prog_wr),
       .access_ctrl_prog_sel_index(access_ctrl_prog_sel_index),
       .ctrl_access_prog_rdata(ctrl_access_prog_rdata),
+      .ctrl_sched_prog_concurrent(ctrl_sched_prog_concurrent),
       .access_ctrl_log_pop(access_ctrl_log_pop),
       .ctrl_access_log_head(ctrl_access_log_head)
   );
@@ -162,6 +164,7 @@ module tb_gmb_controller;
     fail.bg = gmb_bg_e'($urandom_range(5, 0));
     fail.walk = WALK_W'(index);
     fail.fail_bits = {$urandom, $urandom, $urandom, $urandom, $urandom};
+    fail.concurrent = 1'($urandom);
     return fail;
   endfunction
 
@@ -320,11 +323,88 @@ module tb_gmb_controller;
     end
   endtask
 
+  // two-port March C- as element words: either(w0) up(r0,w1:r0) up(r1,w0:r1)
+  // down(r0,w1:r0) down(r1,w0:r1) either(r0)
+  localparam logic [7:0][PROG_WORD_W-1:0] MARCH_CM_2P_WORDS = {
+    32'h0,
+    32'h0,
+    32'h0000_0022,
+    32'h00C0_0941,
+    32'h0080_0C41,
+    32'h00C0_0940,
+    32'h0080_0C40,
+    32'h0000_0222
+  };
+
+  // a write with its concurrent-read enable, in a non-pause element below the count
+  function automatic bit model_concurrent();
+    for (int elem = 0; elem < int'(store_count_model) && elem < PROG_ELEMS; elem++) begin
+      logic [PROG_WORD_W-1:0] word = store_model[elem];
+      if (word[1:0] == 2'd3) continue;
+      for (int op = 0; op < int'(word[7:5]); op++) begin
+        if (word[9+2*op] && word[21+2*op]) return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // the flag must hold in the cycle after the write, when a START can capture it
+  task automatic check_flag(input string what);
+    #0.5;
+    if (ctrl_sched_prog_concurrent !== model_concurrent()) begin
+      $display("error: %s: concurrent flag %b, expected %b", what, ctrl_sched_prog_concurrent,
+               model_concurrent());
+      errors++;
+    end
+  endtask
+
+  task automatic expect_flag(input string what, input bit expected);
+    if (model_concurrent() != expected) begin
+      $display("error: %s: flag model gives %b", what, model_concurrent());
+      errors++;
+    end
+    check_flag(what);
+  endtask
+
+  task automatic check_flag_cases();
+    // concurrent-read bits on a read, past op_count, in a pause and past the count
+    prog_write(0, PROG_ELEMS, 2);
+    prog_write(0, 0, 32'h0020_0040 | 32'h0000_0100);
+    expect_flag("enable on a read", 1'b0);
+    prog_write(0, 1, 32'h0080_0020 | 32'h0000_0800);
+    expect_flag("enable past op_count", 1'b0);
+    prog_write(0, 1, 32'h0080_0C43);
+    expect_flag("pause element", 1'b0);
+    prog_write(0, 4, 32'h0080_0C40);
+    expect_flag("element past the count", 1'b0);
+    prog_write(0, PROG_ELEMS, 5);
+    expect_flag("count raised over it", 1'b1);
+    prog_write(0, 4, 32'h0000_0C40);
+    expect_flag("element rewritten without it", 1'b0);
+    prog_write(0, 2, 32'h0200_0000 | (32'h6 << 5) | 32'h0000_0800);
+    expect_flag("enable without its write", 1'b0);
+    prog_write(0, 3, 32'h2000_0000 | (32'h6 << 5) | 32'h0008_0000 | 32'h1);
+    expect_flag("op 4 enable with an op 5 write", 1'b0);
+    prog_write(0, 3, 32'h8000_0000 | (32'h6 << 5) | 32'h0008_0000 | 32'h1);
+    expect_flag("op 5 write with enable", 1'b1);
+    prog_write(0, 3, 32'h0);
+    expect_flag("cleared", 1'b0);
+    for (int index = 0; index < PROG_ELEMS; index++) begin
+      prog_write(0, index, MARCH_CM_2P_WORDS[index]);
+    end
+    prog_write(0, PROG_ELEMS, 6);
+    expect_flag("two-port March C- in the store", 1'b1);
+  endtask
+
   function automatic logic [LOAD_DATA_W-1:0] load_word(int index);
     gmb_prog_t prog;
     logic [LOAD_DATA_W-1:0] word = '0;
     case (sched_ctrl_algo)
       ALGO_MARCH_X: prog = PROG_MARCH_X;
+      ALGO_MARCH_CM_2P: begin
+        prog.elems = MARCH_CM_2P_WORDS;
+        prog.elem_count = 4'd6;
+      end
       ALGO_PROG: begin
         prog.elems = store_model;
         prog.elem_count = store_count_model;
@@ -348,7 +428,7 @@ module tb_gmb_controller;
 
   // run_clear, then the ten load words on consecutive cycles and load_done after them
   task automatic start_run();
-    sched_ctrl_algo <= gmb_algo_e'($urandom_range(2, 0));
+    sched_ctrl_algo <= gmb_algo_e'($urandom_range(3, 0));
     sched_ctrl_settings <= gmb_settings_t'({$urandom, $urandom});
     @(posedge clk);
     run_clear_next <= 1'b1;
@@ -516,12 +596,17 @@ module tb_gmb_controller;
 
     // reset contents, a write to another controller, then a loaded program
     check_store();
+    check_flag("reset");
     prog_write(1, 3, 32'hDEAD_BEEF);
+    check_store();
+    check_flag_cases();
     check_store();
     for (int index = 0; index < PROG_ELEMS; index++) begin
       prog_write(0, index, $urandom);
+      check_flag("random element");
     end
     prog_write(0, PROG_ELEMS, $urandom_range(8, 1));
+    check_flag("random count");
     prog_write(0, 12, 32'h1234_5678);
     check_store();
 
