@@ -1,11 +1,24 @@
-from .faults import Fault
+from .faults import PORT_KINDS, Fault, FaultKind
 
-PORT_READ_DISTURB = 12
-PORT_WRITE_DISTURB = 13
-PORT_KINDS = (PORT_READ_DISTURB, PORT_WRITE_DISTURB)
-COUPLING_KINDS = (4, 5, 6, 7)
-DECODER_KINDS = (8, 9)
-SINGLE_PORT_KINDS = tuple(range(1, 12))
+PORT_READ_DISTURB = FaultKind.PORT_READ_DISTURB
+PORT_WRITE_DISTURB = FaultKind.PORT_WRITE_DISTURB
+COUPLING_KINDS = (FaultKind.CFIN_RISE, FaultKind.CFIN_FALL, FaultKind.CFID_RISE, FaultKind.CFID_FALL)
+DECODER_KINDS = (FaultKind.AD_ALIAS, FaultKind.AD_MULTI)
+SINGLE_PORT_KINDS = tuple(FaultKind(kind) for kind in range(1, 12))
+
+__all__ = [
+    "COUPLING_KINDS",
+    "DECODER_KINDS",
+    "PORT_KINDS",
+    "PORT_READ_DISTURB",
+    "PORT_WRITE_DISTURB",
+    "SINGLE_PORT_KINDS",
+    "inside_indices",
+    "pair_fault",
+    "spread_indices",
+    "up_order",
+    "wrap_indices",
+]
 
 
 def up_order(macro, settings):
