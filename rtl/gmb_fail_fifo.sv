@@ -27,8 +27,10 @@ module gmb_fail_fifo
   localparam int unsigned WALK_BITS = clog2_min1(WIDTH);
   localparam int unsigned PTR_W = clog2_min1(DEPTH);
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
+  localparam bit TWO_PORT = cfg_two_port(CFG);
 
   typedef struct packed {
+    logic concurrent;
     logic [STAMP_W-1:0] stamp;
     logic [ADDR_BITS-1:0] addr;
     logic [ROW_BITS-1:0] row;
@@ -56,6 +58,7 @@ module gmb_fail_fifo
 
   // narrow on push
   always_comb begin
+    push_entry.concurrent = TWO_PORT && compare_fifo_entry.concurrent;
     push_entry.stamp = compare_fifo_entry.stamp;
     push_entry.addr = compare_fifo_entry.addr[ADDR_BITS-1:0];
     push_entry.row = compare_fifo_entry.row[ROW_BITS-1:0];
@@ -111,6 +114,7 @@ module gmb_fail_fifo
 
   always_comb begin
     fifo_wrap_head = '0;
+    fifo_wrap_head.concurrent = TWO_PORT && head_entry.concurrent;
     fifo_wrap_head.stamp = head_entry.stamp;
     fifo_wrap_head.addr = ADDR_W'(head_entry.addr);
     fifo_wrap_head.row = ROW_W'(head_entry.row);

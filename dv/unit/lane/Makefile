@@ -9,8 +9,9 @@ ISSUE ?= rtl
 SEEDS ?= 1 2 3
 VERILATOR ?= verilator
 
-# configuration:link stages
+# configuration:link stages; configurations 3 and 4 are two-port macros, run by test-twoport
 BUILDS ?= 0:3 1:3 2:1 1:0
+BUILDS_TWOPORT ?= 3:3 4:1 3:0
 
 ifeq ($(ISSUE),standin)
 ISSUE_SRCS := gmb_data_gen_standin.sv gmb_issue_standin.sv
@@ -36,7 +37,10 @@ coverage_file = $(if $(COVERAGE_DIR),+verilator+coverage+file+$(COVERAGE_DIR)/$(
 VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN \
           --top-module tb_lane -j 4 $(COVERAGE_FLAGS)
 
-.PHONY: test build
+.PHONY: test build test-twoport
+test-twoport:
+	@$(MAKE) -s test BUILDS="$(BUILDS_TWOPORT)"
+
 build:
 	@mkdir -p $(BUILD); set -e; for b in $(BUILDS); do \
 	  cfg=$${b%%:*}; link=$${b##*:}; dir=$(BUILD)/$(ISSUE)_c$${cfg}_l$${link}; \

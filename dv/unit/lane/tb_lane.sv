@@ -13,6 +13,7 @@ module tb_lane;
   localparam logic [DATA_W-1:0] WIDTH_MASK = DATA_W'({WIDTH{1'b1}});
   localparam logic [ADDR_W-1:0] ADDR_MASK = ADDR_W'({clog2_min1(DEPTH) {1'b1}});
   localparam int unsigned TIMEOUT = 200000;
+  localparam bit TWO_PORT = cfg_two_port(CFG);
 
   typedef enum int unsigned {
     PHASE_IDLE,
@@ -37,6 +38,8 @@ module tb_lane;
   logic [ADDR_W-1:0] func_addr;
   logic [DATA_W-1:0] func_wdata;
   logic [DATA_W-1:0] func_mask;
+  logic func_re;
+  logic [ADDR_W-1:0] func_raddr;
   logic [DATA_W-1:0] func_rdata;
   logic func_stall;
   logic mem_ce;
@@ -44,6 +47,8 @@ module tb_lane;
   logic [ADDR_W-1:0] mem_addr;
   logic [DATA_W-1:0] mem_wdata;
   logic [DATA_W-1:0] mem_mask;
+  logic mem_re;
+  logic [ADDR_W-1:0] mem_raddr;
   logic [DATA_W-1:0] mem_rdata;
   gmb_repair_t mem_repair;
 
@@ -85,6 +90,8 @@ module tb_lane;
       .func_addr(func_addr),
       .func_wdata(func_wdata),
       .func_mask(func_mask),
+      .func_re(func_re),
+      .func_raddr(func_raddr),
       .func_rdata(func_rdata),
       .func_stall(func_stall),
       .mem_ce(mem_ce),
@@ -92,6 +99,8 @@ module tb_lane;
       .mem_addr(mem_addr),
       .mem_wdata(mem_wdata),
       .mem_mask(mem_mask),
+      .mem_re(mem_re),
+      .mem_raddr(mem_raddr),
       .mem_rdata(mem_rdata),
       .mem_repair(mem_repair)
   );
@@ -121,6 +130,8 @@ module tb_lane;
     return result & WIDTH_MASK;
   endfunction
 
+  // A two-port macro writes on mem_ce and mem_we and reads on mem_re. A read in the cycle
+  // of a write returns the word from before the edge.
   always_ff @(posedge clk) begin
     read_valid_q[0] <= 1'b0;
     if (mem_ce) begin
@@ -129,9 +140,22 @@ module tb_lane;
         errors++;
       end else if (mem_we) begin
         store[mem_addr] <= (store[mem_addr] & ~mem_mask) | (mem_wdata & mem_mask);
-      end else begin
+      end else if (!TWO_PORT) begin
         read_valid_q[0] <= 1'b1;
         read_data_q[0]  <= faulty(store[mem_addr], int'(mem_addr));
+      end
+    end
+    if (TWO_PORT && mem_re) begin
+      if (int'(mem_raddr) >= DEPTH) begin
+        $error("macro read address %0d out of range", mem_raddr);
+        errors++;
+      end else begin
+        read_valid_q[0] <= 1'b1;
+        read_data_q[0]  <= faulty(store[mem_raddr], int'(mem_raddr));
+      end
+      if (func_stall && mem_ce && mem_we && mem_addr == mem_raddr) begin
+        $error("test write and read of address %0d in one cycle", mem_addr);
+        errors++;
       end
     end
     read_valid_q[1] <= read_valid_q[0];
@@ -148,6 +172,8 @@ module tb_lane;
     func_addr <= ADDR_W'($urandom_range(0, DEPTH - 1)) | (ADDR_W'($urandom()) & ~ADDR_MASK);
     func_wdata <= {5{$urandom()}};
     func_mask <= {5{$urandom()}};
+    func_re <= 1'($urandom_range(0, 1));
+    func_raddr <= ADDR_W'($urandom_range(0, DEPTH - 1)) | (ADDR_W'($urandom()) & ~ADDR_MASK);
   end
 
   // hub model
@@ -196,7 +222,9 @@ module tb_lane;
   always_comb begin
     hub_down = hub_down_q;
     hub_down.run_en = hub_run;
-    hub_down.lane_start = hub_run && !lane_started && (hub_count == start_cycle);
+    // the start waits for the last load word, as the controller's does
+    hub_down.lane_start = hub_run && !lane_started && (hub_count >= start_cycle) &&
+        !hub_down_q.load_valid;
     hub_down.run_abort = abort_now;
   end
 
@@ -281,6 +309,7 @@ module tb_lane;
   logic last_seen;
   int unsigned finish_count;
   int unsigned reads;
+  int unsigned creads;
   int unsigned entries;
   logic [STAMP_W-1:0] prev_mark;
   logic prev_mark_inf;
@@ -288,10 +317,44 @@ module tb_lane;
   int unsigned fifo_low_clks = 0;
   int unsigned return_level_max = 0;
 
+  // position after (row, col) in the order of the element, by its index in up order
+  function automatic bit next_position(int unsigned elem, int unsigned row, int unsigned col,
+                                       output int unsigned next_row, output int unsigned next_col);
+    int unsigned rows;
+    int unsigned cols;
+    int unsigned first;
+    int unsigned last;
+    int unsigned height;
+    int index;
+    logic down;
+    rows = cfg_rows(CFG);
+    cols = cfg_col_mux(CFG);
+    first = settings.row_first;
+    last = (settings.row_last > rows - 1) ? rows - 1 : settings.row_last;
+    height = last - first + 1;
+    down = prog.elems[elem].dir == DIR_DOWN ||
+        (prog.elems[elem].dir == DIR_EITHER && settings.either_down);
+    index = settings.col_fast ? (row - first) * cols + col : col * height + (row - first);
+    index = down ? index - 1 : index + 1;
+    if (index < 0 || index >= int'(height * cols)) return 1'b0;
+    next_row = settings.col_fast ? first + index / cols : first + index % height;
+    next_col = settings.col_fast ? index % cols : index / height;
+    return 1'b1;
+  endfunction
+
+  function automatic logic [1:0] cread_field(int unsigned elem, int unsigned op_index);
+    return prog.elems[elem].arg[CREAD_LSB+2*op_index+:2];
+  endfunction
+
   always_ff @(posedge clk) begin
     gmb_issue_t op;
     logic [DATA_W-1:0] expect_word;
     logic [DATA_W-1:0] read_word;
+    logic [DATA_W-1:0] cread_word;
+    logic cread_due;
+    int unsigned next_row;
+    int unsigned next_col;
+    int unsigned next_addr;
     expect_t item;
     // the wrapper's logic sees the word after its own down stage
     if (u_dut.hub_wrap_link.run_clear) begin
@@ -300,10 +363,45 @@ module tb_lane;
     end else if (u_dut.hub_wrap_link.run_en) begin
       wrap_count <= wrap_count + 1;
       op = u_dut.u_lane.issue_lane_op;
+      cread_due = 1'b0;
       if (op.valid) begin
         expect_word =
             tb_background(CFG, int'(op.row), int'(op.col), op.bg, int'(op.walk), op.invert);
         if (op.write) begin
+          // the concurrent read sees the macro before this write
+          cread_due = TWO_PORT && cread_field(op.elem, op.op) == 2'b10 ||
+              TWO_PORT && cread_field(op.elem, op.op) == 2'b11;
+          if (cread_due) begin
+            cread_due = next_position(op.elem, op.row, op.col, next_row, next_col);
+          end
+          if (cread_due) begin
+            creads++;
+            next_addr = tb_logical_addr(CFG, next_row, next_col);
+            cread_word = tb_background(CFG, next_row, next_col, op.bg, int'(op.walk),
+                                       cread_field(op.elem, op.op) == 2'b11);
+            if (!u_dut.hub_wrap_link.run_abort &&
+                (!u_dut.u_lane.lane_collar_re || u_dut.u_lane.lane_collar_raddr != next_addr)) begin
+              $error("concurrent read of %0d,%0d (address %0d) not issued", next_row, next_col,
+                     next_addr);
+              errors++;
+            end
+            read_word = faulty(shadow[next_addr], next_addr);
+            if (read_word != cread_word) begin
+              item.fail = '0;
+              item.fail.concurrent = 1'b1;
+              item.fail.stamp = STAMP_W'(wrap_count + READ_LAT + COMPARE_LAT);
+              item.fail.addr = ADDR_W'(next_addr);
+              item.fail.row = ROW_W'(next_row);
+              item.fail.col = COL_W'(next_col);
+              item.fail.elem = op.elem;
+              item.fail.op = op.op;
+              item.fail.bg = op.bg;
+              item.fail.walk = op.walk;
+              item.fail.fail_bits = read_word ^ cread_word;
+              item.issue = wrap_count;
+              expect_q.push_back(item);
+            end
+          end
           shadow[op.addr] = expect_word;
         end else begin
           reads++;
@@ -323,6 +421,10 @@ module tb_lane;
             expect_q.push_back(item);
           end
         end
+      end
+      if (!cread_due && u_dut.u_lane.lane_collar_re) begin
+        $error("concurrent read of address %0d not due", u_dut.u_lane.lane_collar_raddr);
+        errors++;
       end
       if (u_dut.u_lane.issue_lane_last) begin
         if (last_seen) begin
@@ -397,6 +499,15 @@ module tb_lane;
       $error("functional request not passed to the macro");
       errors++;
     end
+    if (TWO_PORT && !func_stall && (mem_re != func_re ||
+                                    (func_re && mem_raddr != (func_raddr & ADDR_MASK)))) begin
+      $error("functional read not passed to the read port");
+      errors++;
+    end
+    if (!TWO_PORT && (mem_re || mem_raddr != '0)) begin
+      $error("read port driven on a single-port macro");
+      errors++;
+    end
     if (func_stall && mem_ce && mem_we && mem_mask != WIDTH_MASK) begin
       $error("test write with a partial mask %h", mem_mask);
       errors++;
@@ -415,6 +526,7 @@ module tb_lane;
     finish_seen = 1'b0;
     finish_count = 0;
     reads = 0;
+    creads = 0;
     entries = 0;
     fifo_level_max = 0;
     fifo_low_clks = 0;
@@ -451,7 +563,8 @@ module tb_lane;
       $error("%s: wrapper not idle after the run", name);
       errors++;
     end
-    $display("%s: %0d reads, %0d fail entries, %0d clk", name, reads, entries, wait_count);
+    $display("%s: %0d reads, %0d concurrent reads, %0d fail entries, %0d clk", name, reads, creads,
+             entries, wait_count);
     $display("%s: fail fifo level up to %0d, fifo_low in %0d clk, read buffer level up to %0d",
              name, fifo_level_max, fifo_low_clks, return_level_max);
   endtask
@@ -511,6 +624,45 @@ module tb_lane;
     run_settings.row_last = '1;
     run_test("march_cm_abort", PROG_MARCH_CM, run_settings, $urandom_range(60, 300));
     run_test("march_cm_after_abort", PROG_MARCH_CM, run_settings);
+
+    // built-in two-port program, as March C- on a single-port macro
+    run_settings = '0;
+    run_settings.bg = BG_CHECKER;
+    run_settings.row_last = '1;
+    run_test("march_cm_2p_checker", PROG_MARCH_CM_2P, run_settings);
+
+    // concurrent reads on several writes of an element, column-fast, walking zero
+    custom = '0;
+    custom.elem_count = 4'd4;
+    custom.elems[0] = ELEM_UP_W0;
+    custom.elems[1] = '{arg: 24'hBE302E, op_count: 3'd4, reserved: '0, dir: DIR_DOWN};
+    custom.elems[2] = '{arg: 24'h002000, op_count: 3'd1, reserved: '0, dir: DIR_PAUSE};
+    custom.elems[3] = '{arg: 24'h00C009, op_count: 3'd2, reserved: '0, dir: DIR_EITHER};
+    run_settings = '0;
+    run_settings.bg = BG_WALK0;
+    run_settings.walk_passes = 8'd2;
+    run_settings.col_fast = 1'b1;
+    run_settings.row_first = 14'd2;
+    run_settings.row_last = 14'd9;
+    run_test("creads_walk0", custom, run_settings);
+
+    // one row, then one position
+    run_settings = '0;
+    run_settings.bg = BG_COL_STRIPE;
+    run_settings.row_first = 14'd6;
+    run_settings.row_last = 14'd6;
+    run_test("march_cm_2p_one_row", PROG_MARCH_CM_2P, run_settings);
+    run_settings.col_fast = 1'b1;
+    run_settings.either_down = 1'b1;
+    run_settings.row_first = 14'd3;
+    run_settings.row_last = 14'd4;
+    run_test("march_cm_2p_two_rows", PROG_MARCH_CM_2P, run_settings);
+
+    run_settings = '0;
+    run_settings.bg = BG_ROW_STRIPE;
+    run_settings.row_last = '1;
+    run_test("march_cm_2p_abort", PROG_MARCH_CM_2P, run_settings, $urandom_range(60, 300));
+    run_test("march_cm_2p_after_abort", PROG_MARCH_CM_2P, run_settings);
 
     if (grants == 0) begin
       $error("the pool was never granted");

@@ -29,14 +29,56 @@ package tb_lane_pkg;
         cfg.col_mux_log2 = 2'd1;
         cfg.read_latency = 2'd2;
       end
-      default: begin
+      2: begin
         cfg.depth = 15'd96;
         cfg.width = 8'd40;
         cfg.col_mux_log2 = 2'd2;
         cfg.read_latency = 2'd1;
       end
+      // two-port, scrambled rows and columns
+      3: begin
+        cfg.depth = 15'd128;
+        cfg.width = 8'd16;
+        cfg.col_mux_log2 = 2'd2;
+        cfg.read_latency = 2'd2;
+        cfg.ports = 2'd2;
+        cfg.scramble.row_bits = 4'd3;
+        cfg.scramble.row_sel[0] = 3'd2;
+        cfg.scramble.row_sel[1] = 3'd0;
+        cfg.scramble.row_sel[2] = 3'd1;
+        cfg.scramble.row_inv = 8'h05;
+        cfg.scramble.col_sel[0] = 2'd1;
+        cfg.scramble.col_sel[1] = 2'd0;
+        cfg.scramble.col_inv = 3'h1;
+      end
+      default: begin
+        cfg.depth = 15'd64;
+        cfg.width = 8'd8;
+        cfg.col_mux_log2 = 2'd0;
+        cfg.read_latency = 2'd1;
+        cfg.ports = 2'd2;
+      end
     endcase
+    cfg.weight_concurrent = cfg.weight;
     return cfg;
+  endfunction
+
+  // logical address of a physical position, bit by bit as the specification gives it
+  function automatic int unsigned tb_logical_addr(gmb_macro_cfg_t cfg, int unsigned row,
+                                                  int unsigned col);
+    int unsigned logical_row;
+    int unsigned logical_col;
+    int unsigned col_bits;
+    col_bits = int'(cfg.col_mux_log2);
+    logical_row = row;
+    for (int unsigned j = 0; j < int'(cfg.scramble.row_bits); j++) begin
+      logical_row[j] = row[cfg.scramble.row_sel[j]] ^ cfg.scramble.row_inv[j];
+    end
+    logical_col = 0;
+    for (int unsigned j = 0; j < col_bits; j++) begin
+      logical_col[j] = col[cfg.scramble.col_sel[j]] ^ cfg.scramble.col_inv[j];
+    end
+    return logical_row * cfg_col_mux(cfg) + logical_col;
   endfunction
 
   // background word of the specification, bits at and above the width are 0
