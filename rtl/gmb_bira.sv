@@ -336,6 +336,7 @@ module gmb_bira
   assign bira_wrap_result = result_q;
 
   assign fail_unused = ^{
+      lane_bira_fail.concurrent,
       lane_bira_fail.stamp,
       lane_bira_fail.addr,
       lane_bira_fail.row,

@@ -172,9 +172,26 @@ module gmb_scheduler_flags_fv
     end
   end
 
+  // a start takes the smaller of the charged weight and the budget off the free budget
+  logic [BUDGET_W-1:0] winner_charged;
+
+  always_comb begin
+    winner_charged = '0;
+    for (int unsigned macro = 0; macro < NUM_MACROS; macro++) begin
+      if (u_sched.winner_s2[macro]) begin
+        winner_charged = BUDGET_W'(u_sched.concurrent_q[macro] ?
+            MACRO_CFG[macro].weight_concurrent : MACRO_CFG[macro].weight);
+      end
+    end
+  end
+
   // the second weight only on two-port macros, never in a power-up run
   always_comb begin
     if (rst_n) begin
+      if (u_sched.start_fire) begin
+        assert (u_sched.winner_weight_s2 ==
+            ((winner_charged > u_sched.budget_q) ? u_sched.budget_q : winner_charged));
+      end
       for (int unsigned macro = 0; macro < NUM_MACROS; macro++) begin
         if (MACRO_CFG[macro].ports != PORTS_W'(2)) assert (!u_sched.concurrent_q[macro]);
       end

@@ -70,6 +70,7 @@ module tb_bira
     fail.elem = fail_junk[ELEM_IDX_W-1:0];
     fail.op = fail_junk[OP_IDX_W-1:0];
     fail.walk = fail_junk[WALK_W-1:0];
+    fail.concurrent = fail_junk[WALK_W];
     fail.row = fail_row;
     fail.fail_bits = fail_bits;
     in_use.row_en = in_use_row_en;
