@@ -57,7 +57,7 @@ module gmb_scheduler_chk
 
   localparam macro_sets_t AHEAD = ahead_sets();
 
-  function automatic logic [BUDGET_W-1:0] charged(int unsigned macro, logic heavy);
+  function automatic logic [BUDGET_W-1:0] charged_weight(int unsigned macro, logic heavy);
     return BUDGET_W'(heavy ? MACRO_CFG[macro].weight_concurrent : MACRO_CFG[macro].weight);
   endfunction
 
@@ -71,7 +71,7 @@ module gmb_scheduler_chk
     for (int unsigned macro = 0; macro < NUM_MACROS; macro++) begin
       if (pending[macro] && ((pending & AHEAD[macro]) == '0)) begin
         head[macro] = 1'b1;
-        head_fits   = (charged(macro, concurrent[macro]) <= free) || (free == budget);
+        head_fits   = (charged_weight(macro, concurrent[macro]) <= free) || (free == budget);
       end
     end
   end
@@ -94,8 +94,8 @@ module gmb_scheduler_chk
     winner_effective = '0;
     for (int unsigned macro = 0; macro < NUM_MACROS; macro++) begin
       if (winner[macro]) begin
-        winner_effective = (charged(macro, concurrent[macro]) > budget) ? budget :
-            charged(macro, concurrent[macro]);
+        winner_effective = (charged_weight(macro, concurrent[macro]) > budget) ? budget :
+            charged_weight(macro, concurrent[macro]);
       end
     end
   end
