@@ -7,7 +7,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 import cocotb  # noqa: E402
 
 from env import Bench  # noqa: E402
-from env.faults import Fault, FaultKind, random_faults  # noqa: E402
+from env.faults import TWO_PORT_KINDS, Fault, FaultKind, random_faults  # noqa: E402
 from env.program import program  # noqa: E402
 from env.two_port import (  # noqa: E402
     COUPLING_KINDS,
@@ -33,8 +33,8 @@ ALGO_PROG = 2
 ALGO_2P = 3
 
 
-async def bring_up(dut):
-    bench = Bench(dut, TABLE, watchdog_cycles=2_000_000)
+async def bring_up(dut, watchdog_cycles=2_000_000):
+    bench = Bench(dut, TABLE, watchdog_cycles=watchdog_cycles)
     await bench.start()
     return bench
 
@@ -51,7 +51,7 @@ async def check(bench, settings, faults=None):
     if max(len(entries) for entries in predicted.logs.values()) < bench.log_depth:
         result, _ = await bench.run_and_check(settings, faults=faults)
     else:
-        result, _, _ = await bench.run_with_drain(settings, faults=faults, gap_cycles=(100, 1500))
+        result, _, _ = await bench.run_with_drain(settings, faults=faults, gap_cycles=(50, 400), burst=(4, 10))
     return result
 
 
@@ -265,4 +265,71 @@ async def ranges_of_one_and_two(dut):
         result = await check(bench, settings, faults)
         if (first, last) == (7, 7):
             assert not any(e.macro == 0 for e in concurrent_entries(result))
+    bench.finish()
+
+
+def random_program(rng):
+    """A program of 2 to 6 elements that starts with a write of every position, with
+    concurrent reads of either polarity on some of its writes."""
+    ops = ["r0", "r1", "w0", "w1", "w0:r0", "w0:r1", "w1:r0", "w1:r1"]
+    elements = [f"{rng.choice(['up', 'down', 'either'])}({rng.choice(['w0', 'w1', 'w0:r1', 'w1:r0'])})"]
+    for _ in range(rng.randint(1, 5)):
+        if rng.random() < 0.15:
+            elements.append(f"pause({rng.randint(0, 40)})")
+        else:
+            body = ",".join(rng.choice(ops) for _ in range(rng.randint(1, 4)))
+            elements.append(f"{rng.choice(['up', 'down', 'either'])}({body})")
+    return " ".join(elements)
+
+
+@cocotb.test()
+async def random_runs(dut):
+    """Random algorithms, settings and faults of every kind, port kinds included, over short
+    row ranges. A draw whose log would exceed one and a half logs of a controller is drawn
+    again, because a drain through the registers takes about 13,000 clk cycles an entry."""
+    bench = await bring_up(dut, watchdog_cycles=6_000_000)
+    rng = bench.rng
+    runs = 0
+    while runs < 6:
+        algo = rng.choice((MARCH_CM_ALGO, MARCH_X_ALGO, ALGO_PROG, ALGO_2P, ALGO_2P))
+        programs = None
+        if algo == ALGO_PROG:
+            texts = {ctrl: random_program(rng) for ctrl in bench.table.ctrls()}
+            bench.log.info("programs %s", texts)
+            programs = {ctrl: program(text) for ctrl, text in texts.items()}
+        first = rng.randrange(64)
+        settings = RunSettings(
+            algo=algo, bg=rng.randrange(6), walk_passes=rng.randint(1, 2), col_fast=rng.random() < 0.5,
+            either_down=rng.random() < 0.5, row_first=first, row_last=first + rng.randint(0, 3),
+            budget=rng.choice((0xFFFF, 16, 9)), select=frozenset(m for m in ALL if rng.random() < 0.8) or ALL,
+            programs=programs,
+        )
+        faults = {}
+        for macro in sorted(settings.select):
+            config = bench.mtable[macro]
+            addresses = [addr for _, _, addr in up_order(config, settings)]
+            if len(addresses) > 1:
+                faults[macro] = random_faults(rng, config, rng.randint(0, 3), addresses, kinds=TWO_PORT_KINDS)
+        predicted = bench.predict(settings, faults)
+        if max(len(entries) for entries in predicted.logs.values()) > 3 * bench.log_depth // 2:
+            continue
+        if programs:
+            await load_programs(bench, programs)
+        await check(bench, settings, faults)
+        runs += 1
+    bench.finish()
+
+
+@cocotb.test()
+async def concurrent_fails_fill_the_log(dut):
+    """Every concurrent read fails (the positions read still hold their seeded contents),
+    so the log of controller 1 fills and the run stops and resumes while it is drained."""
+    bench = await bring_up(dut, watchdog_cycles=4_000_000)
+    words = program("up(w1:r1) down(r1)")
+    programs = await load_programs(bench, {0: words, 1: words})
+    settings = RunSettings(algo=ALGO_PROG, bg=0, row_last=5, select=ALL, programs=programs)
+    predicted = bench.predict(settings)
+    assert len(predicted.logs[1]) > bench.log_depth, len(predicted.logs[1])
+    result = await check(bench, settings)
+    assert all(e.concurrent for e in result.entries())
     bench.finish()
