@@ -36,26 +36,6 @@ module gmb_addr_gen
   localparam bit SINGLE_COL = COL_BITS == 0;
   localparam bit TWO_PORT = cfg_two_port(CFG);
 
-  // physical position to pin address, wiring and inverters only
-  function automatic logic [ADDR_W-1:0] scramble(logic [ROW_W-1:0] row, logic [COL_W-1:0] col);
-    logic [ROW_W-1:0] logical_row;
-    logic [COL_W-1:0] logical_col;
-    logical_row = row;
-    for (int unsigned bit_index = 0; bit_index < SCR_ROW_BITS_MAX; bit_index++) begin
-      if (bit_index < int'(CFG.scramble.row_bits)) begin
-        logical_row[bit_index] = row[CFG.scramble.row_sel[bit_index]]
-            ^ CFG.scramble.row_inv[bit_index];
-      end
-    end
-    logical_col = '0;
-    for (int unsigned bit_index = 0; bit_index < COL_W; bit_index++) begin
-      if (bit_index < COL_BITS) begin
-        logical_col[bit_index] = col[CFG.scramble.col_sel[bit_index]]
-            ^ CFG.scramble.col_inv[bit_index];
-      end
-    end
-    return ADDR_W'(logical_row) << COL_BITS | ADDR_W'(logical_col);
-  endfunction
 
   // clipped range, held for the lane
   logic [ROW_W-1:0] range_first_q;
@@ -177,9 +157,47 @@ module gmb_addr_gen
     end
   end
 
+  // Physical position to pin address, wiring and inverters only. The first map takes the
+  // stepped position, the second the start of an element on a two-port macro.
+  localparam int unsigned MAPS = TWO_PORT ? 2 : 1;
+
+  logic [MAPS-1:0][ROW_W-1:0] map_row;
+  logic [MAPS-1:0][COL_W-1:0] map_col;
+  logic [MAPS-1:0][ADDR_W-1:0] map_addr;
   logic [ADDR_W-1:0] addr_next;
 
-  assign addr_next = scramble(row_next, col_next);
+  for (genvar map = 0; map < MAPS; map++) begin : g_map
+    logic [ROW_W-1:0] logical_row;
+    logic [COL_W-1:0] logical_col;
+
+    for (genvar bit_index = 0; bit_index < ROW_W; bit_index++) begin : g_row_map
+      if (bit_index < int'(CFG.scramble.row_bits)) begin : g_scrambled
+        localparam int unsigned SOURCE = int'(CFG.scramble.row_sel[bit_index]);
+        assign logical_row[bit_index] = map_row[map][SOURCE] ^ CFG.scramble.row_inv[bit_index];
+      end else begin : g_straight
+        assign logical_row[bit_index] = map_row[map][bit_index];
+      end
+    end
+
+    for (genvar bit_index = 0; bit_index < COL_W; bit_index++) begin : g_col_map
+      if (bit_index < COL_BITS) begin : g_scrambled
+        localparam int unsigned SOURCE = int'(CFG.scramble.col_sel[bit_index]);
+        assign logical_col[bit_index] = map_col[map][SOURCE] ^ CFG.scramble.col_inv[bit_index];
+      end else begin : g_unused
+        assign logical_col[bit_index] = 1'b0;
+      end
+    end
+
+    assign map_addr[map] = ADDR_W'(logical_row) << COL_BITS | ADDR_W'(logical_col);
+  end
+
+  // a single column select leaves the column map unused
+  logic map_col_unused;
+
+  assign map_col_unused = ^map_col;
+  assign map_row[0] = row_next;
+  assign map_col[0] = col_next;
+  assign addr_next = map_addr[0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -239,6 +257,8 @@ module gmb_addr_gen
 
     assign start_row = seq_addr_load_down ? range_last_q : range_first_q;
     assign start_col = seq_addr_load_down ? COL_MAX : '0;
+    assign map_row[MAPS-1] = start_row;
+    assign map_col[MAPS-1] = start_col;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -249,7 +269,7 @@ module gmb_addr_gen
       end else if (run_en && seq_addr_load) begin
         issue_row_q  <= start_row;
         issue_col_q  <= start_col;
-        issue_addr_q <= scramble(start_row, start_col);
+        issue_addr_q <= map_addr[MAPS-1];
         issue_last_q <= range_single_q && SINGLE_COL;
       end else if (run_en && seq_addr_step) begin
         issue_row_q  <= row_q;

@@ -69,7 +69,7 @@ module gmb_compare
 
   // Tag of a read, delayed to its data. A write has no operation read, so the concurrent
   // read it carries takes the one read slot of the run cycle.
-  assign read_valid = issue_compare_op.valid & ~issue_compare_op.write | issue_compare_op.cread;
+  assign read_valid = (issue_compare_op.valid & ~issue_compare_op.write) | issue_compare_op.cread;
 
   always_comb begin
     read_tag.concurrent = issue_compare_op.cread;
