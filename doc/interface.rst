@@ -1005,7 +1005,7 @@ Shift-IR and Shift-DR. TDR bits are shifted LSB first.
      - 32
    * - 0x4
      - ``LOG``
-     - 234
+     - 235
    * - 0xF and every other code
      - ``BYPASS``
      - 1, captures 0
