@@ -265,9 +265,42 @@ def stuck_faults(bench, rng, macro, count):
     return [Fault(FaultKind.STUCK, a, rng.randrange(config.width), value=rng.randint(0, 1)) for a in addresses]
 
 
+def aligned_faults(bench, rng, result, macro, others, count):
+    """Stuck cells on reads of a macro whose fails come in the run cycle of a fail of
+    another lane, taken from the model's run without them."""
+    config = bench.mtable[macro]
+    stamps = {f.stamp for other in others for f in result.fails.get(other, ())}
+    delay = config.read_latency + 5
+    reads = [a for a in result.plans[macro].accesses(result.lanes[macro].start)
+             if not a.write and a.cycle + delay in stamps]
+    faults = []
+    for access in rng.sample(reads, min(count, len(reads))):
+        bit = rng.randrange(config.width)
+        faults.append(Fault(FaultKind.STUCK, access.addr, bit, value=1 - ((access.data >> bit) & 1)))
+    return faults
+
+
 def same_cycle_fails(result, ctrl):
     stamps = [entry.stamp for entry in result.logs[ctrl]]
     return len(stamps) - len(set(stamps))
+
+
+def stop_faults(bench, settings):
+    """Stuck cells and port-interaction faults on controller 0 that give concurrent fails and
+    fails of two lanes in one run cycle."""
+    rng = bench.rng
+    for _ in range(50):
+        faults = {}
+        for macro in CTRL0:
+            faults[macro] = stuck_faults(bench, rng, macro, 3)
+            kind = rng.choice((PORT_READ_DISTURB, PORT_WRITE_DISTURB))
+            faults[macro] += neighbour_faults(bench, rng, macro, 3, kind)
+        prediction = bench.predict(settings, faults)
+        faults[1] = faults[1] + aligned_faults(bench, rng, prediction, 1, (0, 2), 2)
+        prediction = bench.predict(settings, faults)
+        if same_cycle_fails(prediction, 0) >= 2 and len(concurrent_entries(prediction, 0)) >= 4:
+            return faults, prediction
+    raise AssertionError("no fault set found with concurrent fails and two lanes failing in one run cycle")
 
 
 @cocotb.test()
@@ -277,18 +310,8 @@ async def stop_and_resume_with_concurrent_fails(dut):
     the unbroken run's, entry by entry, concurrent bits included."""
     bench = await bring_up(dut)
     assert bench.log_depth <= 8, f"LOG_DEPTH {bench.log_depth}: this suite needs a small log"
-    rng = bench.rng
     settings = RunSettings(algo=ALGO_2P, bg=1, select=frozenset(CTRL0))
-    for _ in range(50):
-        faults = {}
-        for macro in CTRL0:
-            faults[macro] = stuck_faults(bench, rng, macro, 3)
-            faults[macro] += neighbour_faults(bench, rng, macro, 3, rng.choice((PORT_READ_DISTURB, PORT_WRITE_DISTURB)))
-        prediction = bench.predict(settings, faults)
-        if same_cycle_fails(prediction, 0) >= 2 and len(concurrent_entries(prediction, 0)) >= 4:
-            break
-    else:
-        raise AssertionError("no fault set found with concurrent fails and two lanes failing in one run cycle")
+    faults, prediction = stop_faults(bench, settings)
     bench.log.info("%d entries predicted on controller 0, %d concurrent, %d in a run cycle shared with another lane",
                    len(prediction.logs[0]), len(concurrent_entries(prediction, 0)), same_cycle_fails(prediction, 0))
     singles = [e for e in concurrent_entries(prediction, 0) if not two_port(bench, e.macro)]
@@ -536,7 +559,6 @@ def check_budget(bench, result, charged, what):
         if drawn > HEAVY_BUDGET:
             score.error(f"{what}: {drawn} drawn in run cycle {cycle}, budget {HEAVY_BUDGET}")
     starts = {m: lane.start for m, lane in sorted(result.lanes.items())}
-    bench.log.info("%s: starts %s, RUN_CYCLES %d", what, starts, result.run_cycles)
     return starts
 
 
