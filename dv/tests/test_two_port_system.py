@@ -10,6 +10,7 @@ from env import Bench, Reg  # noqa: E402
 from env.faults import Fault, FaultKind  # noqa: E402
 from env.functional import ADDR_W, DATA_W, _bit, _field  # noqa: E402
 from env.repair import FUSE_SOFT_REPAIR, RepairBench  # noqa: E402
+from env.two_port import PORT_READ_DISTURB, PORT_WRITE_DISTURB  # noqa: E402
 from model import Backgrounds, RunSettings  # noqa: E402
 
 TABLE = "tpsys"
@@ -17,8 +18,6 @@ ALGO_2P = 3
 ALGO_PROG = 2
 # the two-port March C- as the specification gives its element words
 MARCH_CM_2P_WORDS = (0x0000_0222, 0x0080_0C40, 0x00C0_0940, 0x0080_0C41, 0x00C0_0941, 0x0000_0022)
-PORT_READ_DISTURB = 12
-PORT_WRITE_DISTURB = 13
 CONCURRENT_LSB = 20
 
 CTRL0 = (0, 1, 2)
