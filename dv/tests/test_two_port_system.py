@@ -176,8 +176,11 @@ def compare_ports(bench, monitor, result, macro, what):
     for name, seen, model in (("writes", shifted_writes, writes), ("reads", shifted_reads, reads)):
         first = next((i for i, (s, m) in enumerate(zip(seen, model)) if s != m), None)
         if first is not None:
+            shifts = [(i, m[0], s[0] - m[0]) for i, (s, m) in enumerate(zip(seen, model)) if s[0] != m[0]]
+            steps = [shifts[0]] + [b for a, b in zip(shifts, shifts[1:]) if b[2] != a[2]]
             score.error(f"{what}: {name} of macro {macro} differ first at {first}: seen (run cycle, addr, ...) "
-                        f"{seen[first]}, model {model[first]}")
+                        f"{seen[first]}, model {model[first]}; (index, run cycle, clk late) where the lateness "
+                        f"changes: {steps[:6]}")
     score.check_equal(f"{what}: partial-mask writes of macro {macro} in test mode",
                       [p for p in monitor.partial[macro] if p[1] == 1][:4], [])
 
