@@ -155,8 +155,11 @@ async def resets_in_two_port_windows(dut):
     complemented), the owner's read on the read port stays stalled until the release."""
     bench = await bring_up(dut)
     online = TwoPortOnline(bench)
-    for macro, words in ((2, 16), (1, 64)):
-        await online.load(macro)
+    # depths that are multiples of W, so that every window reaches element 4; a reset of
+    # both kinds leaves the engine at position 0 for the next series
+    for macro, words in ((2, 16), (3, 16), (2, 64)):
+        if macro not in online.memories:
+            await online.load(macro)
         for kind in ("rst_n", "func_rst_n", "both"):
             for element in range(-1, 5):
                 await reset_in_element(bench, online, macro, words, element, kind)
