@@ -151,10 +151,22 @@ class PortMonitor:
         self.task.cancel()
 
 
+def cycle_groups(writes, reads):
+    """Operations of both ports grouped by cycle, in cycle order: a tuple of the write and
+    the read of each cycle that has one."""
+    cycles = {}
+    for cycle, addr, data in writes:
+        cycles.setdefault(cycle, [None, None])[0] = (addr, data)
+    for cycle, addr in reads:
+        cycles.setdefault(cycle, [None, None])[1] = addr
+    return [(cycle, tuple(cycles[cycle])) for cycle in sorted(cycles)]
+
+
 def compare_ports(bench, monitor, result, macro, what):
     """The operations seen on the pins of a macro while it was stalled against the model's
-    run and the concurrent-read rule: same order, same addresses and data, and the same run
-    cycle spacing, so a run without a stop must show them at one clk offset."""
+    run and the concurrent-read rule: the same writes and reads in the same order, each
+    concurrent read in the clk cycle of its write. A stop of the run clock only puts gaps
+    between cycles, so the clk cycles lost against the run cycles are returned, not checked."""
     score = bench.scoreboard
     writes, reads = expected_ports(bench, result, macro)
     seen_writes = [(c, a, d) for c, held, a, d in monitor.writes[macro] if held == 1]
@@ -166,23 +178,20 @@ def compare_ports(bench, monitor, result, macro, what):
         seen_reads = [(c, a) for c, held, a in monitor.port_reads[macro] if held == 1]
         score.check_equal(f"{what}: read port pins of single-port macro {macro}",
                           monitor.read_pins_of_single[macro][:4], [])
-    score.check_equal(f"{what}: write count of macro {macro}", len(seen_writes), len(writes))
-    score.check_equal(f"{what}: read count of macro {macro}", len(seen_reads), len(reads))
-    if not writes or not seen_writes:
-        return
-    offset = seen_writes[0][0] - writes[0][0]
-    shifted_writes = [(c - offset, a, d) for c, a, d in seen_writes]
-    shifted_reads = [(c - offset, a) for c, a in seen_reads]
-    for name, seen, model in (("writes", shifted_writes, writes), ("reads", shifted_reads, reads)):
-        first = next((i for i, (s, m) in enumerate(zip(seen, model)) if s != m), None)
-        if first is not None:
-            shifts = [(i, m[0], s[0] - m[0]) for i, (s, m) in enumerate(zip(seen, model)) if s[0] != m[0]]
-            steps = [shifts[0]] + [b for a, b in zip(shifts, shifts[1:]) if b[2] != a[2]]
-            score.error(f"{what}: {name} of macro {macro} differ first at {first}: seen (run cycle, addr, ...) "
-                        f"{seen[first]}, model {model[first]}; (index, run cycle, clk late) where the lateness "
-                        f"changes: {steps[:6]}")
     score.check_equal(f"{what}: partial-mask writes of macro {macro} in test mode",
                       [p for p in monitor.partial[macro] if p[1] == 1][:4], [])
+    score.check_equal(f"{what}: write count of macro {macro}", len(seen_writes), len(writes))
+    score.check_equal(f"{what}: read count of macro {macro}", len(seen_reads), len(reads))
+    seen = cycle_groups(seen_writes, seen_reads)
+    model = cycle_groups(writes, reads)
+    first = next((i for i, (s, m) in enumerate(zip(seen, model)) if s[1] != m[1]), None)
+    if first is not None:
+        score.error(f"{what}: operations of macro {macro} differ first in cycle {first} of the lane: seen "
+                    f"(write (addr, data), read addr) {seen[first][1]}, model {model[first][1]} in run cycle "
+                    f"{model[first][0]}")
+    if not seen or not model:
+        return 0
+    return (seen[-1][0] - seen[0][0]) - (model[-1][0] - model[0][0])
 
 
 class Toggler:
@@ -496,7 +505,9 @@ async def functional_toggling_reaches_neither_port(dut):
     bench.scoreboard.compare_result(result, seen)
     bench.check_status(seen, result)
     for macro in sorted(select):
-        compare_ports(bench, monitor, result, macro, "functional toggling")
+        lost = compare_ports(bench, monitor, result, macro, "functional toggling")
+        bench.log.info("macro %d: clk cycles from its first to its last operation exceed its run cycles by %d",
+                       macro, lost)
         memory = result.memories[macro]
         config = bench.mtable[macro]
         wrong = []
