@@ -416,6 +416,7 @@ def _rebuild_logs(mtable, result):
                 model.LogEntry(
                     macro=index, stamp=fail.stamp, addr=fail.addr, row=fail.row, col=fail.col, elem=fail.elem,
                     op=fail.op, bg=settings.bg, walk=fail.walk, fail_bits=fail.fail_bits,
+                    concurrent=fail.concurrent,
                 )
             )
     for entries in logs.values():
