@@ -412,6 +412,11 @@ for ``LINK_STAGES``.
 
 ``RUN_CYCLES`` reads the run cycle count, which stops at E.
 
+Besides a stop (see Stop and resume), the scheduler holds the run clock enable low for
+two ``clk`` cycles at each weight return and, while a selected macro is still pending, for
+two ``clk`` cycles after each start, so that its next decision sees the new free budget.
+These cycles cost no run cycle, and the ``clk`` figures of Targets include them.
+
 The run starts when a write of ``RUN_CTRL.START`` is accepted. Each controller then
 loads its program and the run settings into its selected wrappers before run cycle 0.
 For March C- on a single macro of N words at RL 2, run start to ``ctrl_done`` takes at
