@@ -60,8 +60,9 @@ def unit_size(unit):
 
 def changed_lines(rev):
     """Line numbers in HEAD of every rtl/ line that is new or changed since rev, by file."""
-    result = subprocess.run(["git", "diff", "-U0", "--no-color", rev, "HEAD", "--", "rtl/"],
-                            cwd=ROOT, capture_output=True, text=True)
+    command = ["git", "diff", "-U0", "--no-color", "--src-prefix=a/", "--dst-prefix=b/", rev,
+               "HEAD", "--", "rtl/"]
+    result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
     if result.returncode != 0:
         sys.exit(f"mutant_draw: git diff against {rev} failed: {result.stderr.strip()}")
     changed = {}
