@@ -334,9 +334,13 @@ async def error_responses(dut):
 
     # bad values
     await bench.write(address("RUN_CFG"), 1 | (2 << 2))
-    for value in (3, 6 << 2, 7 << 2, 3 | (7 << 2)):
+    for value in (6 << 2, 7 << 2, 3 | (7 << 2)):
         await bench.expect_error(ERR_BAD_VALUE, address("RUN_CFG"), write=True, data=value)
     bench.scoreboard.check_equal("RUN_CFG after BAD_VALUE", await bench.read(address("RUN_CFG")), 1 | (2 << 2))
+    # ALGO 3, the two-port March C-, is a valid setting
+    await bench.write(address("RUN_CFG"), 3)
+    bench.scoreboard.check_equal("RUN_CFG with ALGO 3", await bench.read(address("RUN_CFG")), 3)
+    await bench.write(address("RUN_CFG"), 1 | (2 << 2))
     await bench.write(address("ONLINE_WORDS"), 9)
     for value in (0, 65, 127, 0x80):
         await bench.expect_error(ERR_BAD_VALUE, address("ONLINE_WORDS"), write=True, data=value)

@@ -198,9 +198,13 @@ async def check_error_responses(bench):
 
     # bad RUN_CFG values leave RUN_CFG unchanged
     await bench.reg.write(Reg.RUN_CFG, 1 | (2 << 2))
-    for value in (3, 6 << 2, 7 << 2, 3 | (7 << 2)):
+    for value in (6 << 2, 7 << 2, 3 | (7 << 2)):
         await expect_error(bench, ERR_BAD_VALUE, Reg.RUN_CFG, write=True, data=value)
         bench.scoreboard.check_equal("RUN_CFG after BAD_VALUE", await bench.reg.read(Reg.RUN_CFG), 1 | (2 << 2))
+    # ALGO 3, the two-port March C-, is a valid setting
+    await bench.reg.write(Reg.RUN_CFG, 3)
+    bench.scoreboard.check_equal("RUN_CFG with ALGO 3", await bench.reg.read(Reg.RUN_CFG), 3)
+    await bench.reg.write(Reg.RUN_CFG, 1 | (2 << 2))
 
     # bad program words leave the store unchanged
     spare = bench.num_ctrls - 1
