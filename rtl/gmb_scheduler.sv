@@ -286,7 +286,7 @@ module gmb_scheduler
           ((start_cmd.algo == ALGO_PROG) && ctrl_sched_prog_concurrent[ctrl]));
     end
     for (int unsigned macro = 0; macro < NUM_MACROS; macro++) begin
-      concurrent_d[macro] = TWO_PORT[macro] && ctrl_concurrent[MACRO_CFG[macro].ctrl];
+      concurrent_d[macro] = TWO_PORT[macro] && ctrl_concurrent[int'(MACRO_CFG[macro].ctrl)];
     end
   end
 

@@ -101,6 +101,8 @@ module gmb_fail_fifo_fv
       assume (compare_entry.fail_bits[DATA_W-1:8] == '0);
       assume (compare_entry.addr < ADDR_W'(12) && compare_entry.row < ROW_W'(6));
       assume (compare_entry.col < COL_W'(2) && compare_entry.walk < WALK_W'(8));
+      // the single-port lane under proof never issues a concurrent read
+      assume (!compare_entry.concurrent);
     end
     if (pop) assume (count_q != '0);
     if (pop && FULL_LOG) assume (credit_q != '0);
@@ -213,6 +215,7 @@ module gmb_fail_fifo_fv
         assert (u_fifo.entry_q[watch_slot].bg == watch_entry_q.bg);
         assert (WALK_W'(u_fifo.entry_q[watch_slot].walk) == watch_entry_q.walk);
         assert (DATA_W'(u_fifo.entry_q[watch_slot].fail_bits) == watch_entry_q.fail_bits);
+        assert (!u_fifo.entry_q[watch_slot].concurrent && !watch_entry_q.concurrent);
       end
     end
   end
