@@ -578,3 +578,77 @@ either change.
      - unit bench ``dv/unit/access`` (``test_version``), suites ``tap_regs`` and ``apb``
        (tests ``version_register``), the register response proofs ``gmb_regs_rsp`` and
        ``gmb_access_rsp`` (``make formal``)
+
+Two-port review
+---------------
+
+The plan for two-port macros was reviewed before its RTL was written, by working its
+cases through the planned collar, lane, program store and scheduler. Each case below is
+fixed in the specification. The RTL was then read against the specification, and cases of
+the concurrent read at element, direction and pass boundaries, a stop or an abort in the
+cycle of a concurrent read, ranges of one and two positions, a single-port lane under
+``ALGO`` 3, windows on two-port macros and the charged weight were worked through it cycle
+by cycle in benches that are not kept in the repository. No case broke it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 30 22
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - Four two-port macros of weight 25 start together under a budget of 100 with
+       ``ALGO`` = 3. Every second run cycle of each lane is a write with a concurrent read,
+       so the array accesses reach twice what the budget allows, about 1.5 times on
+       average over the middle elements. Supply droop can then fail good macros and turn
+       repair verdicts wrong.
+     - high
+     - A two-port entry carries a second weight, ``weight_concurrent``, which the
+       scheduler charges at START when the controller's program has a concurrent read
+       (``ALGO`` = 3, or a loaded program that the store flags). The power-up run keeps
+       March C- and the plain weights.
+     - suite ``two_port_system`` (test ``budget_with_concurrent_reads``: four two-port
+       macros of weight 25 under a budget of 100, start times against the model's schedule
+       with ``ALGO`` 3, 0 and 2, a loaded program with and without a concurrent read on a
+       write), the scheduler checker's charged-weight assertions and the scheduler proof
+       ``gmb_scheduler_flags`` (``make formal``), suite ``two_port_powerup`` (the power-up
+       run over the two-port mix charges the plain weights)
+   * - In a cycle with a write and a concurrent read, an idempotent coupling from p to
+       p + 1, or a decoder alias between them, makes the read see the old or the new value
+       depending on each model's order of events, so the two models disagree.
+     - high
+     - The specification states once that the read returns the contents from before the
+       edge, for every fault kind, and that the write's effects land after it. The SRAM
+       model and the Python memory follow that rule.
+     - suite ``two_port`` (test ``neighbour_couplings_and_decoders``, log compared entry by
+       entry), suites ``sram_model`` and ``sram_model_2p`` (every fault kind in cycles with a
+       write and a read, SRAM model against the Python memory)
+   * - A concurrent read of a position that a walking pass has not yet written compares
+       the current pass's background with the previous pass's pattern, and logs two
+       failing bits per word on a good macro.
+     - medium
+     - The specification says that any read before the pass's write, a concurrent one
+       included, logs what it finds. The built-in two-port program writes every position
+       before its first concurrent read.
+     - suite ``two_port`` (test ``walking_backgrounds_good``: walking 1 and walking 0 under
+       the two-port March C- on good two-port macros log nothing)
+   * - The next position of the order was said to share bit lines or word lines with the
+       write's position. That fails at the wraps of the order (row-fast at the last row, at
+       column mux 1, and in a range of one row).
+     - medium
+     - The next position is defined by the order alone, and the neighbour claim is limited
+       to pairs adjacent inside a column select's run of rows or inside a row.
+     - suite ``two_port`` (test ``port_faults``: both port-interaction faults at a wrap and
+       inside a run, row-fast and column-fast), the proofs ``gmb_cread_next`` and
+       ``gmb_cread_order`` (``make formal``)
+   * - A two-port entry on the platform's 64-word register file leaves no room for a spare
+       row, so the row repair of both ports is never laid out, and the layout top has no
+       functional mask.
+     - medium
+     - The layout build's fifth entry is a 124 x 62 two-port macro with one spare row and
+       two spare columns on the platform's 128 x 64 register-file macro behind a repair
+       shell, whose functional writes are whole words as in the other layout entries.
+     - no run yet: the layout build keeps its four single-port entries in this version, and
+       ``gmb_top_layout`` stops elaboration on a two-port entry, because the fifth entry and
+       its register-file model come with the next layout run (``make pnr``)
