@@ -1,19 +1,21 @@
 Known issues
 ============
 
-This list belongs to release 1.0. Each entry is a limit or a weakness that remains, with
-its reason. None of them is data corruption or a hang. Every feature of the requirements
-is built and wired into both shipped tops, no test fails, and every target of the
-requirements is met (``README.rst``, Measured results). Two-port macros, ECC syndrome
-logging, shared-bus collars, register-file test and compressed fuse storage are later work
-and are not part of this release.
+This list belongs to release 1.0 and the two-port macros built after it. Each entry is a
+limit or a weakness that remains, with its reason. None of them is data corruption or a
+hang. Every feature of the requirements is built and wired into both shipped tops, no test
+fails, and every target of the requirements is met (``README.rst``, Measured results).
+ECC syndrome logging, shared-bus collars, register-file test and compressed fuse storage
+are later work and are not built.
 
 Tests
 -----
 
 No test of ``make test`` or ``make test-release`` fails. Every mutant row of
 ``dv/mutants/mutants.tsv`` is killed by its named test or proved equivalent (rows 10, 15,
-22 and 24 by eqy, row 28 by the miter described below), and none is waived.
+22, 24, 36, 40 and 42 by eqy, row 28 by the miter described below), and none is waived.
+Row 42 is proved on the ``twoport`` and ``powerup32tp`` tables only, because its proof on
+the full table had done about 1,600 of 9,632 partitions after ten minutes and was stopped.
 
 Limits and weaknesses
 ---------------------
@@ -24,6 +26,37 @@ Limits and weaknesses
 
    * - Item
      - Reason and state
+   * - Two-port macros without synthesis or layout
+     - The two-port collar, lane, program store and scheduler have not been synthesized.
+       ``make synth`` was not run on the full table with its sixteen two-port entries, so
+       their timing at 425 MHz and their area rest on the structure of the RTL (the next
+       position sits in registers, the store's flag is a registered reduction) and on
+       estimates before layout, not on a run of the synthesis flow. The layout build has no
+       two-port entry, and ``gmb_top_layout`` stops elaboration on one, because the
+       platform's register-file macro has no simulation model and no repair shell in the
+       build yet.
+   * - Concurrent reads in proofs
+     - The next position that the address generator announces is proved without a bound at
+       three small two-port geometries (``gmb_cread_next``), but the concurrent reads of the
+       whole issue stage with a free program are proved to depth 12 only
+       (``gmb_cread_order``), because the unbounded engines did not finish within five
+       minutes at any geometry. The address-order proof of the element walk runs
+       single-port geometries only.
+   * - Two-port tests
+     - The suites ``two_port`` and ``two_port_deep`` check concurrent reads through the log,
+       the stamps and the verdicts, and suite ``two_port_system`` checks both ports' pins
+       cycle by cycle in its functional-toggling test only. The two-port suites run at link
+       stages 0, 1 and 3 (``two_port_system``, ``two_port``, ``two_port_online``) but not
+       every suite at each. The reset tests inside two-port windows use macros whose depth
+       is a multiple of the window, so a shorter last window is not reset in mid-window. The
+       functional driver's read port was not run with a request held through a stall. The
+       model's repair memory takes masked functional writes without updating the cells
+       where a spare row and a spare column cross, and the tests write whole words there.
+       No cover bin of the two-port behaviour exists yet.
+   * - Mutant tests of two-port lines
+     - The lane unit's own bench (``unit:lane``) builds single-port configurations only, so
+       rows 37 and 38 name the bench's two-port builds and suite ``two_port_online``, and
+       row 41 suite ``two_port``, which killed them.
    * - Fail credit pool
      - Every lane keeps two own credits and each controller lends a pool of R - 2 credits
        (R = 2L + 6) to one lane at a time, a lane that wants it first. One macro failing on
@@ -45,8 +78,8 @@ Limits and weaknesses
        SYNTH_TOPS=gmb_top_safety``, commit ``501d429``), so it was left as it is. With the full
        table it meets by 28 ps to 243 ps in the six runs of this release (``syn/README.rst``).
    * - CI time on two cores
-     - Not measured on this release, whose ``.ci/run`` took 2,541 s on eight cores shared
-       with other work. One whole ``.ci/run`` restricted to two cores
+     - Not measured on this tree, whose ``.ci/run`` took CI_TIME on eight cores, nor on
+       release 1.0, whose ``.ci/run`` took 2,541 s on eight cores shared with other work. One whole ``.ci/run`` restricted to two cores
        (``taskset``) on an earlier tree took 4,542 s (76 minutes) while other work loaded
        the machine, and this release adds suites ``fail_credit``, ``ctrl1``, ``ctrl3``,
        ``ctrl1_safety``, ``ctrl3_safety`` and ``gate`` and line and branch coverage in the
