@@ -78,7 +78,7 @@ Limits and weaknesses
        SYNTH_TOPS=gmb_top_safety``, commit ``501d429``), so it was left as it is. With the full
        table it meets by 28 ps to 243 ps in the six runs of this release (``syn/README.rst``).
    * - CI time on two cores
-     - Not measured on this tree, whose ``.ci/run`` took CI_TIME on eight cores, nor on
+     - Not measured on this tree, whose ``.ci/run`` took 1,845 s on eight cores, nor on
        release 1.0, whose ``.ci/run`` took 2,541 s on eight cores shared with other work. One whole ``.ci/run`` restricted to two cores
        (``taskset``) on an earlier tree took 4,542 s (76 minutes) while other work loaded
        the machine, and this release adds suites ``fail_credit``, ``ctrl1``, ``ctrl3``,
