@@ -49,6 +49,32 @@ module gmb_addr_gen_chk
     return ADDR_W'(row_out) * ADDR_W'(COL_MUX) + ADDR_W'(col_out);
   endfunction
 
+  // position after (row, col) in an element's order over rows first to last
+  typedef struct packed {
+    logic [ROW_W-1:0] row;
+    logic [COL_W-1:0] col;
+  } position_t;
+
+  function automatic position_t order_step(logic [ROW_W-1:0] row, logic [COL_W-1:0] col,
+                                           logic col_fast, logic down, logic [ROW_W-1:0] first,
+                                           logic [ROW_W-1:0] last);
+    position_t step;
+    logic row_wrap;
+    logic col_wrap;
+    row_wrap = row == (down ? first : last);
+    col_wrap = col == (down ? '0 : COL_MAX);
+    step.row = row;
+    step.col = col;
+    if (col_fast) begin
+      step.col = col_wrap ? (down ? COL_MAX : '0) : (down ? col - 1'b1 : col + 1'b1);
+      if (col_wrap) step.row = down ? row - 1'b1 : row + 1'b1;
+    end else begin
+      step.row = row_wrap ? (down ? last : first) : (down ? row - 1'b1 : row + 1'b1);
+      if (row_wrap) step.col = down ? col - 1'b1 : col + 1'b1;
+    end
+    return step;
+  endfunction
+
   // range of the lane
   logic [ROW_W-1:0] first_q;
   logic [ROW_W-1:0] last_q;
@@ -120,23 +146,7 @@ module gmb_addr_gen_chk
   assign end_col   = down_q ? '0 : COL_MAX;
 
   always_comb begin
-    next_row = prev_row_q;
-    next_col = prev_col_q;
-    if (col_fast_q) begin
-      if (prev_col_q == (down_q ? '0 : COL_MAX)) begin
-        next_col = down_q ? COL_MAX : '0;
-        next_row = down_q ? prev_row_q - 1'b1 : prev_row_q + 1'b1;
-      end else begin
-        next_col = down_q ? prev_col_q - 1'b1 : prev_col_q + 1'b1;
-      end
-    end else begin
-      if (prev_row_q == (down_q ? first_q : last_q)) begin
-        next_row = down_q ? last_q : first_q;
-        next_col = down_q ? prev_col_q - 1'b1 : prev_col_q + 1'b1;
-      end else begin
-        next_row = down_q ? prev_row_q - 1'b1 : prev_row_q + 1'b1;
-      end
-    end
+    {next_row, next_col} = order_step(prev_row_q, prev_col_q, col_fast_q, down_q, first_q, last_q);
   end
 
   // position after the current one, for the two-port look-ahead
@@ -144,23 +154,8 @@ module gmb_addr_gen_chk
   logic [COL_W-1:0] ahead_col;
 
   always_comb begin
-    ahead_row = addr_issue_row;
-    ahead_col = addr_issue_col;
-    if (col_fast_q) begin
-      if (addr_issue_col == (down_q ? '0 : COL_MAX)) begin
-        ahead_col = down_q ? COL_MAX : '0;
-        ahead_row = down_q ? addr_issue_row - 1'b1 : addr_issue_row + 1'b1;
-      end else begin
-        ahead_col = down_q ? addr_issue_col - 1'b1 : addr_issue_col + 1'b1;
-      end
-    end else begin
-      if (addr_issue_row == (down_q ? first_q : last_q)) begin
-        ahead_row = down_q ? last_q : first_q;
-        ahead_col = down_q ? addr_issue_col - 1'b1 : addr_issue_col + 1'b1;
-      end else begin
-        ahead_row = down_q ? addr_issue_row - 1'b1 : addr_issue_row + 1'b1;
-      end
-    end
+    {ahead_row, ahead_col} =
+        order_step(addr_issue_row, addr_issue_col, col_fast_q, down_q, first_q, last_q);
   end
 
   if (TWO_PORT) begin : g_ahead

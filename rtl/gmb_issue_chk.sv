@@ -39,6 +39,32 @@ module gmb_issue_chk
     return ADDR_W'(row_out) * ADDR_W'(COL_MUX) + ADDR_W'(col_out);
   endfunction
 
+  // position after (row, col) in an element's order over rows first to last
+  typedef struct packed {
+    logic [ROW_W-1:0] row;
+    logic [COL_W-1:0] col;
+  } position_t;
+
+  function automatic position_t order_step(logic [ROW_W-1:0] row, logic [COL_W-1:0] col,
+                                           logic col_fast, logic down, logic [ROW_W-1:0] first,
+                                           logic [ROW_W-1:0] last);
+    position_t step;
+    logic row_wrap;
+    logic col_wrap;
+    row_wrap = row == (down ? first : last);
+    col_wrap = col == (down ? '0 : COL_MAX);
+    step.row = row;
+    step.col = col;
+    if (col_fast) begin
+      step.col = col_wrap ? (down ? COL_MAX : '0) : (down ? col - 1'b1 : col + 1'b1);
+      if (col_wrap) step.row = down ? row - 1'b1 : row + 1'b1;
+    end else begin
+      step.row = row_wrap ? (down ? last : first) : (down ? row - 1'b1 : row + 1'b1);
+      if (row_wrap) step.col = down ? col - 1'b1 : col + 1'b1;
+    end
+    return step;
+  endfunction
+
   // scramble table must be a bijection
   function automatic bit scramble_ok();
     logic [SCR_ROW_BITS_MAX-1:0] row_seen;
@@ -140,8 +166,6 @@ module gmb_issue_chk
   logic at_end;
   logic [ROW_W-1:0] next_row;
   logic [COL_W-1:0] next_col;
-  logic prev_row_wrap;
-  logic prev_col_wrap;
   logic nothing;
   logic [WALK_W-1:0] passes;
 
@@ -155,48 +179,22 @@ module gmb_issue_chk
                               : issue_lane_op.row == first_q && issue_lane_op.col == '0;
   assign at_end = elem_down ? issue_lane_op.row == first_q && issue_lane_op.col == '0
                             : issue_lane_op.row == last_q && issue_lane_op.col == COL_MAX;
-  assign prev_row_wrap = prev_row_q == (elem_down ? first_q : last_q);
-  assign prev_col_wrap = prev_col_q == (elem_down ? '0 : COL_MAX);
 
   always_comb begin
-    next_row = prev_row_q;
-    next_col = prev_col_q;
-    if (settings.col_fast) begin
-      next_col = prev_col_wrap ? (elem_down ? COL_MAX : '0)
-                               : (elem_down ? prev_col_q - 1'b1 : prev_col_q + 1'b1);
-      if (prev_col_wrap) next_row = elem_down ? prev_row_q - 1'b1 : prev_row_q + 1'b1;
-    end else begin
-      next_row = prev_row_wrap ? (elem_down ? last_q : first_q)
-                               : (elem_down ? prev_row_q - 1'b1 : prev_row_q + 1'b1);
-      if (prev_row_wrap) next_col = elem_down ? prev_col_q - 1'b1 : prev_col_q + 1'b1;
-    end
+    {next_row, next_col} =
+        order_step(prev_row_q, prev_col_q, settings.col_fast, elem_down, first_q, last_q);
   end
 
   // position after the issued one in the element's order, and the concurrent-read field
   logic [ROW_W-1:0] order_row;
   logic [COL_W-1:0] order_col;
-  logic order_row_wrap;
-  logic order_col_wrap;
   logic [1:0] cread_code;
 
-  assign order_row_wrap = issue_lane_op.row == (elem_down ? first_q : last_q);
-  assign order_col_wrap = issue_lane_op.col == (elem_down ? '0 : COL_MAX);
   assign cread_code = elem_arg[CREAD_LSB+2*issue_lane_op.op+:2];
 
   always_comb begin
-    order_row = issue_lane_op.row;
-    order_col = issue_lane_op.col;
-    if (settings.col_fast) begin
-      order_col = order_col_wrap ? (elem_down ? COL_MAX : '0)
-                                 : (elem_down ? issue_lane_op.col - 1'b1 : issue_lane_op.col + 1'b1);
-      if (order_col_wrap)
-        order_row = elem_down ? issue_lane_op.row - 1'b1 : issue_lane_op.row + 1'b1;
-    end else begin
-      order_row = order_row_wrap ? (elem_down ? last_q : first_q)
-                                 : (elem_down ? issue_lane_op.row - 1'b1 : issue_lane_op.row + 1'b1);
-      if (order_row_wrap)
-        order_col = elem_down ? issue_lane_op.col - 1'b1 : issue_lane_op.col + 1'b1;
-    end
+    {order_row, order_col} = order_step(issue_lane_op.row, issue_lane_op.col, settings.col_fast,
+                                        elem_down, first_q, last_q);
   end
 
   always_comb begin
