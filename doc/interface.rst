@@ -230,6 +230,18 @@ While ``func_stall`` is low, the functional pins drive the macro pins combinatio
 While ``func_stall`` is high, a functional request is not performed and the owner must
 hold it until the stall falls. ``func_rdata`` always carries ``mem_rdata``.
 
+A functional request is performed on a rising edge of ``clk`` exactly when ``func_stall``
+is low just before that edge, and a request present while it is high reaches neither port.
+A request held through a stall is therefore performed on the first edge after the stall
+falls, that is at the end of the first cycle in which ``func_stall`` is low again, and an
+owner that removes it after that edge has it performed exactly once. A read performed on
+edge k returns its word on ``func_rdata`` after edge k + RL - 1, for one cycle, as in
+Macro pins. This holds at both ends of a stall, so a read performed on the last edge
+before ``func_stall`` rises returns its word at its latency although ``func_stall`` is
+high by then. A write and a read that the owner of a two-port macro presents in the same
+cycle are performed on the same edge. Outside test mode and open windows, the macro pins
+carry no request on either port while ``func_stall`` is high.
+
 ``func_stall`` of a macro is high:
 
 * while the macro is in test mode, that is from the second ``clk`` cycle after the START
