@@ -28,7 +28,7 @@ OWNER_MASK = 0x5
 VARIANTS = ("read", "write", "both")
 # the window size of the reset cases: 200 and 96 words leave last windows of 8 and 32
 LAST_WINDOW_WORDS = 64
-RESET_POINTS = (-1, 2)
+RESET_POINTS = tuple(range(-1, 5))
 # sampled this long before the rising edge, after an asynchronous reset has settled
 SAMPLE_DELAY_PS = 1000
 
@@ -487,8 +487,8 @@ async def reset_in_last_window(bench, online, macro, element, kind):
 
 @cocotb.test()
 async def resets_in_the_shorter_last_window(dut):
-    """rst_n alone and func_rst_n alone in the prediction pass and in the middle element of
-    the shorter last window of two-port macros whose depth is not a multiple of W (200 and
+    """rst_n alone and func_rst_n alone in the prediction pass and in each element of the
+    shorter last window of two-port macros whose depth is not a multiple of W (200 and
     96 words at W = 64, read latency 1 and 2, the second with spares): the window's words
     are those from before it, the owner's write and read outside the window wait for the
     release, and the stall stays within 16n + 32 and the write-back bound."""
