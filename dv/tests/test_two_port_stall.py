@@ -13,6 +13,7 @@ from env.resets import set_func_rst  # noqa: E402
 from env.safety import REG  # noqa: E402
 from model import RunSettings  # noqa: E402
 from model.online import offline_cycles, offline_limit, transparent_window, window_addresses  # noqa: E402
+from model.powerup import run_powerup  # noqa: E402
 from test_online import INTERVAL, RELEASED, TIMEOUT, ctrl_of  # noqa: E402
 from test_two_port_online import TwoPortOnline, bring_up  # noqa: E402
 from test_two_port_system import ALGO_2P, PortMonitor, compare_ports  # noqa: E402
@@ -23,6 +24,8 @@ RUN_MACROS = (1, 2)
 WINDOW_MACROS = (1, 3)
 # the one two-port macro with spares, on controller 2
 SPARED = 3
+# flagged powerup, on controller 0, which the bring-up keeps in functional reset
+POWERUP_MACRO = 0
 # never the full mask, so that the owner's write is told from every test and window write
 OWNER_MASK = 0x5
 VARIANTS = ("read", "write", "both")
@@ -375,6 +378,58 @@ async def request_held_through_a_repair_reload(dut):
             seen = await bench.dump_words(macro)
             wrong = [(a, s, w) for a, (s, w) in enumerate(zip(seen, words)) if s != w]
             bench.scoreboard.check_equal(f"{what}: words that differ (addr, seen, expected)", wrong[:3], [])
+    bench.finish()
+
+
+@cocotb.test()
+async def request_held_through_a_powerup_hold(dut):
+    """The owner of the two-port macro flagged powerup holds a read, a write, or a write
+    beside a read while func_rst_n of its controller is pulsed: the macro is held until its
+    test in the power-up run that follows has finished, the pins carry the functional
+    request while func_stall is low and the power-up run's operations while it is high, and
+    the held request is performed once in the cycle in which the stall falls."""
+    bench = await bring_up(dut)
+    macro = POWERUP_MACRO
+    ctrl = ctrl_of(bench, macro)
+    entry = bench.table[macro]
+    assert entry.get("powerup", 1), f"macro {macro} is not flagged powerup"
+    released = RELEASED | (1 << ctrl)
+    set_func_rst(dut, released)
+    await bench.wait_powerup([ctrl])
+    budget = bench.table.data.get("budget", 0xFFFF)
+    for variant in VARIANTS:
+        what = f"{variant} held through the power-up hold of controller {ctrl}"
+        prediction = run_powerup(bench.mtable, {ctrl}, budget, bench.link_stages)
+        bench.scoreboard.check_equal(f"{what}: macros of the predicted power-up run",
+                                     sorted(prediction.run.lanes), [macro])
+        write_address, read_address = spread_addresses(bench, macro, 2)
+        write, read = owner_request(bench, macro, variant, write_address, read_address)
+        before = None if read is None else await bench.faults.peek(macro, read_address)
+        monitor = CollarMonitor(bench, (macro,))
+        ports = PortMonitor(bench, (macro,))
+        owner = HeldOwner(bench, macro, write, read)
+        while owner.start is None:
+            await FallingEdge(dut.clk)
+        await bench.clk_cycles(3)
+        await Timer(700, unit="ps")
+        set_func_rst(dut, released & ~(1 << ctrl))
+        await bench.clk_cycles(4)
+        await Timer(700, unit="ps")
+        set_func_rst(dut, released)
+        await owner.done()
+        await bench.clk_cycles(4)
+        monitor.stop()
+        ports.stop()
+        memory = prediction.run.memories[macro]
+        after = None if read is None else memory.peek(read_address)[0]
+        check_held(bench, monitor, owner, what, "run", before, after)
+        compare_ports(bench, ports, prediction.run, macro, what)
+        if write is not None:
+            word = await bench.faults.peek(macro, write_address)
+            bench.scoreboard.check_equal(f"{what}: word {write_address} after the power-up run", word,
+                                         merged(memory.peek(write_address)[0], write))
+        status = await bench.wait_powerup([ctrl])
+        bench.scoreboard.check_equal(f"{what}: POWERUP_PASS of controller {ctrl}", status.powerup_pass >> ctrl & 1, 1)
     bench.finish()
 
 
