@@ -364,6 +364,7 @@ async def request_held_through_a_repair_reload(dut):
                 await FallingEdge(dut.clk)
             # between edges: the reset is asynchronous
             await Timer(700, unit="ps")
+            asserted = bench.cycle()
             set_func_rst(dut, RELEASED & ~(1 << ctrl))
             await bench.clk_cycles(4)
             await Timer(700, unit="ps")
@@ -372,7 +373,8 @@ async def request_held_through_a_repair_reload(dut):
             await bench.clk_cycles(4)
             monitor.stop()
             before = None if read is None else words[read_address]
-            check_held(bench, monitor, owner, what, "idle", before, before)
+            rise, _ = check_held(bench, monitor, owner, what, "idle", before, before)
+            bench.log.info("%s: func_rst_n asserted in cycle %d, func_stall high from cycle %s", what, asserted, rise)
             if write is not None:
                 words[write_address] = merged(words[write_address], write)
             seen = await bench.dump_words(macro)
@@ -412,6 +414,7 @@ async def request_held_through_a_powerup_hold(dut):
             await FallingEdge(dut.clk)
         await bench.clk_cycles(3)
         await Timer(700, unit="ps")
+        asserted = bench.cycle()
         set_func_rst(dut, released & ~(1 << ctrl))
         await bench.clk_cycles(4)
         await Timer(700, unit="ps")
@@ -422,7 +425,9 @@ async def request_held_through_a_powerup_hold(dut):
         ports.stop()
         memory = prediction.run.memories[macro]
         after = None if read is None else memory.peek(read_address)[0]
-        check_held(bench, monitor, owner, what, "run", before, after)
+        rise, _ = check_held(bench, monitor, owner, what, "run", before, after)
+        bench.log.info("%s: func_rst_n asserted in cycle %d, func_stall high from cycle %s", what, asserted, rise)
+        bench.scoreboard.check_equal(f"{what}: func_stall high from the cycle of the assertion", rise, asserted)
         compare_ports(bench, ports, prediction.run, macro, what)
         if write is not None:
             word = await bench.faults.peek(macro, write_address)
