@@ -31,8 +31,9 @@ OWNER_MASK = 0x5
 VARIANTS = ("read", "write", "both")
 # the window size of the reset cases: 200 and 96 words leave last windows of 8 and 32
 LAST_WINDOW_WORDS = 64
+# the prediction pass (-1) and the five elements
 RESET_POINTS = tuple(range(-1, 5))
-# sampled this long before the rising edge, after an asynchronous reset has settled
+# after the falling edge and 177 ps before the rising edge, once a reset asserted between them has settled
 SAMPLE_DELAY_PS = 1000
 
 
