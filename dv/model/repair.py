@@ -172,7 +172,8 @@ def spare_memory(macro, state, faults=(), initial=None, spare_stuck=(), initial_
     class SpareMemory(MacroMemory):
         """Memory behind repair outputs given slot by slot, with stuck cells in spare storage.
         A data bit under a spare column in a row under a spare row is held where the two
-        spares cross, a cell of neither."""
+        spares cross, a cell of neither, which a masked write changes only where its mask
+        bit is 1."""
 
         def __init__(self):
             self.state = state
@@ -188,9 +189,18 @@ def spare_memory(macro, state, faults=(), initial=None, spare_stuck=(), initial_
 
         def write(self, addr, data, now=0):
             super().write(addr, data, now)
+            self._write_cross(addr, data, self.width_mask)
+
+        def _write_masked(self, addr, data, mask, now):
+            super()._write_masked(addr, data, mask, now)
+            self._write_cross(addr, data, mask & self.width_mask)
+
+        def _write_cross(self, addr, data, mask):
             k = self.spare_row_of.get(addr)
-            if k is not None:
-                for c, bit in enumerate(self.repair.cols):
+            if k is None:
+                return
+            for c, bit in enumerate(self.repair.cols):
+                if (mask >> bit) & 1:
                     self.cross[(k, c, addr % macro.col_mux)] = (data >> bit) & 1
 
         def _stuck(self, addr, row_index, column, word, known):
@@ -218,6 +228,16 @@ def spare_memory(macro, state, faults=(), initial=None, spare_stuck=(), initial_
             if k is None:
                 return self._stuck(addr, None, True, word, known)
             word, known = self._stuck(addr, k, False, word, known)
+            return self._read_cross(addr, k, word, known)
+
+        def peek(self, addr):
+            word, known = super().peek(addr)
+            k = self.spare_row_of.get(addr)
+            if k is None:
+                return word, known
+            return self._read_cross(addr, k, word, known)
+
+        def _read_cross(self, addr, k, word, known):
             # a data bit under a spare column lies where the spare row crosses it
             for c, bit in enumerate(self.repair.cols):
                 cell = 1 << bit
