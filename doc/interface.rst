@@ -223,6 +223,12 @@ uses spare row k instead. While ``mem_spare_col_en[k]`` is 1, data bit
 and a spare column meet, the macro has a cell of its own, so a spare column also
 replaces its data bit inside a spare row.
 
+A masked write is steered bit by bit in the same way. Each bit whose mask bit is 1 is
+written to the cell that a read of that bit uses (the spare row's cell in a replaced row,
+the spare column's cell in a replaced data bit, the crossing cell where both apply), and
+every bit whose mask bit is 0 reads as before. The cells of a spare are undefined until
+they are written, so a bit that a masked write leaves out of a spare stays undefined.
+
 Functional side and collar
 --------------------------
 
@@ -544,7 +550,10 @@ Two-port macros
 
 A macro with ``ports`` = 2 has one write port and one read port on ``clk``. Its depth,
 width, column mux, spares, read latency and scrambling take the same ranges and rules
-as for a single-port macro, and the spare pins repair both ports.
+as for a single-port macro, and the spare pins repair both ports. The write port writes
+masked words through the spares as Macro pins gives, and the read port reads through the
+same spares, crossing cells included. A crossing cell belongs to one word, so the rule
+below for a write and a read of another address holds for it as well.
 
 Pins
 ~~~~
