@@ -209,8 +209,14 @@ def spare_memory(macro, state, faults=(), initial=None, spare_stuck=(), initial_
                     continue
                 cell = 1 << fault.bit
                 if column:
+                    # where both spare columns name one bit, spare 0 is read
                     j = self.col_index.get(fault.slot)
-                    hit = j is not None and self.repair.cols[j] == fault.bit and fault.addr == addr
+                    hit = (
+                        j is not None
+                        and fault.bit in self.repair.cols
+                        and self.repair.cols.index(fault.bit) == j
+                        and fault.addr == addr
+                    )
                 else:
                     hit = (
                         row_index is not None

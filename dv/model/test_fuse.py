@@ -246,3 +246,14 @@ def test_spare_memory_stuck_column_cell(table):
     memory.write(17, 0)
     memory.write(18, 0)
     assert memory.read(17) == 1 << 40 and memory.read(18) == 0
+
+
+def test_spare_memory_reads_spare_column_0_where_both_name_one_bit(table):
+    macro = table[2]
+    state = SpareState(((False, 0), (False, 0)), ((True, 40), (True, 40)))
+    memory = spare_memory(macro, state, spare_stuck=(SpareStuck(True, 1, 17, 40, 1),))
+    memory.write(17, 0)
+    assert memory.read(17) == 0
+    memory = spare_memory(macro, state, spare_stuck=(SpareStuck(True, 0, 17, 40, 1),))
+    memory.write(17, 0)
+    assert memory.read(17) == 1 << 40
