@@ -399,3 +399,157 @@ async def port_faults_by_hand(dut):
                     f"macro {macro} write {write} read {read}: expected {expected:#x}, seen {seen[macro]}"
                 )
     assert not mismatches, f"{len(mismatches)} mismatches: {mismatches}"
+
+
+def read_bits(value, index, width):
+    """(word, known mask) of macro index on a packed rdata bus."""
+    text = str(value)
+    chunk = text[len(text) - (index + 1) * DATA_W : len(text) - index * DATA_W][-width:]
+    word = known = 0
+    for char in chunk:
+        word <<= 1
+        known <<= 1
+        if char in "01":
+            word |= int(char)
+            known |= 1
+    return word, known
+
+
+class SpareCycles:
+    """Single cycles on one macro at a time, each read checked against two model memories:
+    one with the spares as a Repair and one behind slot-by-slot repair outputs. No fault is
+    programmed, so a read returns what peek gives before the edge."""
+
+    def __init__(self, dut, pins, index, macro, memories):
+        self.dut = dut
+        self.pins = pins
+        self.index = index
+        self.macro = macro
+        self.memories = memories
+        self.two_port = macro.ports == 2
+        self.mismatches = []
+        self.reads = 0
+
+    def expect(self, address):
+        seen = {memory.peek(address) for memory in self.memories}
+        return seen.pop() if len(seen) == 1 else None
+
+    async def cycle(self, write=None, read=None, label=""):
+        """write is (address, data, mask), read an address; a single-port macro takes one of them."""
+        pins, index, macro = self.pins, self.index, self.macro
+        await FallingEdge(self.dut.clk)
+        pins.clear()
+        expected = None
+        if write is not None:
+            address, data, mask = write
+            pins.ce[index], pins.we[index], pins.addr[index] = 1, 1, address
+            pins.wdata[index], pins.mask[index] = data, mask
+        if read is not None and self.two_port:
+            pins.re[index], pins.raddr[index] = 1, read
+        elif read is not None:
+            pins.ce[index], pins.addr[index] = 1, read
+        pins.drive()
+        if read is not None:
+            expected = self.expect(read)
+        if write is not None:
+            for memory in self.memories:
+                memory.write_masked(*write)
+        await FallingEdge(self.dut.clk)
+        pins.clear()
+        pins.drive()
+        if read is None:
+            return
+        for _ in range(macro.read_latency - 1):
+            await FallingEdge(self.dut.clk)
+        self.check(read, expected, read_bits(self.dut.mem_rdata.value, index, macro.width), label)
+
+    def check(self, address, expected, seen, label):
+        self.reads += 1
+        name = f"macro {self.index} word {address} {label}"
+        if expected is None:
+            self.mismatches.append(f"{name}: the two model memories differ")
+            return
+        word, known = expected
+        if (seen[0] ^ word) & known or seen[1] & known != known:
+            self.mismatches.append(f"{name}: expected {word:#x} over {known:#x}, seen {seen[0]:#x} over {seen[1]:#x}")
+        elif not two_state() and seen[1] & ~known:
+            self.mismatches.append(f"{name}: bits {seen[1] & ~known:#x} never written read as known")
+
+
+@cocotb.test()
+async def masked_writes_in_spares(dut):
+    """Masked writes on every macro with spares, all of them enabled: into spares never
+    written, then over whole words at plain cells, in the replaced rows and data bits and
+    at the cells where they cross, each read checked bit by bit against the model. A
+    two-port macro also writes one crossing while its read port reads another word of the
+    same spare row."""
+    table, mtable, pins, port = await setup(dut)
+    rng = random.Random(15)
+    spared = [i for i in range(len(table)) if mtable[i].spare_rows or mtable[i].spare_cols]
+    repairs = {}
+    states = {}
+    for index in spared:
+        macro = mtable[index]
+        rows = tuple(rng.sample(range(macro.rows), macro.spare_rows))
+        cols = tuple(rng.sample(range(macro.width), macro.spare_cols))
+        repairs[index] = model.Repair(rows=rows, cols=cols)
+        states[index] = model.SpareState(tuple((True, r) for r in rows), tuple((True, b) for b in cols))
+    drive_repair(dut, repairs, len(table))
+
+    mismatches = []
+    reads = 0
+    for index in spared:
+        macro = mtable[index]
+        await port.clear(index)
+        await port.forget(index)
+        fill = rng.getrandbits(macro.width)
+        await port.fill(index, fill)
+        memories = [
+            model.MacroMemory(macro, initial=fill, repair=repairs[index], ports=macro.ports),
+            model.repair.spare_memory(macro, states[index], initial=fill),
+        ]
+        cycles = SpareCycles(dut, pins, index, macro, memories)
+        row_words = [[macro.logical(r, c) for c in range(macro.col_mux)] for r in repairs[index].rows]
+        in_rows = {a for words in row_words for a in words}
+        plain = rng.sample([a for a in range(macro.depth) if a not in in_rows], 4)
+        targets = plain + sorted(in_rows)
+        spare_bits = sum(1 << b for b in repairs[index].cols)
+        full = macro.width_mask
+
+        # spares never written: only the bits of the mask become known
+        for address in targets:
+            await cycles.cycle(write=(address, rng.getrandbits(macro.width), rng.getrandbits(macro.width)))
+            await cycles.cycle(read=address, label="after a masked write into unwritten spares")
+
+        for address in targets:
+            await cycles.cycle(write=(address, rng.getrandbits(macro.width), full))
+        masks = (spare_bits, full & ~spare_bits, 1 << rng.randrange(macro.width))
+        for address in targets:
+            for mask in masks + (rng.getrandbits(macro.width) | spare_bits, rng.getrandbits(macro.width) & ~spare_bits):
+                await cycles.cycle(write=(address, rng.getrandbits(macro.width), mask))
+                await cycles.cycle(read=address, label=f"after a write of mask {mask:#x}")
+
+        if cycles.two_port:
+            for words in row_words:
+                for _ in range(2 * macro.col_mux):
+                    if len(words) < 2:
+                        break
+                    write_address, read_address = rng.sample(words, 2)
+                    mask = rng.getrandbits(macro.width) | spare_bits
+                    await cycles.cycle(write=(write_address, rng.getrandbits(macro.width), mask), read=read_address,
+                                       label=f"beside a write of word {write_address}")
+                    await cycles.cycle(read=write_address, label=f"written beside a read of word {read_address}")
+                # a crossing cell beside a plain word, in both directions
+                for write_address, read_address in ((words[0], plain[0]), (plain[1], words[-1])):
+                    mask = rng.getrandbits(macro.width) | spare_bits
+                    await cycles.cycle(write=(write_address, rng.getrandbits(macro.width), mask), read=read_address,
+                                       label=f"beside a write of word {write_address}")
+                    await cycles.cycle(read=write_address, label=f"written beside a read of word {read_address}")
+        for address in targets:
+            await cycles.cycle(read=address, label="at the end")
+        dut._log.info("macro %d (%d ports, spares %s): %d reads compared, %d mismatches", index, macro.ports,
+                      repairs[index], cycles.reads, len(cycles.mismatches))
+        mismatches += cycles.mismatches
+        reads += cycles.reads
+    drive_repair(dut, {}, len(table))
+    assert reads and not mismatches, f"{len(mismatches)} mismatches, first: {mismatches[:5]}"
