@@ -11,7 +11,9 @@ from env.faults import Fault, FaultKind  # noqa: E402
 from env.functional import ADDR_W, DATA_W, _bit, _field  # noqa: E402
 from env.repair import FUSE_SOFT_REPAIR, RepairBench  # noqa: E402
 from env.two_port import PORT_READ_DISTURB, PORT_WRITE_DISTURB  # noqa: E402
-from model import Backgrounds, RunSettings  # noqa: E402
+from model import Backgrounds, RunSettings, SpareState  # noqa: E402
+from model import fuse as fuse_model  # noqa: E402
+from model.repair import spare_memory  # noqa: E402
 
 TABLE = "tpsys"
 ALGO_2P = 3
@@ -25,6 +27,8 @@ SPARED = (1, 2, 3, 4, 5)
 HEAVY = (6, 7, 8, 9)
 HEAVY_CTRL = 2
 HEAVY_BUDGET = 100
+# a single-port macro and two two-port macros with spare rows and spare columns
+CROSSED = (1, 2, 3)
 
 
 # two-port helpers shared by the other two-port suites
@@ -604,4 +608,85 @@ async def budget_with_concurrent_reads(dut):
         figures.append((what, starts, seen["run_cycles"]))
     for what, starts, cycles in figures:
         bench.log.info("%s: lane starts %s, RUN_CYCLES %d", what, starts, cycles)
+    bench.finish()
+
+
+async def masked_cycle(bench, memory, macro, write, read=None, what="", read_back=True):
+    """A masked write (address, data, mask), alone or beside a read of another word on the
+    read port, then the written word read back; each read is compared with the model."""
+    address, data, mask = write
+    if read is None:
+        held = await bench.func.write(macro, address, data, mask)
+        memory.write_masked(address, data, mask)
+    else:
+        expected = memory.read_write(read, address, data, mask=mask)
+        held, seen = await bench.func.port_access(macro, address, data, read, mask)
+        bench.scoreboard.check_equal(f"macro {macro}: read of {read} beside a write of {address} {what}", seen,
+                                     expected)
+    bench.scoreboard.check_equal(f"macro {macro}: masked write stalled after the load", held, 0)
+    if not read_back:
+        return
+    held, seen = await bench.func.read(macro, address)
+    bench.scoreboard.check_equal(f"macro {macro}: word {address} after a write of mask {mask:#x} {what}", seen,
+                                 memory.read(address))
+
+
+@cocotb.test()
+async def masked_writes_at_spare_crossings(dut):
+    """After a fuse load that enables every spare of macros 1 to 3, the owner writes masked
+    words at the cells where the spare rows and columns cross, elsewhere in the replaced
+    rows, in the replaced data bits of plain words, and beside a read of another word on a
+    two-port macro. Each word is read back on the read port of the two-port macros and
+    through func_ce on the single-port one, and compared with the model's spare memory."""
+    bench = await bring_up(dut)
+    repair = RepairBench(bench)
+    rng = bench.rng
+    table = repair.mtable
+    states = fuse_model.blank_states(table)
+    for macro in CROSSED:
+        config = table[macro]
+        rows = rng.sample(range(config.rows), config.spare_rows)
+        cols = rng.sample(range(config.width), config.spare_cols)
+        states[macro] = SpareState(tuple((True, r) for r in rows), tuple((True, b) for b in cols))
+    image = dict(enumerate(fuse_model.image_words(table, states)))
+    await bench.fuse.write_image(image)
+    await repair.power_on()
+    await repair.wait_loaded()
+    repair.expect_load(image)
+    repair.check_pins("after the load of every spare of macros 1 to 3")
+
+    for macro in CROSSED:
+        config = table[macro]
+        state = states[macro]
+        memory = spare_memory(config, state)
+        full = config.width_mask
+        spare_bits = sum(1 << b for b in state.used_cols)
+        row_words = [[config.logical(r, c) for c in range(config.col_mux)] for r in state.used_rows]
+        crossings = sorted(a for words in row_words for a in words)
+        plain = rng.sample([a for a in range(config.depth) if a not in crossings], 3)
+        targets = crossings + plain
+        bench.log.info("macro %d: spares %s, %d words in spare rows, plain words %s", macro, state, len(crossings),
+                       plain)
+
+        # spares not yet written: two writes of complementary masks make every bit known
+        for address in targets:
+            mask = rng.getrandbits(config.width) | spare_bits
+            await masked_cycle(bench, memory, macro, (address, rng.getrandbits(config.width), mask), read_back=False)
+            await masked_cycle(bench, memory, macro, (address, rng.getrandbits(config.width), full & ~mask),
+                               what="that completes the word")
+
+        masks = (spare_bits, full & ~spare_bits)
+        masks += tuple(1 << b for b in state.used_cols)
+        for address in targets:
+            for mask in masks + (rng.getrandbits(config.width) | spare_bits, rng.getrandbits(config.width)):
+                await masked_cycle(bench, memory, macro, (address, rng.getrandbits(config.width), mask))
+
+        if not two_port(bench, macro):
+            continue
+        pairs = [tuple(rng.sample(words, 2)) for words in row_words for _ in range(4)]
+        pairs += [(row_words[0][0], plain[0]), (plain[1], row_words[-1][-1])]
+        for write_address, read_address in pairs:
+            mask = rng.getrandbits(config.width) | spare_bits
+            await masked_cycle(bench, memory, macro, (write_address, rng.getrandbits(config.width), mask),
+                               read=read_address, what="beside a read")
     bench.finish()
