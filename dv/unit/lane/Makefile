@@ -9,9 +9,11 @@ ISSUE ?= rtl
 SEEDS ?= 1 2 3
 VERILATOR ?= verilator
 
-# configuration:link stages; configurations 3 and 4 are two-port macros, run by test-twoport
+# configuration:link stages[:1 for the safety build, which adds online windows];
+# configurations 3 and 4 are two-port macros, run by test-twoport
 BUILDS ?= 0:3 1:3 2:1 1:0
-BUILDS_TWOPORT ?= 3:3 4:1 3:0
+BUILDS_TWOPORT ?= 3:3 4:1 3:0 3:2:1 4:0:1
+JOBS ?= 4
 
 ifeq ($(ISSUE),standin)
 ISSUE_SRCS := gmb_data_gen_standin.sv gmb_issue_standin.sv
@@ -35,7 +37,7 @@ COVERAGE_FLAGS := $(if $(COVERAGE_DIR),--coverage-line)
 coverage_file = $(if $(COVERAGE_DIR),+verilator+coverage+file+$(COVERAGE_DIR)/$(1).dat)
 
 VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN \
-          --top-module tb_lane -j 4 $(COVERAGE_FLAGS)
+          --top-module tb_lane -j $(JOBS) $(COVERAGE_FLAGS)
 
 .PHONY: test build test-twoport
 test-twoport:
@@ -43,24 +45,29 @@ test-twoport:
 
 build:
 	@mkdir -p $(BUILD); set -e; for b in $(BUILDS); do \
-	  cfg=$${b%%:*}; link=$${b##*:}; dir=$(BUILD)/$(ISSUE)_c$${cfg}_l$${link}; \
-	  $(VERILATOR) $(VFLAGS) -GCONFIG=$$cfg -GLINK_STAGES=$$link --Mdir $$dir \
+	  cfg=$${b%%:*}; rest=$${b#*:}; link=$${rest%%:*}; safety=$${rest#$$link}; \
+	  safety=$${safety#:}; name=$(ISSUE)_c$${cfg}_l$${link}$${safety:+_s$$safety}; \
+	  dir=$(BUILD)/$$name; \
+	  $(VERILATOR) $(VFLAGS) -GCONFIG=$$cfg -GLINK_STAGES=$$link -GSAFETY=$${safety:-0} \
+	    --Mdir $$dir \
 	    -o Vtb_lane $(SRCS) > $$dir.log 2>&1 || { mkdir -p $$dir; cat $$dir.log; exit 1; }; \
 	done
 
 test: build
 	@pass=0; fail=0; \
 	for b in $(BUILDS); do \
-	  cfg=$${b%%:*}; link=$${b##*:}; dir=$(BUILD)/$(ISSUE)_c$${cfg}_l$${link}; \
+	  cfg=$${b%%:*}; rest=$${b#*:}; link=$${rest%%:*}; safety=$${rest#$$link}; \
+	  safety=$${safety#:}; name=$(ISSUE)_c$${cfg}_l$${link}$${safety:+_s$$safety}; \
+	  dir=$(BUILD)/$$name; \
 	  for seed in $(SEEDS); do for fault in 0 1; do \
-	    name="config $$cfg link $$link seed $$seed fault $$fault"; \
+	    test="config $$cfg link $$link$${safety:+ safety} seed $$seed fault $$fault"; \
 	    log=$$dir/run_s$${seed}_f$${fault}.log; \
 	    if $$dir/Vtb_lane +verilator+seed+$$seed +fault=$$fault \
-	         $(call coverage_file,$(ISSUE)_c$${cfg}_l$${link}_s$${seed}_f$${fault}) > $$log 2>&1 && \
+	         $(call coverage_file,$${name}_s$${seed}_f$${fault}) > $$log 2>&1 && \
 	       grep -q "TEST PASSED" $$log; then \
-	      pass=$$((pass + 1)); echo "PASS $$name"; \
+	      pass=$$((pass + 1)); echo "PASS $$test"; \
 	    else \
-	      fail=$$((fail + 1)); echo "FAIL $$name ($$log)"; \
+	      fail=$$((fail + 1)); echo "FAIL $$test ($$log)"; \
 	    fi; \
 	  done; done; \
 	done; \

@@ -5,6 +5,7 @@ module tb_lane;
 
   parameter int unsigned CONFIG = 0;
   parameter int unsigned LINK_STAGES = 3;
+  parameter bit SAFETY = 1'b0;
 
   localparam gmb_macro_cfg_t CFG = tb_cfg(CONFIG);
   localparam int unsigned READ_LAT = int'(CFG.read_latency);
@@ -26,12 +27,17 @@ module tb_lane;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
+  logic win_rst_n = 1'b0;
 
   gmb_link_down_t hub_down_q;
   gmb_link_down_t hub_down;
   gmb_link_down_t wrap_down;
   gmb_link_up_t wrap_up;
   gmb_link_up_t hub_up;
+  gmb_win_down_t hub_wrap_win = '0;
+  gmb_win_up_t wrap_hub_win;
+  logic win_req = 1'b0;
+  logic win_gnt = 1'b0;
 
   logic func_ce;
   logic func_we;
@@ -78,13 +84,17 @@ module tb_lane;
   gmb_mem_wrap #(
       .CFG(CFG),
       .MACRO_INDEX(5),
-      .LINK_STAGES(LINK_STAGES)
+      .LINK_STAGES(LINK_STAGES),
+      .SAFETY(SAFETY)
   ) u_dut (
       .clk(clk),
       .rst_n(rst_n),
       .func_rst_n(rst_n),
+      .win_rst_n(win_rst_n),
       .pipe_wrap_link(wrap_down),
       .wrap_hub_link(wrap_up),
+      .hub_wrap_win(hub_wrap_win),
+      .wrap_hub_win(wrap_hub_win),
       .func_ce(func_ce),
       .func_we(func_we),
       .func_addr(func_addr),
@@ -94,6 +104,8 @@ module tb_lane;
       .func_raddr(func_raddr),
       .func_rdata(func_rdata),
       .func_stall(func_stall),
+      .win_req(win_req),
+      .win_gnt(win_gnt),
       .mem_ce(mem_ce),
       .mem_we(mem_we),
       .mem_addr(mem_addr),
@@ -174,6 +186,32 @@ module tb_lane;
     func_mask <= {5{$urandom()}};
     func_re <= 1'($urandom_range(0, 1));
     func_raddr <= ADDR_W'($urandom_range(0, DEPTH - 1)) | (ADDR_W'($urandom()) & ~ADDR_MASK);
+  end
+
+  // Online windows of the safety build, the bench acting as engine and owner. A grant high
+  // in cycle g counts when the request is still up in g + 1, and the owner then stalls from
+  // g + 2 until the request falls.
+  typedef struct {
+    int unsigned due;
+    int unsigned addr;
+    logic [DATA_W-1:0] word;
+  } window_read_t;
+
+  window_read_t window_reads[$];
+  logic window_gnt_q;
+  logic window_granted_q;
+  logic window_session = 1'b0;
+  int unsigned windows = 0;
+  int unsigned window_reads_done = 0;
+
+  always_ff @(posedge clk or negedge win_rst_n) begin
+    if (!win_rst_n) begin
+      window_gnt_q <= 1'b0;
+      window_granted_q <= 1'b0;
+    end else begin
+      window_gnt_q <= win_gnt;
+      window_granted_q <= win_req && (window_gnt_q || window_granted_q);
+    end
   end
 
   // hub model
@@ -487,6 +525,35 @@ module tb_lane;
       end
     end
 
+    // window stall, pins and read data
+    if (window_session && rst_n && func_stall != (window_granted_q && win_req)) begin
+      $error("func_stall %0b, expected %0b from the window grant", func_stall,
+             window_granted_q && win_req);
+      errors++;
+    end
+    if (hub_wrap_win.open && (mem_ce != (hub_wrap_win.ce && (hub_wrap_win.we || !TWO_PORT)) ||
+                              (TWO_PORT && mem_re != (hub_wrap_win.ce && !hub_wrap_win.we)))) begin
+      $error("window operation on address %0d not on the macro pins", hub_wrap_win.addr);
+      errors++;
+    end
+    if (hub_wrap_win.open && hub_wrap_win.ce && !hub_wrap_win.we) begin
+      window_read_t window_read;
+      window_read.due  = clk_count + READ_LAT;
+      window_read.addr = int'(hub_wrap_win.addr);
+      window_read.word = faulty(store[hub_wrap_win.addr], int'(hub_wrap_win.addr));
+      window_reads.push_back(window_read);
+    end
+    if (window_reads.size() != 0 && window_reads[0].due <= clk_count) begin
+      window_read_t window_read;
+      window_read = window_reads.pop_front();
+      window_reads_done++;
+      if (window_read.due != clk_count || wrap_hub_win.rdata != window_read.word) begin
+        $error("window read of address %0d returned %h, expected %h", window_read.addr,
+               wrap_hub_win.rdata, window_read.word);
+        errors++;
+      end
+    end
+
     // functional side in and out of test mode
     if (func_rdata != (mem_rdata & WIDTH_MASK)) begin
       $error("func_rdata differs from mem_rdata");
@@ -569,6 +636,78 @@ module tb_lane;
              name, fifo_level_max, fifo_low_clks, return_level_max);
   endtask
 
+  // one window of a few consecutive words, read and written at random
+  task automatic run_window(input int unsigned words);
+    gmb_win_down_t operation;
+    int unsigned base;
+    int unsigned wait_count;
+    logic grant_early;
+    base = $urandom_range(0, DEPTH - words);
+    grant_early = $urandom_range(0, 3) == 0;
+    window_session = 1'b1;
+    @(posedge clk);
+    if (grant_early) win_gnt <= 1'b1;
+    @(posedge clk);
+    win_req <= 1'b1;
+    if (!grant_early) begin
+      repeat ($urandom_range(0, 6)) @(posedge clk);
+      win_gnt <= 1'b1;
+      repeat ($urandom_range(1, 3)) @(posedge clk);
+      win_gnt <= 1'b0;
+    end
+    wait_count = 0;
+    while (!func_stall && wait_count < 20) begin
+      @(posedge clk);
+      wait_count++;
+    end
+    if (!func_stall) begin
+      $error("window of %0d words never granted", words);
+      errors++;
+    end
+
+    for (int unsigned index = 0; index < 3 * words; index++) begin
+      operation = '0;
+      operation.open = 1'b1;
+      operation.ce = $urandom_range(0, 5) != 0;
+      operation.we = $urandom_range(0, 2) == 0;
+      operation.addr = ADDR_W'(base + $urandom_range(0, words - 1));
+      operation.wdata = {5{$urandom()}};
+      hub_wrap_win <= operation;
+      @(posedge clk);
+    end
+
+    // release once the last read has returned
+    operation = '0;
+    operation.open = 1'b1;
+    hub_wrap_win <= operation;
+    repeat (READ_LAT + 1) @(posedge clk);
+    hub_wrap_win <= '0;
+    win_req <= 1'b0;
+    win_gnt <= 1'b0;
+    repeat (3) @(posedge clk);
+    windows++;
+
+    // a request withdrawn in the cycle of its first grant opens no window
+    win_req <= 1'b1;
+    repeat ($urandom_range(1, 4)) @(posedge clk);
+    win_gnt <= 1'b1;
+    @(posedge clk);
+    win_req <= 1'b0;
+    win_gnt <= 1'b0;
+    repeat (3) @(posedge clk);
+    window_session = 1'b0;
+  endtask
+
+  task automatic run_windows(input string name, input int unsigned count);
+    int unsigned reads_before;
+    if (!SAFETY) return;
+    reads_before = window_reads_done;
+    for (int unsigned index = 0; index < count; index++) begin
+      run_window($urandom_range(1, 8));
+    end
+    $display("%s: %0d windows, %0d window reads", name, count, window_reads_done - reads_before);
+  endtask
+
   initial begin
     gmb_prog_t custom;
     gmb_settings_t run_settings;
@@ -582,13 +721,16 @@ module tb_lane;
     end
     repeat (3) @(posedge clk);
     rst_n = 1'b1;
+    win_rst_n = 1'b1;
     repeat (3) @(posedge clk);
+    run_windows("windows_first", 4);
 
     run_settings = '0;
     run_settings.bg = BG_CHECKER;
     run_settings.row_first = '0;
     run_settings.row_last = '1;
     run_test("march_cm_checker", PROG_MARCH_CM, run_settings);
+    run_windows("windows_after_march_cm", 4);
 
     // pause, column-fast, either down, clipped range, walking one over two passes
     custom = '0;
@@ -663,9 +805,14 @@ module tb_lane;
     run_settings.row_last = '1;
     run_test("march_cm_2p_abort", PROG_MARCH_CM_2P, run_settings, $urandom_range(60, 300));
     run_test("march_cm_2p_after_abort", PROG_MARCH_CM_2P, run_settings);
+    run_windows("windows_after_abort", 4);
 
     if (grants == 0) begin
       $error("the pool was never granted");
+      errors++;
+    end
+    if (SAFETY && (windows == 0 || window_reads_done == 0)) begin
+      $error("%0d windows with %0d reads", windows, window_reads_done);
       errors++;
     end
     if (errors == 0) $display("TEST PASSED");
