@@ -354,6 +354,12 @@ module tb_lane;
   int unsigned fifo_level_max = 0;
   int unsigned fifo_low_clks = 0;
   int unsigned return_level_max = 0;
+  logic order_valid;
+  int unsigned order_elem;
+  int unsigned order_walk;
+  int unsigned order_op;
+  int unsigned order_row;
+  int unsigned order_col;
 
   // position after (row, col) in the order of the element, by its index in up order
   function automatic bit next_position(int unsigned elem, int unsigned row, int unsigned col,
@@ -380,6 +386,18 @@ module tb_lane;
     return 1'b1;
   endfunction
 
+  // first position in the order of the element
+  function automatic void first_position(int unsigned elem, output int unsigned row,
+                                         output int unsigned col);
+    int unsigned last;
+    logic down;
+    last = (settings.row_last > cfg_rows(CFG) - 1) ? cfg_rows(CFG) - 1 : settings.row_last;
+    down = prog.elems[elem].dir == DIR_DOWN ||
+        (prog.elems[elem].dir == DIR_EITHER && settings.either_down);
+    row = down ? last : settings.row_first;
+    col = down ? cfg_col_mux(CFG) - 1 : 0;
+  endfunction
+
   function automatic logic [1:0] cread_field(int unsigned elem, int unsigned op_index);
     return prog.elems[elem].arg[CREAD_LSB+2*op_index+:2];
   endfunction
@@ -393,16 +411,56 @@ module tb_lane;
     int unsigned next_row;
     int unsigned next_col;
     int unsigned next_addr;
+    int unsigned order_row_next;
+    int unsigned order_col_next;
+    logic order_step;
     expect_t item;
     // the wrapper's logic sees the word after its own down stage
     if (u_dut.hub_wrap_link.run_clear) begin
       wrap_count <= 0;
       last_seen  <= 1'b0;
+      order_valid = 1'b0;
     end else if (u_dut.hub_wrap_link.run_en) begin
       wrap_count <= wrap_count + 1;
       op = u_dut.u_lane.issue_lane_op;
       cread_due = 1'b0;
       if (op.valid) begin
+        // position of the operation by the order of its element, independent of the issue stage
+        order_step = order_valid && op.elem == order_elem && op.walk == order_walk;
+        if (order_step) begin
+          order_step = next_position(op.elem, order_row, order_col, order_row_next, order_col_next);
+        end
+        if (op.op != 0) begin
+          order_row_next = order_row;
+          order_col_next = order_col;
+        end else if (!order_step) begin
+          if (order_valid && (op.elem == order_elem && op.walk == order_walk ||
+                              order_op + 1 != int'(prog.elems[order_elem].op_count) ||
+                              next_position(
+                  order_elem, order_row, order_col, next_row, next_col
+              ))) begin
+            $error("element %0d left at %0d,%0d op %0d", order_elem, order_row, order_col,
+                   order_op);
+            errors++;
+          end
+          first_position(op.elem, order_row_next, order_col_next);
+        end
+        if ((op.op != 0 && (!order_valid || op.elem != order_elem || op.op != order_op + 1)) ||
+            op.row != ROW_W'(order_row_next) || op.col != COL_W'(order_col_next) ||
+            op.addr != ADDR_W'(tb_logical_addr(
+                CFG, order_row_next, order_col_next
+            ))) begin
+          $error("operation %0d of element %0d at %0d,%0d (address %0d), expected %0d,%0d", op.op,
+                 op.elem, op.row, op.col, op.addr, order_row_next, order_col_next);
+          errors++;
+        end
+        order_valid = 1'b1;
+        order_elem = op.elem;
+        order_walk = op.walk;
+        order_op = op.op;
+        order_row = order_row_next;
+        order_col = order_col_next;
+
         expect_word =
             tb_background(CFG, int'(op.row), int'(op.col), op.bg, int'(op.walk), op.invert);
         if (op.write) begin
