@@ -3,12 +3,13 @@ package gmb_table_layout_pkg;
 
   import gmb_pkg::*;
 
-  localparam int unsigned NUM_MACROS = 4;
+  localparam int unsigned NUM_MACROS = 5;
   localparam int unsigned NUM_CTRLS = 1;
   localparam logic [BUDGET_W-1:0] BUDGET_RESET = 16'hFFFF;
 
   localparam gmb_macro_cfg_t [NUM_MACROS-1:0] MACRO_CFG = '{
-    '{ctrl: 3'd0, depth: 15'd124, width: 8'd62, col_mux_log2: 2'd2, spare_rows: 2'd1, spare_cols: 2'd2, read_latency: 2'd1, ports: 2'd1, weight: 8'd8, weight_concurrent: 8'd8, powerup: 1'b0, rank: 7'd3, scramble: '{row_bits: 4'd0, row_sel: '{3'd7, 3'd6, 3'd5, 3'd4, 3'd3, 3'd2, 3'd1, 3'd0}, row_inv: 8'h00, col_sel: '{2'd2, 2'd0, 2'd1}, col_inv: 3'h2}},
+    '{ctrl: 3'd0, depth: 15'd124, width: 8'd62, col_mux_log2: 2'd0, spare_rows: 2'd1, spare_cols: 2'd2, read_latency: 2'd2, ports: 2'd2, weight: 8'd8, weight_concurrent: 8'd12, powerup: 1'b0, rank: 7'd3, scramble: '{row_bits: 4'd2, row_sel: '{3'd7, 3'd6, 3'd5, 3'd4, 3'd3, 3'd2, 3'd0, 3'd1}, row_inv: 8'h02, col_sel: '{2'd2, 2'd1, 2'd0}, col_inv: 3'h0}},
+    '{ctrl: 3'd0, depth: 15'd124, width: 8'd62, col_mux_log2: 2'd2, spare_rows: 2'd1, spare_cols: 2'd2, read_latency: 2'd1, ports: 2'd1, weight: 8'd8, weight_concurrent: 8'd8, powerup: 1'b0, rank: 7'd4, scramble: '{row_bits: 4'd0, row_sel: '{3'd7, 3'd6, 3'd5, 3'd4, 3'd3, 3'd2, 3'd1, 3'd0}, row_inv: 8'h00, col_sel: '{2'd2, 2'd0, 2'd1}, col_inv: 3'h2}},
     '{ctrl: 3'd0, depth: 15'd2040, width: 8'd39, col_mux_log2: 2'd2, spare_rows: 2'd2, spare_cols: 2'd0, read_latency: 2'd2, ports: 2'd1, weight: 8'd16, weight_concurrent: 8'd16, powerup: 1'b0, rank: 7'd1, scramble: '{row_bits: 4'd1, row_sel: '{3'd7, 3'd6, 3'd5, 3'd4, 3'd3, 3'd2, 3'd1, 3'd0}, row_inv: 8'h01, col_sel: '{2'd2, 2'd1, 2'd0}, col_inv: 3'h0}},
     '{ctrl: 3'd0, depth: 15'd256, width: 8'd32, col_mux_log2: 2'd1, spare_rows: 2'd0, spare_cols: 2'd2, read_latency: 2'd1, ports: 2'd1, weight: 8'd4, weight_concurrent: 8'd4, powerup: 1'b0, rank: 7'd2, scramble: '{row_bits: 4'd2, row_sel: '{3'd7, 3'd6, 3'd5, 3'd4, 3'd3, 3'd2, 3'd0, 3'd1}, row_inv: 8'h01, col_sel: '{2'd2, 2'd1, 2'd0}, col_inv: 3'h1}},
     '{ctrl: 3'd0, depth: 15'd256, width: 8'd32, col_mux_log2: 2'd1, spare_rows: 2'd0, spare_cols: 2'd0, read_latency: 2'd1, ports: 2'd1, weight: 8'd4, weight_concurrent: 8'd4, powerup: 1'b1, rank: 7'd0, scramble: '{row_bits: 4'd0, row_sel: '{3'd7, 3'd6, 3'd5, 3'd4, 3'd3, 3'd2, 3'd1, 3'd0}, row_inv: 8'h00, col_sel: '{2'd2, 2'd1, 2'd0}, col_inv: 3'h0}}

@@ -1,2 +1,3 @@
 -f rtl/gmb_chk.f
 rtl/layout/gmb_repair_shell_chk.sv
+rtl/layout/gmb_repair_shell_2p_chk.sv

@@ -53,5 +53,8 @@ rtl/gmb_mem_wrap.sv
 rtl/gmb_core.sv
 rtl/gmb_top_safety.sv
 rtl/layout/gmb_repair_shell.sv
+rtl/layout/gmb_repair_row.sv
+rtl/layout/gmb_repair_shell_2p.sv
 rtl/layout/gmb_layout_ram.sv
+rtl/layout/gmb_layout_ram_2p.sv
 rtl/layout/gmb_top_layout.sv

@@ -65,13 +65,15 @@ module gmb_top_layout
   typedef struct packed {
     logic [RAM_WORDS_W-1:0] words;
     logic [RAM_BITS_W-1:0]  bits;
+    logic                   two_port;
   } gmb_layout_ram_t;
 
   localparam gmb_layout_ram_t [NUM_MACROS-1:0] LAYOUT_RAM = {
-    gmb_layout_ram_t'{words: RAM_WORDS_W'(128), bits: RAM_BITS_W'(64)},
-    gmb_layout_ram_t'{words: RAM_WORDS_W'(2048), bits: RAM_BITS_W'(39)},
-    gmb_layout_ram_t'{words: RAM_WORDS_W'(256), bits: RAM_BITS_W'(34)},
-    gmb_layout_ram_t'{words: RAM_WORDS_W'(256), bits: RAM_BITS_W'(32)}
+    gmb_layout_ram_t'{words: RAM_WORDS_W'(128), bits: RAM_BITS_W'(64), two_port: 1'b1},
+    gmb_layout_ram_t'{words: RAM_WORDS_W'(128), bits: RAM_BITS_W'(64), two_port: 1'b0},
+    gmb_layout_ram_t'{words: RAM_WORDS_W'(2048), bits: RAM_BITS_W'(39), two_port: 1'b0},
+    gmb_layout_ram_t'{words: RAM_WORDS_W'(256), bits: RAM_BITS_W'(34), two_port: 1'b0},
+    gmb_layout_ram_t'{words: RAM_WORDS_W'(256), bits: RAM_BITS_W'(32), two_port: 1'b0}
   };
 
   // functional side at the hub's widths
@@ -164,9 +166,9 @@ module gmb_top_layout
     localparam int unsigned RAM_BITS = int'(LAYOUT_RAM[m].bits);
     localparam int unsigned RAM_ADDR_W = clog2_min1(RAM_WORDS);
 
-    // the platform's macros have one port
-    if (cfg_two_port(MACRO_CFG[m])) begin : g_two_port
-      $error("%m: table entry %0d is a two-port macro, the platform has none", m);
+    // the platform macro must have the entry's ports
+    if (cfg_two_port(MACRO_CFG[m]) != LAYOUT_RAM[m].two_port) begin : g_ports
+      $error("%m: table entry %0d and its platform macro differ in ports", m);
     end
 
     // The macros have no write mask, so the functional port writes whole words only and
@@ -177,49 +179,97 @@ module gmb_top_layout
     assign core_raddr[m] = ADDR_W'(func_raddr[m]);
     assign func_rdata[m] = core_rdata[m][FUNC_DATA_W-1:0];
 
-    logic ram_ce;
-    logic ram_we;
-    logic [RAM_ADDR_W-1:0] ram_addr;
-    logic [RAM_BITS-1:0] ram_wdata;
-    logic [RAM_BITS-1:0] ram_rdata;
+    if (LAYOUT_RAM[m].two_port) begin : g_two_port
+      logic ram_wen;
+      logic [RAM_ADDR_W-1:0] ram_waddr;
+      logic [RAM_BITS-1:0] ram_wdata;
+      logic ram_ren;
+      logic [RAM_ADDR_W-1:0] ram_raddr;
+      logic [RAM_BITS-1:0] ram_rdata;
 
-    gmb_repair_shell #(
-        .CFG(MACRO_CFG[m]),
-        .RAM_WORDS(RAM_WORDS),
-        .RAM_BITS(RAM_BITS)
-    ) u_shell (
-        .clk(clk),
-        .mem_ce(mem_ce[m]),
-        .mem_we(mem_we[m]),
-        .mem_addr(mem_addr[m]),
-        .mem_wdata(mem_wdata[m]),
-        .mem_rdata(mem_rdata[m]),
-        .mem_spare_row_en(mem_spare_row_en[m]),
-        .mem_spare_row_addr(mem_spare_row_addr[m]),
-        .mem_spare_col_en(mem_spare_col_en[m]),
-        .mem_spare_col_addr(mem_spare_col_addr[m]),
-        .macro_ce(ram_ce),
-        .macro_we(ram_we),
-        .macro_addr(ram_addr),
-        .macro_wdata(ram_wdata),
-        .macro_rdata(ram_rdata)
-    );
+      gmb_repair_shell_2p #(
+          .CFG(MACRO_CFG[m]),
+          .RAM_WORDS(RAM_WORDS),
+          .RAM_BITS(RAM_BITS)
+      ) u_shell (
+          .clk(clk),
+          .mem_ce(mem_ce[m]),
+          .mem_we(mem_we[m]),
+          .mem_addr(mem_addr[m]),
+          .mem_wdata(mem_wdata[m]),
+          .mem_re(mem_re[m]),
+          .mem_raddr(mem_raddr[m]),
+          .mem_rdata(mem_rdata[m]),
+          .mem_spare_row_en(mem_spare_row_en[m]),
+          .mem_spare_row_addr(mem_spare_row_addr[m]),
+          .mem_spare_col_en(mem_spare_col_en[m]),
+          .mem_spare_col_addr(mem_spare_col_addr[m]),
+          .macro_wen(ram_wen),
+          .macro_waddr(ram_waddr),
+          .macro_wdata(ram_wdata),
+          .macro_ren(ram_ren),
+          .macro_raddr(ram_raddr),
+          .macro_rdata(ram_rdata)
+      );
 
-    gmb_layout_ram #(
-        .WORDS(RAM_WORDS),
-        .BITS (RAM_BITS)
-    ) u_ram (
-        .clk(clk),
-        .ce(ram_ce),
-        .we(ram_we),
-        .addr(ram_addr),
-        .wdata(ram_wdata),
-        .rdata(ram_rdata)
-    );
+      gmb_layout_ram_2p #(
+          .WORDS(RAM_WORDS),
+          .BITS (RAM_BITS)
+      ) u_ram (
+          .clk(clk),
+          .write_en(ram_wen),
+          .write_addr(ram_waddr),
+          .write_data(ram_wdata),
+          .read_en(ram_ren),
+          .read_addr(ram_raddr),
+          .read_data(ram_rdata)
+      );
+    end else begin : g_one_port
+      logic ram_ce;
+      logic ram_we;
+      logic [RAM_ADDR_W-1:0] ram_addr;
+      logic [RAM_BITS-1:0] ram_wdata;
+      logic [RAM_BITS-1:0] ram_rdata;
+
+      gmb_repair_shell #(
+          .CFG(MACRO_CFG[m]),
+          .RAM_WORDS(RAM_WORDS),
+          .RAM_BITS(RAM_BITS)
+      ) u_shell (
+          .clk(clk),
+          .mem_ce(mem_ce[m]),
+          .mem_we(mem_we[m]),
+          .mem_addr(mem_addr[m]),
+          .mem_wdata(mem_wdata[m]),
+          .mem_rdata(mem_rdata[m]),
+          .mem_spare_row_en(mem_spare_row_en[m]),
+          .mem_spare_row_addr(mem_spare_row_addr[m]),
+          .mem_spare_col_en(mem_spare_col_en[m]),
+          .mem_spare_col_addr(mem_spare_col_addr[m]),
+          .macro_ce(ram_ce),
+          .macro_we(ram_we),
+          .macro_addr(ram_addr),
+          .macro_wdata(ram_wdata),
+          .macro_rdata(ram_rdata)
+      );
+
+      gmb_layout_ram #(
+          .WORDS(RAM_WORDS),
+          .BITS (RAM_BITS)
+      ) u_ram (
+          .clk(clk),
+          .ce(ram_ce),
+          .we(ram_we),
+          .addr(ram_addr),
+          .wdata(ram_wdata),
+          .rdata(ram_rdata)
+      );
+    end
   end
 
-  // the macros have no write mask and no read port of their own, so the collars' mask and
-  // read port pins and the hub-wide bits past the functional ports are left unread
+  // the macros have no write mask, the one-port macros no read port, so the collars' mask
+  // pins, the read port pins of those collars and the hub-wide bits past the functional
+  // ports are left unread
   logic unused_layout;
 
   assign unused_layout = ^{mem_mask, mem_re, mem_raddr, core_rdata};

@@ -1,0 +1,115 @@
+module gmb_repair_shell_2p
+  import gmb_pkg::*;
+#(
+    parameter gmb_macro_cfg_t CFG = '0,
+    parameter int unsigned RAM_WORDS = 128,
+    parameter int unsigned RAM_BITS = 64,
+    localparam int unsigned RAM_ADDR_W = clog2_min1(RAM_WORDS)
+) (
+    input logic clk,
+
+    input logic mem_ce,
+    input logic mem_we,
+    input logic [ADDR_W-1:0] mem_addr,
+    input logic [DATA_W-1:0] mem_wdata,
+    input logic mem_re,
+    input logic [ADDR_W-1:0] mem_raddr,
+    output logic [DATA_W-1:0] mem_rdata,
+    input logic [SPARE_MAX-1:0] mem_spare_row_en,
+    input logic [SPARE_MAX-1:0][ROW_W-1:0] mem_spare_row_addr,
+    input logic [SPARE_MAX-1:0] mem_spare_col_en,
+    input logic [SPARE_MAX-1:0][BIT_IDX_W-1:0] mem_spare_col_addr,
+
+    output logic macro_wen,
+    output logic [RAM_ADDR_W-1:0] macro_waddr,
+    output logic [RAM_BITS-1:0] macro_wdata,
+    output logic macro_ren,
+    output logic [RAM_ADDR_W-1:0] macro_raddr,
+    input logic [RAM_BITS-1:0] macro_rdata
+);
+
+  localparam int unsigned WIDTH = int'(CFG.width);
+  localparam int unsigned SPARE_COLS = int'(CFG.spare_cols);
+  localparam int unsigned READ_LAT = (CFG.read_latency == 2'd2) ? 2 : 1;
+
+  // both ports steered by the same spare rows
+  logic [SPARE_MAX-1:0] write_row_hit;
+  logic [SPARE_MAX-1:0] read_row_hit;
+
+  gmb_repair_row #(
+      .CFG(CFG),
+      .RAM_WORDS(RAM_WORDS)
+  ) u_write_row (
+      .mem_addr(mem_addr),
+      .mem_spare_row_en(mem_spare_row_en),
+      .mem_spare_row_addr(mem_spare_row_addr),
+      .row_hit(write_row_hit),
+      .macro_addr(macro_waddr)
+  );
+
+  gmb_repair_row #(
+      .CFG(CFG),
+      .RAM_WORDS(RAM_WORDS)
+  ) u_read_row (
+      .mem_addr(mem_raddr),
+      .mem_spare_row_en(mem_spare_row_en),
+      .mem_spare_row_addr(mem_spare_row_addr),
+      .row_hit(read_row_hit),
+      .macro_addr(macro_raddr)
+  );
+
+  assign macro_wen = mem_ce && mem_we;
+  assign macro_ren = mem_re;
+
+  // spare columns are the bits past WIDTH, each written with the data bit it replaces
+  always_comb begin
+    macro_wdata = RAM_BITS'(mem_wdata[WIDTH-1:0]);
+    for (int k = 0; k < int'(SPARE_COLS); k++) begin
+      macro_wdata[WIDTH+k] = 1'b0;
+      for (int unsigned b = 0; b < WIDTH; b++) begin
+        if (mem_spare_col_addr[k] == BIT_IDX_W'(b)) begin
+          macro_wdata[WIDTH+k] = mem_wdata[b];
+        end
+      end
+    end
+  end
+
+  logic [WIDTH-1:0] read_data;
+
+  always_comb begin
+    read_data = macro_rdata[WIDTH-1:0];
+    for (int unsigned b = 0; b < WIDTH; b++) begin
+      for (int k = int'(SPARE_COLS) - 1; k >= 0; k--) begin
+        if (mem_spare_col_en[k] && mem_spare_col_addr[k] == BIT_IDX_W'(b)) begin
+          read_data[b] = macro_rdata[WIDTH+k];
+        end
+      end
+    end
+  end
+
+  // read latency 2: the register loads on every clk, because the macro's read data only
+  // changes after a read, so it needs neither an enable nor a reset
+  if (READ_LAT == 2) begin : g_out_reg
+    logic [WIDTH-1:0] read_data_q;
+
+    always_ff @(posedge clk) begin
+      read_data_q <= read_data;
+    end
+
+    assign mem_rdata = DATA_W'(read_data_q);
+  end else begin : g_out_wire
+    logic unused_clk;
+
+    assign unused_clk = clk;
+    assign mem_rdata  = DATA_W'(read_data);
+  end
+
+  // data bits past the macro, spare pins of slots that are not fitted, and the row hits,
+  // which only the checker reads
+  logic unused_pins;
+
+  assign unused_pins = ^{
+          mem_wdata, mem_spare_col_en, mem_spare_col_addr, write_row_hit, read_row_hit
+      };
+
+endmodule
