@@ -4,7 +4,8 @@ module gmb_tb_layout_link
   import gmb_tb_pkg::gmb_fault_t;
 #(
     parameter int unsigned WORDS = 256,
-    parameter int unsigned BITS  = 32
+    parameter int unsigned BITS  = 32,
+    parameter int unsigned PORTS = 1
 ) (
     output logic check_en,
     output logic fault_we,
@@ -21,13 +22,15 @@ module gmb_tb_layout_link
   localparam int unsigned NUM_MACROS = gmb_table_layout_pkg::NUM_MACROS;
   localparam gmb_macro_cfg_t [NUM_MACROS-1:0] MACRO_CFG = gmb_table_layout_pkg::MACRO_CFG;
 
-  // The model stands for the one table entry whose data and spare bits fill exactly its
-  // width and whose words and spare rows fit in its depth. -1 is no entry, -2 several.
+  // The model stands for the one table entry of its ports whose data and spare bits fill
+  // exactly its width and whose words and spare rows fit in its depth. -1 is no entry, -2
+  // several.
   function automatic int entry_of_size();
     int entry;
     entry = -1;
     for (int m = 0; m < int'(NUM_MACROS); m++) begin
-      if (int'(MACRO_CFG[m].width) + int'(MACRO_CFG[m].spare_cols) == int'(BITS) &&
+      if (int'(MACRO_CFG[m].ports) == int'(PORTS) &&
+          int'(MACRO_CFG[m].width) + int'(MACRO_CFG[m].spare_cols) == int'(BITS) &&
           int'(MACRO_CFG[m].depth) + (int'(MACRO_CFG[m].spare_rows) << MACRO_CFG[m].col_mux_log2)
           <= int'(WORDS)) begin
         entry = (entry == -1) ? m : -2;
@@ -39,7 +42,12 @@ module gmb_tb_layout_link
   localparam int MACRO = entry_of_size();
 
   if (MACRO < 0) begin : g_no_entry
-    $error("%m: no single entry of the layout table fits a %0d x %0d macro", WORDS, BITS);
+    $error(
+        "%m: no single entry of the layout table fits a %0d x %0d macro of %0d ports",
+        WORDS,
+        BITS,
+        PORTS
+    );
   end else begin : g_entry
     logic selected_fault;
     logic selected_bd;
@@ -64,6 +72,23 @@ endmodule
 bind gmb_fakeram gmb_tb_layout_link #(
     .WORDS(WORDS),
     .BITS (BITS)
+) u_layout_link (
+    .check_en(check_en),
+    .fault_we(fault_we),
+    .fault_index(fault_index),
+    .fault_data(fault_data),
+    .bd_we(bd_we),
+    .bd_fill(bd_fill),
+    .bd_clear(bd_clear),
+    .bd_addr(bd_addr),
+    .bd_wdata(bd_wdata),
+    .bd_rdata(bd_rdata)
+);
+
+bind gmb_fakeregfile gmb_tb_layout_link #(
+    .WORDS(WORDS),
+    .BITS (BITS),
+    .PORTS(2)
 ) u_layout_link (
     .check_en(check_en),
     .fault_we(fault_we),
