@@ -11,10 +11,12 @@ from cocotb.triggers import FallingEdge  # noqa: E402
 from env.faults import Fault, FaultKind  # noqa: E402
 from env.gate import GateBench  # noqa: E402
 from env.repair import RepairBench  # noqa: E402
+from env.two_port import PORT_READ_DISTURB, inside_indices, pair_fault, up_order  # noqa: E402
 from model import RunSettings  # noqa: E402
 
 TABLE = "layout"
 ALGO_MARCH_CM = 0
+ALGO_TWO_PORT = 3
 LAST_ROW = 15
 
 # macros of the layout table
@@ -22,6 +24,7 @@ PLAIN = 0
 COLUMNS = 1
 ROWS_RL2 = 2
 BOTH = 3
+TWO_PORT = 4
 
 # clk cycles between the START write and the fall of ctrl_done
 START_CYCLES = 64
@@ -70,6 +73,17 @@ def fault_sets(rng, table):
     }
 
 
+def two_port_faults(rng, config, settings):
+    """A read disturb between neighbours of the order inside the rows of the run, which only
+    a concurrent read finds, and a stuck-at-0 cell in another row."""
+    positions = up_order(config, settings)
+    index = rng.choice(inside_indices(positions, settings.col_fast))
+    disturb = pair_fault(rng, PORT_READ_DISTURB, config, positions, index)
+    used = {positions[index][2], positions[index + 1][2]}
+    free = [position[2] for position in positions if position[2] not in used]
+    return [disturb, Fault(FaultKind.STUCK, rng.choice(free), rng.randrange(config.width), value=0)]
+
+
 async def run_apb(bench, repair, settings, faults):
     """One run against the model with set-up, START, log drain and results over APB. The
     test sleeps on ctrl_done, and on a timer only where a log would overflow."""
@@ -114,10 +128,11 @@ async def run_apb(bench, repair, settings, faults):
 @cocotb.test()
 async def march_cm_apb(dut):
     """From X through reset and the power-up run, then March C- over physical rows 0 to 15
-    of the four macros with stuck cells in those rows, set up, started and drained over
-    APB: the log against the model entry by entry, the analyzer's verdict, coverage and new
-    spares of every macro, and the STATUS TDR read through the TAP. The run is kept short
-    for the netlist."""
+    of the four single-port macros with stuck cells in those rows, and the built-in
+    two-port March C- over the same rows of the two-port entry with a read disturb and a
+    stuck cell, each set up, started and drained over APB: the log against the model entry
+    by entry, the analyzer's verdict, coverage and new spares of every macro, and the STATUS
+    TDR read through the TAP. The runs are kept short for the netlist."""
     wall = time.monotonic()
     bench = GateBench(dut, TABLE, watchdog_cycles=400_000)
     await bench.start()
@@ -135,6 +150,14 @@ async def march_cm_apb(dut):
         bench.scoreboard.check_equal(f"model verdict of macro {macro}", verdicts[macro].repairable, True)
     bench.scoreboard.check_equal("macro 0 fails", bool(result.fails[PLAIN]), True)
     bench.scoreboard.check_equal("log entries compared", bench.scoreboard.compared > 0, True)
+    await repair.check_analyzer(result, verdicts, start)
+
+    # the built-in two-port program over the same rows of the two-port entry
+    settings = RunSettings(algo=ALGO_TWO_PORT, bg=0, row_first=0, row_last=LAST_ROW, select=frozenset({TWO_PORT}))
+    faults = {TWO_PORT: two_port_faults(rng, bench.mtable[TWO_PORT], settings)}
+    result, verdicts, start, seen = await run_apb(bench, repair, settings, faults)
+    concurrent = [entry for entry in result.entries() if entry.concurrent]
+    bench.scoreboard.check_equal("concurrent fails of the two-port entry", bool(concurrent), True)
     await repair.check_analyzer(result, verdicts, start)
 
     snapshot = await bench.tap_status()
