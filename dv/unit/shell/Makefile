@@ -1,5 +1,5 @@
-# Self-checking testbench of the repair shell: each layout macro and one more geometry,
-# the shell and macro model against the SRAM model of the other suites.
+# Self-checking testbench of the repair shells: each layout macro and one more geometry of
+# each shell, the shell and macro model against the SRAM model of the other suites.
 # make                  every seed below
 # make one SEED=3
 # make RTL_ROOT=dir     takes the RTL from a copy of rtl/
@@ -13,11 +13,15 @@ SEED ?= 1
 RTL := $(RTL_ROOT)/gmb_pkg.sv \
 	$(RTL_ROOT)/cfg/gmb_table_layout_pkg.sv \
 	$(RTL_ROOT)/layout/gmb_repair_shell.sv \
-	$(RTL_ROOT)/layout/gmb_repair_shell_chk.sv
+	$(RTL_ROOT)/layout/gmb_repair_shell_chk.sv \
+	$(RTL_ROOT)/layout/gmb_repair_row.sv \
+	$(RTL_ROOT)/layout/gmb_repair_shell_2p.sv \
+	$(RTL_ROOT)/layout/gmb_repair_shell_2p_chk.sv
 TB := $(ROOT)/dv/tb/gmb_tb_pkg.sv \
 	$(ROOT)/dv/tb/gmb_sram_model.sv \
 	$(wildcard $(ROOT)/dv/tb/fakeram/*.sv) \
 	$(CURDIR)/tb_shell_case.sv \
+	$(CURDIR)/tb_shell_case_2p.sv \
 	$(CURDIR)/tb_repair_shell.sv
 
 # GMB_COVERAGE_DIR, set by the test runner for coverage, adds line and branch points to the

@@ -2,7 +2,7 @@ module tb_repair_shell
   import gmb_pkg::*;
 ;
 
-  localparam int unsigned CASES = 5;
+  localparam int unsigned CASES = 7;
 
   // spare rows and columns at read latency 2 on the 128 x 64 macro: 112 words at column
   // mux 8 leave two spare rows, with a scrambled low row bit
@@ -25,6 +25,29 @@ module tb_repair_shell
           row_inv: 8'h01,
           col_sel: '{2'd2, 2'd0, 2'd1},
           col_inv: 3'h1
+      }
+  };
+
+  // the two-port entry's geometry at read latency 1, column mux 4 and columns scrambled
+  localparam gmb_macro_cfg_t TWO_PORT_RL1 = '{
+      ctrl: '0,
+      depth: DEPTH_W'(124),
+      width: WIDTH_W'(62),
+      col_mux_log2: 2'd2,
+      spare_rows: 2'd1,
+      spare_cols: 2'd2,
+      read_latency: 2'd1,
+      ports: 2'd2,
+      weight: 8'd1,
+      weight_concurrent: 8'd2,
+      powerup: 1'b0,
+      rank: '0,
+      scramble: '{
+          row_bits: 4'd0,
+          row_sel: '{3'd7, 3'd6, 3'd5, 3'd4, 3'd3, 3'd2, 3'd1, 3'd0},
+          row_inv: 8'h00,
+          col_sel: '{2'd2, 2'd0, 2'd1},
+          col_inv: 3'h2
       }
   };
 
@@ -105,6 +128,34 @@ module tb_repair_shell
       .done(done[4]),
       .phases_passed(passed[4]),
       .phases_failed(failed[4])
+  );
+
+  tb_shell_case_2p #(
+      .CFG(gmb_table_layout_pkg::MACRO_CFG[4]),
+      .RAM_WORDS(128),
+      .RAM_BITS(64),
+      .CASE_INDEX(5)
+  ) u_case5 (
+      .clk(clk),
+      .start(start),
+      .seed(seed),
+      .done(done[5]),
+      .phases_passed(passed[5]),
+      .phases_failed(failed[5])
+  );
+
+  tb_shell_case_2p #(
+      .CFG(TWO_PORT_RL1),
+      .RAM_WORDS(128),
+      .RAM_BITS(64),
+      .CASE_INDEX(6)
+  ) u_case6 (
+      .clk(clk),
+      .start(start),
+      .seed(seed),
+      .done(done[6]),
+      .phases_passed(passed[6]),
+      .phases_failed(failed[6])
   );
 
   initial begin

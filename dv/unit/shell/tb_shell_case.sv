@@ -347,6 +347,13 @@ module tb_shell_case
       earlier_mismatches = mismatches;
       idle(4);
       choose_repair(phase);
+      // The macro keeps writing the bits that a spare column replaces, where the reference
+      // leaves them, so both are cleared of faults and written whole before the new faults.
+      // A transition fault would otherwise see two different old values.
+      for (int unsigned index = 0; index < FAULT_SLOTS; index++) set_fault(index, '0);
+      for (int unsigned address = 0; address < DEPTH; address++) begin
+        access (1'b1, address, random_word());
+      end
       choose_faults();
       // spare cells hold no defined contents until written, so every word is written first
       for (int unsigned address = 0; address < DEPTH; address++) begin
