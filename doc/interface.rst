@@ -1859,10 +1859,12 @@ Layout build
 The layout build takes the safety top through layout around real macros of the ASAP7
 platform. Its top, ``gmb_top_layout`` (file list ``rtl/layout/gmb_top_layout.f``), holds
 ``gmb_top_safety`` on the table ``gmb_table_layout_pkg`` (macro list
-``rtl/cfg/layout.yaml``) with one controller and four macros, and places one platform
-macro per table entry behind a repair shell (``gmb_repair_shell``). A constant table in
-the top gives the words and bits of each entry's platform macro, and the wrapper
-``gmb_layout_ram`` instantiates the macro of that size. It is not a shipped build.
+``rtl/cfg/layout.yaml``) with one controller and five macros, and places one platform
+macro per table entry behind a repair shell (``gmb_repair_shell``, or
+``gmb_repair_shell_2p`` for the two-port entry). A constant table in the top gives the
+words, bits and ports of each entry's platform macro, and the wrappers ``gmb_layout_ram``
+and ``gmb_layout_ram_2p`` instantiate the macro of that size. Elaboration stops where an
+entry and its platform macro differ in ports. It is not a shipped build.
 ``LINK_STAGES``, ``LOG_DEPTH`` and ``IDCODE`` keep their defaults of Builds and parameters.
 
 .. list-table::
@@ -1903,6 +1905,13 @@ the top gives the words and bits of each entry's platform macro, and the wrapper
      - 1
      - 2
      - 1
+   * - 4
+     - ``fakeregfile_128x64``
+     - 124 x 62, two-port, rows scrambled
+     - 1
+     - 1
+     - 2
+     - 2
 
 The ports of ``gmb_top_layout`` are those of the safety top without the memory side,
 which stays inside, and without ``func_mask`` (see Write mask). The functional buses are
@@ -1921,21 +1930,35 @@ exist and the per-controller lines are one bit wide.
    * - ``func_wdata[m]``, ``func_rdata[m]``
      - 62
      - ``FUNC_DATA_W``, bits above the macro's width are ignored and read 0
-   * - ``func_ce``, ``func_we``, ``func_stall``, ``win_req``, ``win_gnt``
-     - 4
-     - one bit per macro
+   * - ``func_raddr[m]``
+     - 11
+     - ``FUNC_ADDR_W``, read by the two-port entry only
+   * - ``func_ce``, ``func_we``, ``func_re``, ``func_stall``, ``win_req``, ``win_gnt``
+     - 5
+     - one bit per macro, ``func_re`` read by the two-port entry only
    * - ``func_rst_n``, ``ctrl_done``, ``ctrl_pass``, ``safety_error``
      - 1
      - controller 0
 
-The platform macros have one port (``clk``, ``ce_in``, ``we_in``, ``addr_in``, ``wd_in``
+The fakeram7 macros have one port (``clk``, ``ce_in``, ``we_in``, ``addr_in``, ``wd_in``
 and ``rd_out``), no write mask and no spares. A read sampled on a rising edge of ``clk``
-returns its word on ``rd_out`` after that edge.
+returns its word on ``rd_out`` after that edge. The register file of the two-port entry
+has a write port (``wclk``, ``wen_in``, ``waddr_in``, ``wdata_in`` and the bit mask
+``wmask_in``) and a read port (``rclk``, ``ren_in``, ``raddr_in`` and ``rdata_out``), and
+no spares. Both clock pins are driven from ``clk``. A read sampled with ``ren_in`` on a
+rising edge returns its word on ``rdata_out`` after that edge, and a read of the word
+written on the same edge is undefined.
+
+The two-port shell writes on the rising edge where ``mem_ce`` and ``mem_we`` are both 1
+and reads where ``mem_re`` is 1. It steers each port's address through the spare rows
+on its own, so a spare row and the spare columns repair both ports, and it drives
+``wmask_in`` with ones.
 
 Write mask
 ~~~~~~~~~~
 
-The platform macros have no write mask, so the layout build writes whole words only.
+The fakeram7 macros have no write mask, and the shell of the register file sets every
+bit of its mask, so the layout build writes whole words only.
 ``gmb_top_layout`` has no ``func_mask`` port and drives the safety top's ``func_mask`` with
 ones, so every functional write stores all ``width`` data bits of the word at
 ``func_addr``. The shell has no mask input either, and every write stores the whole macro
@@ -1975,11 +1998,11 @@ are written.
 Read latency 2
 ~~~~~~~~~~~~~~
 
-The shell of macro 2 has an output register after the column steering. It loads on
+The shells of macros 2 and 4 have an output register after the column steering. It loads on
 every rising edge of ``clk``, so a read sampled on edge k returns its word on
 ``mem_rdata`` after edge k + 1, for one cycle, as Macro pins defines for RL 2. The
-register has no reset and no enable, because ``rd_out`` changes only after a read. The
-other shells pass ``rd_out`` through the column steering to ``mem_rdata`` at RL 1.
+register has no reset and no enable, because the macro's read data changes only after a
+read. The other shells pass ``rd_out`` through the column steering to ``mem_rdata`` at RL 1.
 
 Memories of the hub
 ~~~~~~~~~~~~~~~~~~~
@@ -1989,7 +2012,8 @@ wrapper ``gmb_ram_2p`` of over 4,096 bits is then built from the platform's
 ``fakeregfile_64x64`` macros, and smaller ones from registers. The fail
 log of a controller (64 entries of 231 bits) takes four such macros, and the window
 buffer of controller 0 (64 words of 62 bits) is built from registers. The hub builds
-controller 0 alone, so the build holds four of these macros.
+controller 0 alone, so the build holds four of these macros beside the five macros of the
+table.
 
 Targets
 -------
