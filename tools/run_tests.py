@@ -255,11 +255,14 @@ class Runner:
 
     # suites
 
-    def suite_dir(self, suite):
+    def sim_dir(self):
         folder = "sim" if self.simulator == "poppy" else f"sim-{self.simulator}"
         if self.args.coverage:
             folder += "-coverage"
-        return self.build / folder / suite.name
+        return self.build / folder
+
+    def suite_dir(self, suite):
+        return self.sim_dir() / suite.name
 
     def compile_tokens(self, suite):
         tokens, sources = [], set()
@@ -324,13 +327,13 @@ class Runner:
 
     def build_dir(self, suite):
         digest = hashlib.sha1(self.build_key(suite).encode()).hexdigest()[:8]
-        return self.suite_dir(suite).parent / "builds" / f"{suite.toplevel}_{suite.table}_{digest}"
+        return self.sim_dir() / "builds" / f"{suite.toplevel}_{suite.table}_{digest}"
 
     def verilator_commands(self, suite, folder):
         lib_dir = cocotb_config("--lib-dir")
         main = Path(cocotb_config("--share")) / "lib" / "verilator" / "verilator.cpp"
         objects = folder / "obj"
-        build = ["verilator", "--cc", "--exe", "--build", "-j", str(self.threads), "-Mdir", str(objects)]
+        build = ["verilator", "--cc", "--exe", "-j", str(self.threads), "-Mdir", str(objects)]
         build += ["--top-module", suite.toplevel, "--prefix", "Vtop", "-o", "Vtop"]
         build += ["--timing", "--assert", "--timescale", "1ns/1ps"]
         build += ["--x-assign", "unique", "--x-initial", "unique"]
@@ -341,7 +344,6 @@ class Runner:
         build += ["--vpi", "--public-depth", "1", "--public-params"]
         # run-once code stays unoptimised: at -O1 one such file of the coverage build was
         # still compiling after 14 minutes
-        build += ["-MAKEFLAGS", f"OPT_FAST={CXX_OPT}"]
         build += ["-LDFLAGS", f"-Wl,-rpath,{lib_dir} -L{lib_dir} -lcocotbvpi_verilator"]
         if self.args.coverage:
             # line and branch points, and the cover groups that dv/tb binds under GMB_COVER
@@ -386,15 +388,70 @@ class Runner:
             return None, f"set-up of the build: {error}"
         usage = {}
         begin = time.monotonic()
-        code = run_command(command, folder, env, log, COMPILE_TIMEOUT, usage=usage)
+        problem = self.make_model(command, folder, env, usage)
         entry["wall"] = time.monotonic() - begin
         entry["cpu"] = usage.get("cpu", 0.0)
         entry["name"] = folder.name
+        return (None, problem) if problem else (folder / "obj" / "Vtop", None)
+
+    def make_model(self, command, folder, env, usage):
+        """Verilate, then compile and link the model with the run-time library of its compile
+        flags, built once in this build folder; None, or what failed."""
+        log = folder / "compile.log"
+        code = run_command(command, folder, env, log, COMPILE_TIMEOUT, usage=usage)
+        if code == 0:
+            make = ["make", "-C", str(folder / "obj"), "-f", "Vtop.mk"]
+            try:
+                runtime = self.runtime(make, folder, env, usage)
+            except (OSError, subprocess.SubprocessError, RuntimeError) as error:
+                return f"compile of the run-time library: {error}"
+            log = folder / "make.log"
+            command = [*make, "-j", str(self.threads), f"OPT_FAST={CXX_OPT}", "VM_GLOBAL_FAST=", "VM_GLOBAL_SLOW=",
+                       "LIBS=" + " ".join(str(path) for path in runtime)]
+            code = run_command(command, folder, env, log, COMPILE_TIMEOUT, usage=usage)
         if code is None:
-            return None, f"compile timed out after {COMPILE_TIMEOUT} s, see {rel(log)}"
+            return f"compile timed out after {COMPILE_TIMEOUT} s, see {rel(log)}"
         if code != 0:
-            return None, f"compile exit code {code}, see {rel(log)}"
-        return folder / "obj" / "Vtop", None
+            return f"compile exit code {code}, see {rel(log)}"
+        return None
+
+    def runtime(self, make, folder, env, usage):
+        """Object files of the simulator's run-time library for the model in folder. The library
+        does not depend on the design, only on the commands that compile it, so every build
+        whose commands match links one copy, which saves about 18 s of CPU time a build."""
+        query = [*make, "--no-print-directory", "--eval", "runtime-objects: ; @echo $(VK_GLOBAL_OBJS)",
+                 "runtime-objects"]
+        names = subprocess.run(query, env=env, capture_output=True, text=True, check=True).stdout.split()
+        if not names:
+            raise RuntimeError(f"no run-time objects in {rel(folder / 'obj' / 'Vtop.mk')}")
+        # the commands name the compiler, its flags and the library's sources, and the version
+        # stands for the sources' text
+        commands = subprocess.run([*make, "--no-print-directory", "-n", "-B", *names], env=env,
+                                  capture_output=True, text=True, check=True).stdout
+        version = subprocess.run(["verilator", "--version"], capture_output=True, text=True, check=True).stdout
+        digest = hashlib.sha1((commands + version).encode()).hexdigest()[:12]
+        shared = self.sim_dir() / "runtime" / digest
+        with self.build_lock:
+            lock = self.runtime_locks.setdefault(digest, threading.Lock())
+        with lock:
+            if not (shared / "done").exists():
+                log = folder / "runtime.log"
+                code = run_command([*make, "-j", str(self.threads), *names], folder, env, log, COMPILE_TIMEOUT,
+                                   usage=usage)
+                if code != 0:
+                    raise RuntimeError(f"exit code {code}, see {rel(log)}")
+                scratch = shared.with_name(digest + ".part")
+                shutil.rmtree(scratch, ignore_errors=True)
+                scratch.mkdir(parents=True)
+                for name in names:
+                    shutil.copy2(folder / "obj" / name, scratch / name)
+                (scratch / "commands.txt").write_text(commands)
+                (scratch / "done").write_text(" ".join(names) + "\n")
+                shutil.rmtree(shared, ignore_errors=True)
+                scratch.rename(shared)
+        if (shared / "done").read_text().split() != names:
+            raise RuntimeError(f"{rel(shared)} holds other objects than {' '.join(names)}")
+        return [shared / name for name in names]
 
     def run_suite(self, suite):
         folder = self.suite_dir(suite)
@@ -658,6 +715,7 @@ class Runner:
         self.run_cpu = {}
         self.builds = {}
         self.build_lock = threading.Lock()
+        self.runtime_locks = {}
         started = time.monotonic()
 
         def task(item):
