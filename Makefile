@@ -14,6 +14,14 @@ PYTHON ?= python3
 JOBS ?= $(shell nproc)
 BUILD_DIR := build
 
+# The generated makefiles of the Verilator builds put $(OBJCACHE) before the compiler. With
+# ccache there, the suites, the unit benches and the mutants share every compiled file that
+# another build already made, the simulator's run-time library above all.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE ?= ccache
+export CCACHE_DIR ?= $(abspath $(BUILD_DIR))/ccache
+endif
+
 # make sim SUITE=name [TESTCASE=test] [SIM=verilator] [SEED=n] [BUILD_DIR=folder] [COVERAGE=1]
 SUITE ?=
 TESTCASE ?=
@@ -175,4 +183,4 @@ format-check:
 	verible-verilog-format --inplace --verify $(SV_SOURCES)
 
 clean:
-	rm -rf $(addprefix $(BUILD_DIR)/,lint elab sim sim-verilator sim-verilator-coverage coverage test model formal)
+	rm -rf $(addprefix $(BUILD_DIR)/,lint elab sim sim-verilator sim-verilator-coverage coverage test model formal ccache)
