@@ -418,7 +418,7 @@ class Runner:
     def runtime(self, make, folder, env, usage):
         """Object files of the simulator's run-time library for the model in folder. The library
         does not depend on the design, only on the commands that compile it, so every build
-        whose commands match links one copy, which saves about 18 s of CPU time a build."""
+        whose commands match links one copy."""
         query = [*make, "--no-print-directory", "--eval", "runtime-objects: ; @echo $(VK_GLOBAL_OBJS)",
                  "runtime-objects"]
         names = subprocess.run(query, env=env, capture_output=True, text=True, check=True).stdout.split()
