@@ -51,6 +51,7 @@ SUITE_DEFAULTS = {
     "plusargs": [],
     "timeout": 900,
     "known_issue": "",
+    "known_issue_tests": {},
 }
 REQUIRED_KEYS = ("name", "toplevel", "module", "table", "seed")
 NAME_RE = re.compile(r"[A-Za-z0-9_][A-Za-z0-9_.-]*")
@@ -109,6 +110,9 @@ def load_suites(path=SUITE_LIST):
             raise ConfigError(f"{where}: bad name {entry['name']!r}")
         if "known_issue" in entry and not str(entry["known_issue"] or "").strip():
             raise ConfigError(f"{where}: known_issue needs a reason")
+        tests = entry.get("known_issue_tests") or {}
+        if not isinstance(tests, dict) or not all(str(reason or "").strip() for reason in tests.values()):
+            raise ConfigError(f"{where}: known_issue_tests maps each test name to its reason")
         suite = Suite(entry)
         if not isinstance(suite.parameters, dict) or not isinstance(suite.defines, dict):
             raise ConfigError(f"{where}: parameters and defines must be mappings")
@@ -511,7 +515,10 @@ class Runner:
         errors, skips = scan_log(log, self.simulator)
         outcomes = {}
         for name, status, detail in cases:
-            outcomes[name] = Outcome(group, name, status, detail or skips.get(name, ""), flag)
+            reason = flag or str(suite.known_issue_tests.get(name.rsplit(".", 1)[-1], "")).strip()
+            outcomes[name] = Outcome(group, name, status, detail or skips.get(name, ""), reason)
+            if reason and not flag and status == "pass":
+                print(f"note: {group}: {name} is flagged as a known issue but passes")
         stray = []
         for test, line in errors:
             if test not in outcomes:
