@@ -4,7 +4,7 @@ module gmb_tb_gate_reset;
 
   import gmb_pkg::*;
 
-  localparam int unsigned NUM_MACROS = 4;
+  localparam int unsigned NUM_MACROS = 5;
   localparam int unsigned NUM_CTRLS = 1;
   localparam int unsigned FUNC_ADDR_W = 11;
   localparam int unsigned FUNC_DATA_W = 62;
@@ -49,6 +49,8 @@ module gmb_tb_gate_reset;
   logic [NUM_MACROS-1:0] func_we;
   logic [NUM_MACROS-1:0][FUNC_ADDR_W-1:0] func_addr;
   logic [NUM_MACROS-1:0][FUNC_DATA_W-1:0] func_wdata;
+  logic [NUM_MACROS-1:0] func_re;
+  logic [NUM_MACROS-1:0][FUNC_ADDR_W-1:0] func_raddr;
   logic [NUM_MACROS-1:0][FUNC_DATA_W-1:0] func_rdata;
   logic [NUM_MACROS-1:0] func_stall;
   logic [NUM_MACROS-1:0] win_req;
@@ -89,6 +91,8 @@ module gmb_tb_gate_reset;
       .func_we(func_we),
       .func_addr(func_addr),
       .func_wdata(func_wdata),
+      .func_re(func_re),
+      .func_raddr(func_raddr),
       .func_rdata(func_rdata),
       .func_stall(func_stall),
       .win_req(win_req),
@@ -198,6 +202,8 @@ module gmb_tb_gate_reset;
     func_we = '0;
     func_addr = '0;
     func_wdata = '0;
+    func_re = '0;
+    func_raddr = '0;
     win_gnt = '0;
 
     repeat (RESET_CYCLES) @(negedge clk);
