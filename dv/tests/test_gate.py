@@ -15,6 +15,7 @@ from model import RunSettings  # noqa: E402
 
 TABLE = "layout"
 ALGO_MARCH_CM = 0
+ALGO_MARCH_CM_2P = 3
 LAST_ROW = 15
 
 # macros of the layout table
@@ -22,6 +23,7 @@ PLAIN = 0
 COLUMNS = 1
 ROWS_RL2 = 2
 BOTH = 3
+TWO_PORT = 4
 
 # clk cycles between the START write and the fall of ctrl_done
 START_CYCLES = 64
@@ -70,6 +72,16 @@ def fault_sets(rng, table):
     }
 
 
+def two_port_faults(rng, table):
+    """Stuck-at-0 cells of the two-port macro inside physical rows 0 to LAST_ROW, two in one
+    row and one in another, so that its operation reads and its concurrent reads both fail
+    and the repair takes a spare row and a spare column."""
+    config = table[TWO_PORT]
+    row_pair, cell_row = rng.sample(range(LAST_ROW + 1), 2)
+    bits = rng.sample(range(config.width), 3)
+    return {TWO_PORT: [stuck(config, row_pair, b, 0) for b in bits[:2]] + [stuck(config, cell_row, bits[2], 0)]}
+
+
 async def run_apb(bench, repair, settings, faults):
     """One run against the model with set-up, START, log drain and results over APB. The
     test sleeps on ctrl_done, and on a timer only where a log would overflow."""
@@ -114,10 +126,11 @@ async def run_apb(bench, repair, settings, faults):
 @cocotb.test()
 async def march_cm_apb(dut):
     """From X through reset and the power-up run, then March C- over physical rows 0 to 15
-    of the four macros with stuck cells in those rows, set up, started and drained over
-    APB: the log against the model entry by entry, the analyzer's verdict, coverage and new
-    spares of every macro, and the STATUS TDR read through the TAP. The run is kept short
-    for the netlist."""
+    of the four single-port macros with stuck cells in those rows, set up, started and drained
+    over APB: the log against the model entry by entry, the analyzer's verdict, coverage and
+    new spares of every macro, and the STATUS TDR read through the TAP. Then the two-port
+    March C- over the same rows of the two-port macro, whose log holds concurrent reads, is
+    checked in the same way. The runs are kept short for the netlist."""
     wall = time.monotonic()
     bench = GateBench(dut, TABLE, watchdog_cycles=400_000)
     await bench.start()
@@ -141,6 +154,18 @@ async def march_cm_apb(dut):
     bench.scoreboard.check_equal("STATUS TDR ctrl_done", snapshot.ctrl_done, (seen["run_status"] >> 8) & 0xFF)
     bench.scoreboard.check_equal("STATUS TDR ctrl_pass", snapshot.ctrl_pass, (seen["run_status"] >> 16) & 0xFF)
     bench.scoreboard.check_equal("STATUS TDR active", snapshot.active, 0)
+
+    # two-port March C- on the two-port macro
+    faults = two_port_faults(rng, bench.mtable)
+    settings = RunSettings(algo=ALGO_MARCH_CM_2P, bg=0, row_first=0, row_last=LAST_ROW, select=frozenset(faults))
+    compared = bench.scoreboard.compared
+    result, verdicts, start, seen = await run_apb(bench, repair, settings, faults)
+    concurrent = sum(entry.concurrent for entry in result.logs[bench.mtable[TWO_PORT].ctrl])
+    bench.scoreboard.check_equal(f"model verdict of macro {TWO_PORT}", verdicts[TWO_PORT].repairable, True)
+    bench.scoreboard.check_equal("concurrent reads in the model's log", concurrent > 0, True)
+    bench.scoreboard.check_equal("two-port log entries compared", bench.scoreboard.compared > compared, True)
+    await repair.check_analyzer(result, verdicts, start)
+
     await FallingEdge(dut.clk)
     check_known(bench, "at the end")
 
