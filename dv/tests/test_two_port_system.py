@@ -347,9 +347,12 @@ async def log_full_on_concurrent_entries(dut):
     config = bench.mtable[macro]
     order = config.order(0, 0x3FFF, False)
     depth = bench.log_depth
-    # write of order[2k] with the concurrent read of order[2k + 1] in the up elements
+    # write of order[2k] with the concurrent read of order[2k + 1] in the up elements; each
+    # link stage lets the fail FIFO and the controller's slots hold more entries before the
+    # log's stop, so the count grows with it, up to the SRAM model's 16 faults a macro
+    count = min(depth + 2 + 8 * bench.link_stages, len(order) // 2, 16)
     faults = [Fault(PORT_READ_DISTURB, order[2 * k][2], 0, order[2 * k + 1][2], k % config.width)
-              for k in range(depth + 2)]
+              for k in range(count)]
     settings = RunSettings(algo=ALGO_2P, bg=0, select=frozenset({macro}))
     prediction = bench.predict(settings, {macro: faults})
     log = prediction.logs[config.ctrl]
