@@ -21,7 +21,8 @@ UNREACHED_TITLE = "Unreached points"
 BINS_TITLE = "Bins not hit"
 
 # the cover groups that dv/tb binds under GMB_COVER; a group missing from the data fails
-COVER_GROUPS = ("fault_read_cg", "log_stop_cg", "budget_cg", "mode_change_cg", "window_cg")
+COVER_GROUPS = ("fault_read_cg", "log_stop_cg", "budget_cg", "mode_change_cg", "window_cg", "log_entry_cg",
+                "cread_boundary_cg", "cread_stop_cg", "window_port_cg")
 
 POINT_RE = re.compile(r"^C '(.*)' (\d+)\s*$")
 

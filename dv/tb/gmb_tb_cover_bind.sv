@@ -6,6 +6,8 @@ bind gmb_mem_wrap gmb_tb_cover_wrap #(
     .clk(clk),
     .lane_run(u_lane.u_issue.u_sequencer.run_q),
     .lane_down(u_lane.u_issue.u_addr_gen.down_q),
+    .issue_run_en(u_lane.wrap_lane_issue_run.run_en),
+    .issue_op(u_lane.issue_lane_op),
     .elem_pause(u_lane.u_issue.u_sequencer.elem_q.pause),
     .elem_done(u_lane.u_issue.u_sequencer.elem_done),
     .elem_end(u_lane.u_issue.u_sequencer.addr_seq_elem_end),
@@ -40,7 +42,18 @@ bind gmb_online gmb_tb_cover_online #(
     .func_rst_n(func_rst_n),
     .state(state_q),
     .phase(u_seq.s0_q.phase),
-    .macro(online_hub_win_macro)
+    .macro(online_hub_win_macro),
+    .release_done(release_done),
+    .release_restored(release_restored)
+);
+
+bind gmb_controller gmb_tb_cover_log #(
+    .CTRL_INDEX(CTRL_INDEX)
+) u_cover_log (
+    .clk(clk),
+    .rst_n(rst_n),
+    .log_write(ctrl_hub_log_write),
+    .log_entry(ctrl_hub_log_entry)
 );
 
 `endif

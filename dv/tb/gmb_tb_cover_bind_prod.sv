@@ -1,8 +1,9 @@
 `ifdef GMB_COVER
 
 bind gmb_tb_prod gmb_tb_cover_top #(
-    .NUM_MACROS(NUM_MACROS),
-    .MACRO_CFG (MACRO_CFG)
+    .NUM_MACROS (NUM_MACROS),
+    .MACRO_CFG  (MACRO_CFG),
+    .LINK_STAGES(LINK_STAGES)
 ) u_cover_top (
     .clk(clk),
     .tb_fault_we(tb_fault_we),

@@ -9,7 +9,9 @@ module gmb_tb_cover_online
     input logic func_rst_n,
     input logic [2:0] state,
     input logic [2:0] phase,
-    input logic [MACRO_IDX_W-1:0] macro
+    input logic [MACRO_IDX_W-1:0] macro,
+    input logic release_done,
+    input logic release_restored
 );
 
   timeunit 1ps; timeprecision 1ps;
@@ -38,6 +40,8 @@ module gmb_tb_cover_online
     gmb_tb_cover_pkg::window_rst_n[CTRL_INDEX] <= rst_n;
     gmb_tb_cover_pkg::window_func_rst_n[CTRL_INDEX] <= func_rst_n;
     gmb_tb_cover_pkg::window_macro[CTRL_INDEX] <= macro;
+    gmb_tb_cover_pkg::window_done[CTRL_INDEX] <= release_done;
+    gmb_tb_cover_pkg::window_restored[CTRL_INDEX] <= release_restored;
   end
 
 endmodule

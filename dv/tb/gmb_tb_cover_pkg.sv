@@ -32,6 +32,23 @@ package gmb_tb_cover_pkg;
     WINDOW_NONE    = 4'd8
   } window_phase_e;
 
+  // what a concurrent read meets across an element boundary of its lane
+  typedef enum logic [1:0] {
+    BOUNDARY_ELEMENT   = 2'd0,
+    BOUNDARY_DIRECTION = 2'd1,
+    BOUNDARY_PASS      = 2'd2
+  } boundary_e;
+
+  typedef enum logic {
+    CREAD_FIRST = 1'b0,
+    CREAD_LAST  = 1'b1
+  } cread_side_e;
+
+  typedef enum logic {
+    WINDOW_DONE     = 1'b0,
+    WINDOW_RESTORED = 1'b1
+  } window_end_e;
+
   // Written by the monitors bound into the design, one entry per instance, and sampled by the
   // cover groups of gmb_tb_cover_top. A cover group instantiated more than once records the
   // counts of one instance only in Verilator 5.052, so every cover group has a single instance.
@@ -47,4 +64,16 @@ package gmb_tb_cover_pkg;
   logic [CTRL_MAX-1:0] window_rst_n = '1;
   logic [CTRL_MAX-1:0] window_func_rst_n = '1;
   logic [CTRL_MAX-1:0][MACRO_IDX_W-1:0] window_macro = '0;
+  logic [CTRL_MAX-1:0] window_done = '0;
+  logic [CTRL_MAX-1:0] window_restored = '0;
+  logic [MACRO_MAX-1:0] cread_first = '0;
+  logic [MACRO_MAX-1:0] cread_last = '0;
+  boundary_e cread_first_boundary[MACRO_MAX] = '{default: BOUNDARY_ELEMENT};
+  boundary_e cread_last_boundary[MACRO_MAX] = '{default: BOUNDARY_ELEMENT};
+  logic [MACRO_MAX-1:0] lane_hold = '0;
+  logic [MACRO_MAX-1:0] lane_hold_cread_elem = '0;
+  logic [MACRO_MAX-1:0] lane_hold_cread_op = '0;
+  logic [CTRL_MAX-1:0] log_write = '0;
+  logic [CTRL_MAX-1:0] log_concurrent = '0;
+  logic [CTRL_MAX-1:0][MACRO_IDX_W-1:0] log_macro = '0;
 endpackage

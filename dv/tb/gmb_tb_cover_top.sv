@@ -4,7 +4,8 @@ module gmb_tb_cover_top
   import gmb_tb_cover_pkg::*;
 #(
     parameter int unsigned NUM_MACROS = 1,
-    parameter gmb_macro_cfg_t [NUM_MACROS-1:0] MACRO_CFG = '0
+    parameter gmb_macro_cfg_t [NUM_MACROS-1:0] MACRO_CFG = '0,
+    parameter int unsigned LINK_STAGES = 1
 ) (
     input logic clk,
     input logic tb_fault_we,
@@ -190,6 +191,112 @@ module gmb_tb_cover_top
           window_event = WINDOW_BURST;
           window.sample();
         end
+      end
+    end
+  end
+
+  // fail entries written into the logs
+  logic concurrent;
+  logic [1:0] entry_latency;
+
+  covergroup log_entry_cg;
+    cp_source: coverpoint concurrent {bins operation = {0}; bins concurrent = {1};}
+    cp_latency: coverpoint entry_latency {bins rl1 = {1}; bins rl2 = {2};}
+    x_source_latency: cross cp_source, cp_latency;
+  endgroup
+
+  log_entry_cg log_entry = new();
+
+  always @(posedge clk) begin
+    for (int unsigned ctrl = 0; ctrl < CTRL_MAX; ctrl++) begin
+      if (log_write[ctrl] && log_macro[ctrl] < NUM_MACROS) begin
+        concurrent = log_concurrent[ctrl];
+        entry_latency = 2'(MACRO_CFG[log_macro[ctrl]].read_latency);
+        log_entry.sample();
+      end
+    end
+  end
+
+  // first and last concurrent read of an element against the boundary next to it
+  cread_side_e side;
+  boundary_e   boundary_kind;
+
+  covergroup cread_boundary_cg;
+    cp_side: coverpoint side {bins first = {CREAD_FIRST}; bins last = {CREAD_LAST};}
+    cp_boundary: coverpoint boundary_kind {
+      bins element = {BOUNDARY_ELEMENT};
+      bins direction = {BOUNDARY_DIRECTION};
+      bins pass = {BOUNDARY_PASS};
+    }
+    x_side_boundary: cross cp_side, cp_boundary;
+  endgroup
+
+  cread_boundary_cg cread_boundary = new();
+
+  always @(posedge clk) begin
+    for (int unsigned macro = 0; macro < NUM_MACROS; macro++) begin
+      if (cread_last[macro]) begin
+        side = CREAD_LAST;
+        boundary_kind = cread_last_boundary[macro];
+        cread_boundary.sample();
+      end
+      if (cread_first[macro]) begin
+        side = CREAD_FIRST;
+        boundary_kind = cread_first_boundary[macro];
+        cread_boundary.sample();
+      end
+    end
+  end
+
+  // A lane holds LINK_STAGES + 1 cycles after the scheduler drops the run clock enable, so a
+  // hold is put down to a full log or fail FIFO only where the stop came exactly that early.
+  logic [LINK_STAGES:0] log_stop_delay = '0;
+  logic hold_elem;
+  logic hold_op;
+
+  covergroup cread_stop_cg;
+    cp_element: coverpoint hold_elem {bins hit = {1};}
+    cp_operation: coverpoint hold_op {bins hit = {1};}
+  endgroup
+
+  cread_stop_cg cread_stop = new();
+
+  always @(posedge clk) begin
+    log_stop_delay[0] <= log_stop;
+    for (int unsigned stage = 1; stage <= LINK_STAGES; stage++) begin
+      log_stop_delay[stage] <= log_stop_delay[stage-1];
+    end
+    for (int unsigned macro = 0; macro < NUM_MACROS; macro++) begin
+      if (lane_hold[macro] && log_stop_delay[LINK_STAGES] && MACRO_CFG[macro].ports == 2) begin
+        hold_elem = lane_hold_cread_elem[macro];
+        hold_op   = lane_hold_cread_op[macro];
+        cread_stop.sample();
+      end
+    end
+  end
+
+  // online windows by the ports and read latency of their macro, and how they ended
+  logic two_port;
+  logic [1:0] window_latency;
+  window_end_e window_end;
+
+  covergroup window_port_cg;
+    cp_ports: coverpoint two_port {bins single_port = {0}; bins two_port = {1};}
+    cp_latency: coverpoint window_latency {bins rl1 = {1}; bins rl2 = {2};}
+    cp_end: coverpoint window_end {bins done = {WINDOW_DONE}; bins restored = {WINDOW_RESTORED};}
+    x_ports_latency: cross cp_ports, cp_latency;
+    x_ports_end: cross cp_ports, cp_end;
+  endgroup
+
+  window_port_cg window_port = new();
+
+  always @(posedge clk) begin
+    for (int unsigned ctrl = 0; ctrl < CTRL_MAX; ctrl++) begin
+      if ((window_done[ctrl] || window_restored[ctrl]) && window_macro[ctrl] < NUM_MACROS) begin
+        two_port = MACRO_CFG[window_macro[ctrl]].ports == 2;
+        window_latency = 2'(MACRO_CFG[window_macro[ctrl]].read_latency);
+        window_end = window_restored[ctrl] ? WINDOW_RESTORED : WINDOW_DONE;
+        window_port.sample();
       end
     end
   end

@@ -10,5 +10,6 @@ dv/tb/gmb_tb_cover_wrap.sv
 dv/tb/gmb_tb_cover_top.sv
 dv/tb/gmb_tb_cover_sched.sv
 dv/tb/gmb_tb_cover_online.sv
+dv/tb/gmb_tb_cover_log.sv
 dv/tb/gmb_tb_cover_bind.sv
 dv/tb/gmb_tb_cover_bind_safety.sv
