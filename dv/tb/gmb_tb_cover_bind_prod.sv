@@ -14,7 +14,9 @@ bind gmb_tb_prod gmb_tb_cover_top #(
     .tb_fault_addr_v(tb_fault_addr_v),
     .mem_ce(mem_ce),
     .mem_we(mem_we),
-    .mem_addr(mem_addr)
+    .mem_addr(mem_addr),
+    .mem_re(mem_re),
+    .mem_raddr(mem_raddr)
 );
 
 `endif

@@ -16,7 +16,9 @@ module gmb_tb_cover_top
     input logic [ADDR_W-1:0] tb_fault_addr_v,
     input logic [NUM_MACROS-1:0] mem_ce,
     input logic [NUM_MACROS-1:0] mem_we,
-    input logic [NUM_MACROS-1:0][ADDR_W-1:0] mem_addr
+    input logic [NUM_MACROS-1:0][ADDR_W-1:0] mem_addr,
+    input logic [NUM_MACROS-1:0] mem_re,
+    input logic [NUM_MACROS-1:0][ADDR_W-1:0] mem_raddr
 );
 
   timeunit 1ps; timeprecision 1ps;
@@ -42,10 +44,13 @@ module gmb_tb_cover_top
     end
   end
 
-  // a lane read of a faulty cell or of a coupling victim or decoder partner
+  // a lane read of a faulty cell or of a coupling victim or decoder partner, taken from the
+  // read port on a two-port macro
   logic [FAULT_KIND_W-1:0] kind;
   logic [1:0] latency;
   logic down;
+  logic read;
+  logic [ADDR_W-1:0] read_addr;
 
   covergroup fault_read_cg;
     cp_kind: coverpoint kind {
@@ -70,11 +75,18 @@ module gmb_tb_cover_top
 
   always @(posedge clk) begin
     for (int unsigned macro = 0; macro < NUM_MACROS; macro++) begin
-      if (mem_ce[macro] && !mem_we[macro] && lane_run[macro]) begin
+      if (MACRO_CFG[macro].ports == 2) begin
+        read = mem_re[macro];
+        read_addr = mem_raddr[macro];
+      end else begin
+        read = mem_ce[macro] && !mem_we[macro];
+        read_addr = mem_addr[macro];
+      end
+      if (read && lane_run[macro]) begin
         for (int unsigned slot = 0; slot < SLOTS; slot++) begin
           if (slots[macro][slot].kind != FAULT_NONE &&
-              (slots[macro][slot].addr_a == mem_addr[macro] ||
-               slots[macro][slot].addr_v == mem_addr[macro])) begin
+              (slots[macro][slot].addr_a == read_addr ||
+               slots[macro][slot].addr_v == read_addr)) begin
             kind = slots[macro][slot].kind;
             latency = 2'(MACRO_CFG[macro].read_latency);
             down = lane_down[macro];
