@@ -1,8 +1,9 @@
 `ifdef GMB_COVER
 
 bind gmb_tb_prod gmb_tb_cover_top #(
-    .NUM_MACROS(NUM_MACROS),
-    .MACRO_CFG (MACRO_CFG)
+    .NUM_MACROS (NUM_MACROS),
+    .MACRO_CFG  (MACRO_CFG),
+    .LINK_STAGES(LINK_STAGES)
 ) u_cover_top (
     .clk(clk),
     .tb_fault_we(tb_fault_we),
@@ -13,7 +14,9 @@ bind gmb_tb_prod gmb_tb_cover_top #(
     .tb_fault_addr_v(tb_fault_addr_v),
     .mem_ce(mem_ce),
     .mem_we(mem_we),
-    .mem_addr(mem_addr)
+    .mem_addr(mem_addr),
+    .mem_re(mem_re),
+    .mem_raddr(mem_raddr)
 );
 
 `endif
