@@ -1,5 +1,6 @@
 module gmb_addr_gen_chk
   import gmb_pkg::*;
+  import gmb_chk_pkg::*;
 #(
     parameter gmb_macro_cfg_t CFG = '0
 ) (
@@ -28,52 +29,10 @@ module gmb_addr_gen_chk
   localparam int unsigned COL_BITS = int'(CFG.col_mux_log2);
   localparam int unsigned COL_MUX = 1 << COL_BITS;
   localparam int unsigned ROWS = int'(CFG.depth) >> COL_BITS;
-  localparam int unsigned SCRAMBLE_ROW_BITS = int'(CFG.scramble.row_bits);
   localparam logic [ROW_W-1:0] ROW_MAX = ROW_W'(ROWS > 0 ? ROWS - 1 : 0);
   localparam logic [COL_W-1:0] COL_MAX = COL_W'(COL_MUX - 1);
   localparam int unsigned COUNT_W = ROW_W + COL_W + 1;
   localparam bit TWO_PORT = cfg_two_port(CFG);
-
-  // logical address of a physical position by the scramble rule
-  function automatic logic [ADDR_W-1:0] logical_addr(logic [ROW_W-1:0] row, logic [COL_W-1:0] col);
-    logic [ROW_W-1:0] row_out;
-    logic [COL_W-1:0] col_out;
-    row_out = row;
-    for (int unsigned j = 0; j < SCRAMBLE_ROW_BITS; j++) begin
-      row_out[j] = row[CFG.scramble.row_sel[j]] ^ CFG.scramble.row_inv[j];
-    end
-    col_out = '0;
-    for (int unsigned j = 0; j < COL_BITS; j++) begin
-      col_out[j] = col[CFG.scramble.col_sel[j]] ^ CFG.scramble.col_inv[j];
-    end
-    return ADDR_W'(row_out) * ADDR_W'(COL_MUX) + ADDR_W'(col_out);
-  endfunction
-
-  // position after (row, col) in an element's order over rows first to last
-  typedef struct packed {
-    logic [ROW_W-1:0] row;
-    logic [COL_W-1:0] col;
-  } position_t;
-
-  function automatic position_t order_step(logic [ROW_W-1:0] row, logic [COL_W-1:0] col,
-                                           logic col_fast, logic down, logic [ROW_W-1:0] first,
-                                           logic [ROW_W-1:0] last);
-    position_t step;
-    logic row_wrap;
-    logic col_wrap;
-    row_wrap = row == (down ? first : last);
-    col_wrap = col == (down ? '0 : COL_MAX);
-    step.row = row;
-    step.col = col;
-    if (col_fast) begin
-      step.col = col_wrap ? (down ? COL_MAX : '0) : (down ? col - 1'b1 : col + 1'b1);
-      if (col_wrap) step.row = down ? row - 1'b1 : row + 1'b1;
-    end else begin
-      step.row = row_wrap ? (down ? last : first) : (down ? row - 1'b1 : row + 1'b1);
-      if (row_wrap) step.col = down ? col - 1'b1 : col + 1'b1;
-    end
-    return step;
-  endfunction
 
   // range of the lane
   logic [ROW_W-1:0] first_q;
@@ -146,7 +105,8 @@ module gmb_addr_gen_chk
   assign end_col   = down_q ? '0 : COL_MAX;
 
   always_comb begin
-    {next_row, next_col} = order_step(prev_row_q, prev_col_q, col_fast_q, down_q, first_q, last_q);
+    {next_row, next_col} =
+        order_step(CFG, prev_row_q, prev_col_q, col_fast_q, down_q, first_q, last_q);
   end
 
   // position after the current one, for the two-port look-ahead
@@ -155,15 +115,15 @@ module gmb_addr_gen_chk
 
   always_comb begin
     {ahead_row, ahead_col} =
-        order_step(addr_issue_row, addr_issue_col, col_fast_q, down_q, first_q, last_q);
+        order_step(CFG, addr_issue_row, addr_issue_col, col_fast_q, down_q, first_q, last_q);
   end
 
   if (TWO_PORT) begin : g_ahead
     assert property (@(posedge clk) disable iff (!rst_n)
         in_elem_q && !addr_seq_elem_end |-> addr_issue_next_row == ahead_row &&
         addr_issue_next_col == ahead_col &&
-        addr_issue_next_addr == logical_addr(
-        ahead_row, ahead_col
+        addr_issue_next_addr == scramble_addr(
+        CFG, ahead_row, ahead_col
     ))
     else
       $error(
@@ -184,8 +144,8 @@ module gmb_addr_gen_chk
   else $error("address step past the end of the element");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      in_elem_q |-> addr_issue_addr == logical_addr(
-      addr_issue_row, addr_issue_col
+      in_elem_q |-> addr_issue_addr == scramble_addr(
+      CFG, addr_issue_row, addr_issue_col
   ))
   else $error("address not the scramble of its physical position");
 

@@ -1,3 +1,4 @@
+rtl/gmb_chk_pkg.sv
 rtl/gmb_sync_chk.sv
 rtl/gmb_reset_sync_chk.sv
 rtl/gmb_tck_bridge_chk.sv

@@ -1,5 +1,6 @@
 module gmb_issue_chk
   import gmb_pkg::*;
+  import gmb_chk_pkg::*;
 #(
     parameter gmb_macro_cfg_t CFG = '0
 ) (
@@ -23,47 +24,6 @@ module gmb_issue_chk
   localparam logic [COL_W-1:0] COL_MAX = COL_W'(COL_MUX - 1);
   localparam int unsigned WIDTH = int'(CFG.width);
   localparam bit TWO_PORT = cfg_two_port(CFG);
-
-  // logical address of a physical position by the scramble rule
-  function automatic logic [ADDR_W-1:0] logical_addr(logic [ROW_W-1:0] row, logic [COL_W-1:0] col);
-    logic [ROW_W-1:0] row_out;
-    logic [COL_W-1:0] col_out;
-    row_out = row;
-    for (int unsigned j = 0; j < int'(CFG.scramble.row_bits); j++) begin
-      row_out[j] = row[CFG.scramble.row_sel[j]] ^ CFG.scramble.row_inv[j];
-    end
-    col_out = '0;
-    for (int unsigned j = 0; j < COL_BITS; j++) begin
-      col_out[j] = col[CFG.scramble.col_sel[j]] ^ CFG.scramble.col_inv[j];
-    end
-    return ADDR_W'(row_out) * ADDR_W'(COL_MUX) + ADDR_W'(col_out);
-  endfunction
-
-  // position after (row, col) in an element's order over rows first to last
-  typedef struct packed {
-    logic [ROW_W-1:0] row;
-    logic [COL_W-1:0] col;
-  } position_t;
-
-  function automatic position_t order_step(logic [ROW_W-1:0] row, logic [COL_W-1:0] col,
-                                           logic col_fast, logic down, logic [ROW_W-1:0] first,
-                                           logic [ROW_W-1:0] last);
-    position_t step;
-    logic row_wrap;
-    logic col_wrap;
-    row_wrap = row == (down ? first : last);
-    col_wrap = col == (down ? '0 : COL_MAX);
-    step.row = row;
-    step.col = col;
-    if (col_fast) begin
-      step.col = col_wrap ? (down ? COL_MAX : '0) : (down ? col - 1'b1 : col + 1'b1);
-      if (col_wrap) step.row = down ? row - 1'b1 : row + 1'b1;
-    end else begin
-      step.row = row_wrap ? (down ? last : first) : (down ? row - 1'b1 : row + 1'b1);
-      if (row_wrap) step.col = down ? col - 1'b1 : col + 1'b1;
-    end
-    return step;
-  endfunction
 
   // scramble table must be a bijection
   function automatic bit scramble_ok();
@@ -182,7 +142,7 @@ module gmb_issue_chk
 
   always_comb begin
     {next_row, next_col} =
-        order_step(prev_row_q, prev_col_q, settings.col_fast, elem_down, first_q, last_q);
+        order_step(CFG, prev_row_q, prev_col_q, settings.col_fast, elem_down, first_q, last_q);
   end
 
   // position after the issued one in the element's order, and the concurrent-read field
@@ -193,8 +153,8 @@ module gmb_issue_chk
   assign cread_code = elem_arg[CREAD_LSB+2*issue_lane_op.op+:2];
 
   always_comb begin
-    {order_row, order_col} = order_step(issue_lane_op.row, issue_lane_op.col, settings.col_fast,
-                                        elem_down, first_q, last_q);
+    {order_row, order_col} = order_step(CFG, issue_lane_op.row, issue_lane_op.col,
+                                        settings.col_fast, elem_down, first_q, last_q);
   end
 
   always_comb begin
@@ -305,8 +265,8 @@ module gmb_issue_chk
   a_cread_position :
   assert property (run_en && issue_lane_op.cread |-> issue_lane_op.next_row == order_row
       && issue_lane_op.next_col == order_col
-      && issue_lane_op.next_addr == logical_addr(
-      order_row, order_col
+      && issue_lane_op.next_addr == scramble_addr(
+      CFG, order_row, order_col
   ) && issue_lane_op.cread_invert == cread_code[0]);
   a_cread_other_addr :
   assert property (issue_lane_op.cread |-> issue_lane_op.next_addr != issue_lane_op.addr);

@@ -1,5 +1,6 @@
 module gmb_addr_order_fv
   import gmb_pkg::*;
+  import gmb_chk_pkg::*;
 #(
     parameter int unsigned GEOMETRY = 0
 ) (
@@ -51,22 +52,7 @@ module gmb_addr_order_fv
   localparam logic [ROW_W-1:0] ROW_MAX = ROW_W'(ROWS - 1);
   localparam logic [COL_W-1:0] COL_MAX = COL_W'(COL_MUX - 1);
 
-  // logical address of a physical position, written from the scramble rule
-  function automatic logic [ADDR_W-1:0] logical_addr(logic [ROW_W-1:0] row, logic [COL_W-1:0] col);
-    logic [ROW_W-1:0] row_out;
-    logic [COL_W-1:0] col_out;
-    row_out = row;
-    for (int unsigned j = 0; j < SCRAMBLE_ROW_BITS; j++) begin
-      row_out[j] = row[CFG.scramble.row_sel[j]] ^ CFG.scramble.row_inv[j];
-    end
-    col_out = '0;
-    for (int unsigned j = 0; j < COL_BITS; j++) begin
-      col_out[j] = col[CFG.scramble.col_sel[j]] ^ CFG.scramble.col_inv[j];
-    end
-    return ADDR_W'(row_out) * ADDR_W'(COL_MUX) + ADDR_W'(col_out);
-  endfunction
-
-  // physical row of a logical address, the inverse of the rule above
+  // physical row of a logical address, the inverse of the scramble rule
   function automatic logic [ROW_W-1:0] physical_row(logic [ADDR_W-1:0] addr);
     logic [ROW_W-1:0] row_in;
     logic [ROW_W-1:0] row;
@@ -207,23 +193,8 @@ module gmb_addr_order_fv
   assign end_col   = down_q ? '0 : COL_MAX;
 
   always_comb begin
-    next_row = prev_row_q;
-    next_col = prev_col_q;
-    if (col_fast_q) begin
-      if (prev_col_q == (down_q ? '0 : COL_MAX)) begin
-        next_col = down_q ? COL_MAX : '0;
-        next_row = down_q ? prev_row_q - 1'b1 : prev_row_q + 1'b1;
-      end else begin
-        next_col = down_q ? prev_col_q - 1'b1 : prev_col_q + 1'b1;
-      end
-    end else begin
-      if (prev_row_q == (down_q ? first_q : last_q)) begin
-        next_row = down_q ? last_q : first_q;
-        next_col = down_q ? prev_col_q - 1'b1 : prev_col_q + 1'b1;
-      end else begin
-        next_row = down_q ? prev_row_q - 1'b1 : prev_row_q + 1'b1;
-      end
-    end
+    {next_row, next_col} =
+        order_step(CFG, prev_row_q, prev_col_q, col_fast_q, down_q, first_q, last_q);
   end
 
   assign watch_row = physical_row(watch_addr);
@@ -253,7 +224,7 @@ module gmb_addr_order_fv
   // properties
   always_comb begin
     if (rst_n && in_elem_q) begin
-      assert (addr == logical_addr(row, col));
+      assert (addr == scramble_addr(CFG, row, col));
       if (fresh_q && loaded_q) assert (row == start_row && col == start_col);
       if (fresh_q && !loaded_q) assert (row == next_row && col == next_col);
       assert (row >= first_q && row <= last_q && col <= COL_MAX);

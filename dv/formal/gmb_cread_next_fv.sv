@@ -1,5 +1,7 @@
 module gmb_cread_next_fv
   import gmb_pkg::*;
+  import gmb_chk_pkg::*;
+  import gmb_fv_pkg::*;
 #(
     parameter int unsigned GEOMETRY = 0
 ) (
@@ -16,57 +18,12 @@ module gmb_cread_next_fv
     input logic finish
 );
 
-  // 4 rows x mux 1, 6 rows x mux 2 and 3 rows x mux 4, each scrambled
-  localparam int unsigned COL_BITS = GEOMETRY == 0 ? 0 : GEOMETRY == 1 ? 1 : 2;
+  localparam gmb_macro_cfg_t CFG = make_cfg(GEOMETRY, 2);
+  localparam int unsigned COL_BITS = int'(CFG.col_mux_log2);
   localparam int unsigned COL_MUX = 1 << COL_BITS;
-  localparam int unsigned ROWS = GEOMETRY == 0 ? 4 : GEOMETRY == 1 ? 6 : 3;
-  localparam int unsigned DEPTH = ROWS * COL_MUX;
-  localparam int unsigned SCRAMBLE_ROW_BITS = GEOMETRY == 2 ? 0 : 1;
-
-  function automatic gmb_macro_cfg_t make_cfg();
-    gmb_macro_cfg_t cfg;
-    cfg = '0;
-    cfg.depth = DEPTH_W'(DEPTH);
-    cfg.width = WIDTH_W'(8);
-    cfg.col_mux_log2 = COL_MUX_LOG2_W'(COL_BITS);
-    cfg.read_latency = RL_W'(1);
-    cfg.ports = PORTS_W'(2);
-    cfg.weight = WEIGHT_W'(1);
-    cfg.weight_concurrent = WEIGHT_W'(2);
-    cfg.scramble.row_bits = SCR_ROW_BITS_W'(SCRAMBLE_ROW_BITS);
-    if (GEOMETRY == 2) begin
-      cfg.scramble.col_sel[0] = 2'd1;
-      cfg.scramble.col_sel[1] = 2'd0;
-      cfg.scramble.col_inv[0] = 1'b1;
-    end else begin
-      cfg.scramble.row_sel[0] = 3'd0;
-      cfg.scramble.row_inv[0] = 1'b1;
-      if (COL_BITS != 0) begin
-        cfg.scramble.col_sel[0] = 2'd0;
-        cfg.scramble.col_inv[0] = 1'b1;
-      end
-    end
-    return cfg;
-  endfunction
-
-  localparam gmb_macro_cfg_t CFG = make_cfg();
+  localparam int unsigned ROWS = int'(CFG.depth) >> COL_BITS;
   localparam logic [ROW_W-1:0] ROW_MAX = ROW_W'(ROWS - 1);
   localparam logic [COL_W-1:0] COL_MAX = COL_W'(COL_MUX - 1);
-
-  // logical address of a physical position, written from the scramble rule
-  function automatic logic [ADDR_W-1:0] logical_addr(logic [ROW_W-1:0] row, logic [COL_W-1:0] col);
-    logic [ROW_W-1:0] row_out;
-    logic [COL_W-1:0] col_out;
-    row_out = row;
-    for (int unsigned j = 0; j < SCRAMBLE_ROW_BITS; j++) begin
-      row_out[j] = row[CFG.scramble.row_sel[j]] ^ CFG.scramble.row_inv[j];
-    end
-    col_out = '0;
-    for (int unsigned j = 0; j < COL_BITS; j++) begin
-      col_out[j] = col[CFG.scramble.col_sel[j]] ^ CFG.scramble.col_inv[j];
-    end
-    return ADDR_W'(row_out) * ADDR_W'(COL_MUX) + ADDR_W'(col_out);
-  endfunction
 
   logic step;
   logic range_empty_next;
@@ -170,23 +127,7 @@ module gmb_cread_next_fv
   assign single = first_q == last_q && COL_MUX == 1;
 
   always_comb begin
-    order_row = row;
-    order_col = col;
-    if (col_fast_q) begin
-      if (col == (down_q ? '0 : COL_MAX)) begin
-        order_col = down_q ? COL_MAX : '0;
-        order_row = down_q ? row - 1'b1 : row + 1'b1;
-      end else begin
-        order_col = down_q ? col - 1'b1 : col + 1'b1;
-      end
-    end else begin
-      if (row == (down_q ? first_q : last_q)) begin
-        order_row = down_q ? last_q : first_q;
-        order_col = down_q ? col - 1'b1 : col + 1'b1;
-      end else begin
-        order_row = down_q ? row - 1'b1 : row + 1'b1;
-      end
-    end
+    {order_row, order_col} = order_step(CFG, row, col, col_fast_q, down_q, first_q, last_q);
   end
 
   // the next position announced before a step, compared with the one the step reaches
@@ -221,14 +162,14 @@ module gmb_cread_next_fv
       assert (elem_end == at_end);
       if (loaded_q) begin
         assert (row == (down_q ? last_q : first_q) && col == (down_q ? COL_MAX : '0));
-        assert (addr == logical_addr(row, col));
+        assert (addr == scramble_addr(CFG, row, col));
       end
       if (single) assert (elem_end);
       if (!elem_end) begin
         assert (next_row == order_row && next_col == order_col);
-        assert (next_addr == logical_addr(order_row, order_col));
+        assert (next_addr == scramble_addr(CFG, order_row, order_col));
         assert (next_addr != addr);
-        assert (addr == logical_addr(row, col));
+        assert (addr == scramble_addr(CFG, row, col));
       end
       if (stepped_q) begin
         assert (row == announced_row_q && col == announced_col_q && addr == announced_addr_q);

@@ -1,5 +1,7 @@
 module gmb_cread_order_fv
   import gmb_pkg::*;
+  import gmb_chk_pkg::*;
+  import gmb_fv_pkg::*;
 #(
     parameter int unsigned GEOMETRY = 0
 ) (
@@ -13,59 +15,14 @@ module gmb_cread_order_fv
     input gmb_settings_t settings_in
 );
 
-  // 4 rows x mux 1, 6 rows x mux 2 and 3 rows x mux 4, two-port; geometry 3 is the 6 x 2
-  // macro with one port
-  localparam int unsigned COL_BITS = GEOMETRY == 0 ? 0 : GEOMETRY == 2 ? 2 : 1;
+  // geometry 3 is the 6 x 2 macro with one port
+  localparam gmb_macro_cfg_t CFG = make_cfg(GEOMETRY == 3 ? 1 : GEOMETRY, GEOMETRY == 3 ? 1 : 2);
+  localparam int unsigned COL_BITS = int'(CFG.col_mux_log2);
   localparam int unsigned COL_MUX = 1 << COL_BITS;
-  localparam int unsigned ROWS = GEOMETRY == 0 ? 4 : GEOMETRY == 2 ? 3 : 6;
-  localparam int unsigned DEPTH = ROWS * COL_MUX;
-  localparam int unsigned SCRAMBLE_ROW_BITS = GEOMETRY == 2 ? 0 : 1;
-  localparam int unsigned PORTS = GEOMETRY == 3 ? 1 : 2;
-
-  function automatic gmb_macro_cfg_t make_cfg();
-    gmb_macro_cfg_t cfg;
-    cfg = '0;
-    cfg.depth = DEPTH_W'(DEPTH);
-    cfg.width = WIDTH_W'(8);
-    cfg.col_mux_log2 = COL_MUX_LOG2_W'(COL_BITS);
-    cfg.read_latency = RL_W'(1);
-    cfg.ports = PORTS_W'(PORTS);
-    cfg.weight = WEIGHT_W'(1);
-    cfg.weight_concurrent = WEIGHT_W'(PORTS);
-    cfg.scramble.row_bits = SCR_ROW_BITS_W'(SCRAMBLE_ROW_BITS);
-    if (GEOMETRY == 2) begin
-      cfg.scramble.col_sel[0] = 2'd1;
-      cfg.scramble.col_sel[1] = 2'd0;
-      cfg.scramble.col_inv[0] = 1'b1;
-    end else begin
-      cfg.scramble.row_sel[0] = 3'd0;
-      cfg.scramble.row_inv[0] = 1'b1;
-      if (COL_BITS != 0) begin
-        cfg.scramble.col_sel[0] = 2'd0;
-        cfg.scramble.col_inv[0] = 1'b1;
-      end
-    end
-    return cfg;
-  endfunction
-
-  localparam gmb_macro_cfg_t CFG = make_cfg();
+  localparam int unsigned ROWS = int'(CFG.depth) >> COL_BITS;
+  localparam int unsigned PORTS = int'(CFG.ports);
   localparam logic [ROW_W-1:0] ROW_MAX = ROW_W'(ROWS - 1);
   localparam logic [COL_W-1:0] COL_MAX = COL_W'(COL_MUX - 1);
-
-  // logical address of a physical position, written from the scramble rule
-  function automatic logic [ADDR_W-1:0] logical_addr(logic [ROW_W-1:0] row, logic [COL_W-1:0] col);
-    logic [ROW_W-1:0] row_out;
-    logic [COL_W-1:0] col_out;
-    row_out = row;
-    for (int unsigned j = 0; j < SCRAMBLE_ROW_BITS; j++) begin
-      row_out[j] = row[CFG.scramble.row_sel[j]] ^ CFG.scramble.row_inv[j];
-    end
-    col_out = '0;
-    for (int unsigned j = 0; j < COL_BITS; j++) begin
-      col_out[j] = col[CFG.scramble.col_sel[j]] ^ CFG.scramble.col_inv[j];
-    end
-    return ADDR_W'(row_out) * ADDR_W'(COL_MUX) + ADDR_W'(col_out);
-  endfunction
 
   // program and settings, taken at the clear of each run and held through it
   gmb_prog_t prog_q;
@@ -156,23 +113,8 @@ module gmb_cread_order_fv
   assign single = first == last_row && COL_MUX == 1;
 
   always_comb begin
-    next_row = op.row;
-    next_col = op.col;
-    if (settings_q.col_fast) begin
-      if (op.col == (down ? '0 : COL_MAX)) begin
-        next_col = down ? COL_MAX : '0;
-        next_row = down ? op.row - 1'b1 : op.row + 1'b1;
-      end else begin
-        next_col = down ? op.col - 1'b1 : op.col + 1'b1;
-      end
-    end else begin
-      if (op.row == (down ? first : last_row)) begin
-        next_row = down ? last_row : first;
-        next_col = down ? op.col - 1'b1 : op.col + 1'b1;
-      end else begin
-        next_row = down ? op.row - 1'b1 : op.row + 1'b1;
-      end
-    end
+    {next_row, next_col} =
+        order_step(CFG, op.row, op.col, settings_q.col_fast, down, first, last_row);
   end
 
   // the position that the element visits next, seen when it issues there
@@ -216,7 +158,7 @@ module gmb_cread_order_fv
     if (rst_n) begin
       if (op.valid) begin
         assert (op.row >= first && op.row <= last_row && op.col <= COL_MAX);
-        assert (op.addr == logical_addr(op.row, op.col));
+        assert (op.addr == scramble_addr(CFG, op.row, op.col));
       end
       if (cread) assert (op.valid && op.write);
       if (op.valid && op.write) begin
@@ -225,7 +167,7 @@ module gmb_cread_order_fv
       if (op.valid && cread) begin
         assert (cread_invert == elem_cread.invert);
         assert (cread_row == next_row && cread_col == next_col);
-        assert (cread_addr == logical_addr(next_row, next_col));
+        assert (cread_addr == scramble_addr(CFG, next_row, next_col));
         assert (cread_addr != op.addr);
         assert (!single);
       end

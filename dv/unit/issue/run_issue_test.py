@@ -14,6 +14,7 @@ ROOT = Path(__file__).resolve().parents[3]
 TABLES = ("small", "twoport")
 SOURCES = [
     "rtl/gmb_pkg.sv",
+    "rtl/gmb_chk_pkg.sv",
     "rtl/gmb_data_gen.sv",
     "rtl/gmb_addr_gen.sv",
     "rtl/gmb_sequencer.sv",

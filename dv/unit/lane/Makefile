@@ -21,7 +21,7 @@ ISSUE_SRCS := $(RTL)/gmb_data_gen.sv $(RTL)/gmb_addr_gen.sv \
               $(RTL)/gmb_issue_chk.sv
 endif
 
-SRCS := $(RTL)/gmb_pkg.sv tb_lane_pkg.sv $(RTL)/gmb_pipe.sv $(ISSUE_SRCS) \
+SRCS := $(RTL)/gmb_pkg.sv $(RTL)/gmb_chk_pkg.sv tb_lane_pkg.sv $(RTL)/gmb_pipe.sv $(ISSUE_SRCS) \
         $(RTL)/gmb_fail_fifo.sv $(RTL)/gmb_compare.sv $(RTL)/gmb_collar.sv \
         $(RTL)/gmb_lane.sv $(RTL)/gmb_mem_wrap.sv \
         $(RTL)/gmb_fail_fifo_chk.sv $(RTL)/gmb_lane_chk.sv \
