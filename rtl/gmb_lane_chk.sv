@@ -91,7 +91,9 @@ module gmb_lane_chk
   assert property (@(posedge clk) disable iff (!rst_n) issue_lane_op.valid |-> issue_lane_busy)
   else $error("operation from an idle issue stage");
 
-  // concurrent reads
+  // Concurrent reads, kept beside the same rules of gmb_issue_chk. The lane bench's stand-in
+  // issue stage binds no issue checker, and gmb_issue_chk leaves out the cycles of a run clear
+  // or an abort, which these check.
   assert property (@(posedge clk) disable iff (!rst_n)
       issue_lane_op.cread |-> issue_lane_op.valid && issue_lane_op.write)
   else $error("concurrent read outside a write's run cycle");
