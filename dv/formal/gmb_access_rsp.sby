@@ -12,7 +12,7 @@ cover: depth 8
 smtbmc yices
 
 [script]
-read_slang --blackboxed-module gmb_tap --blackboxed-module gmb_tdr_shift --blackboxed-module gmb_tdr_reg_access --blackboxed-module gmb_tdr_log --blackboxed-module gmb_tck_bridge --top gmb_access_rsp_fv gmb_pkg.sv gmb_table_full_pkg.sv gmb_tap.sv gmb_tdr_shift.sv gmb_tdr_reg_access.sv gmb_tdr_log.sv gmb_sync.sv gmb_reset_sync.sv gmb_tck_bridge.sv gmb_regs_pkg.sv gmb_regs_stage.sv gmb_regs_run.sv gmb_regs_log.sv gmb_regs_safety.sv gmb_regs.sv gmb_apb.sv gmb_access.sv gmb_regs_rsp_model.sv gmb_access_rsp_fv.sv
+read_slang --blackboxed-module gmb_tap --blackboxed-module gmb_tdr_shift --blackboxed-module gmb_tdr_reg_access --blackboxed-module gmb_tdr_log --blackboxed-module gmb_tck_bridge --top gmb_access_rsp_fv gmb_pkg.sv gmb_table_full_pkg.sv gmb_tap.sv gmb_tdr_shift.sv gmb_tdr_reg_access.sv gmb_tdr_log.sv gmb_sync.sv gmb_reset_sync.sv gmb_tck_bridge.sv gmb_regs_pkg.sv gmb_regs_stage.sv gmb_regs_run.sv gmb_regs_log.sv gmb_regs_safety.sv gmb_regs.sv gmb_apb.sv gmb_access.sv gmb_regs_rsp_model.sv gmb_reset_fv.sv gmb_access_rsp_fv.sv
 hierarchy -top gmb_access_rsp_fv
 cutpoint -blackbox
 prep -top gmb_access_rsp_fv
@@ -36,4 +36,5 @@ prep -top gmb_access_rsp_fv
 ../../rtl/gmb_apb.sv
 ../../rtl/gmb_access.sv
 gmb_regs_rsp_model.sv
+gmb_reset_fv.sv
 gmb_access_rsp_fv.sv

@@ -100,15 +100,13 @@ module gmb_access_rsp_fv
 
   // environment: reset in the first cycle, then free, with the test access side as black
   // boxes, so that the bridge presents any request at any time
-  logic init_q = 1'b1;
-
-  always_ff @(posedge clk) begin
-    init_q <= 1'b0;
-  end
-
-  always_comb begin
-    if (init_q) assume (!rst_n);
-  end
+  gmb_reset_fv #(
+      .FREE(1'b1)
+  ) u_reset (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .init ()
+  );
 
   // the APB port's own view of the register block is the model that gmb_apb_miter_fv
   // assumes

@@ -14,12 +14,13 @@ cover: depth 30
 smtbmc yices
 
 [script]
-rows6: read_slang -G GEOMETRY=0 --top gmb_addr_order_fv gmb_pkg.sv gmb_chk_pkg.sv gmb_addr_gen.sv gmb_addr_order_fv.sv
-rows12: read_slang -G GEOMETRY=1 --top gmb_addr_order_fv gmb_pkg.sv gmb_chk_pkg.sv gmb_addr_gen.sv gmb_addr_order_fv.sv
+rows6: read_slang -G GEOMETRY=0 --top gmb_addr_order_fv gmb_pkg.sv gmb_chk_pkg.sv gmb_addr_gen.sv gmb_reset_fv.sv gmb_addr_order_fv.sv
+rows12: read_slang -G GEOMETRY=1 --top gmb_addr_order_fv gmb_pkg.sv gmb_chk_pkg.sv gmb_addr_gen.sv gmb_reset_fv.sv gmb_addr_order_fv.sv
 prep -top gmb_addr_order_fv
 
 [files]
 ../../rtl/gmb_pkg.sv
 ../../rtl/gmb_chk_pkg.sv
 ../../rtl/gmb_addr_gen.sv
+gmb_reset_fv.sv
 gmb_addr_order_fv.sv

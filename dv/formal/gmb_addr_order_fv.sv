@@ -109,17 +109,18 @@ module gmb_addr_order_fv
     watch_addr <= watch_addr;
   end
 
+  gmb_reset_fv u_reset (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .init ()
+  );
+
   // range of the lane, taken at its start
-  logic init_q = 1'b1;
   logic ready_q;
   logic [ROW_W-1:0] first_q;
   logic [ROW_W-1:0] last_q;
   logic empty_q;
   logic col_fast_q;
-
-  always_ff @(posedge clk) begin
-    init_q <= 1'b0;
-  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -148,7 +149,6 @@ module gmb_addr_order_fv
   assign done = in_elem_q && op_last && elem_end;
 
   always_comb begin
-    assume (rst_n == !init_q);
     if (setup) assume (!in_elem_q && !load);
     if (load) assume (ready_q && !empty_q && (!in_elem_q || done));
     if (finish) assume (done && !load);

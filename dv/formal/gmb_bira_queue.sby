@@ -38,5 +38,6 @@ prep -top gmb_bira_queue_fv
 ../../rtl/gmb_bira_queue.sv
 ../../rtl/gmb_bira_loop.sv
 ../../rtl/gmb_bira_search.sv
+gmb_reset_fv.sv
 gmb_bira_queue_fv.sv
 bira_files.f

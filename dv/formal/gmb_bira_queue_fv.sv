@@ -50,14 +50,15 @@ module gmb_bira_queue_fv
       .bira_wrap_result(result)
   );
 
+  gmb_reset_fv u_reset (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .init ()
+  );
+
   // environment: one failing read per run cycle at most, inside the macro, until the lane
   // finishes; spares in use name rows and bits of the macro
-  logic init_q = 1'b1;
   logic finished_q;
-
-  always_ff @(posedge clk) begin
-    init_q <= 1'b0;
-  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -70,7 +71,6 @@ module gmb_bira_queue_fv
   end
 
   always_comb begin
-    assume (rst_n == !init_q);
     if (fail_valid) begin
       assume (run_en && !finished_q && !finish);
       assume (fail.row < ROW_W'(ROWS));

@@ -17,13 +17,14 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-safety: read_slang -G SAFETY=1 --top gmb_collar_fv gmb_pkg.sv gmb_collar.sv gmb_collar_fv.sv
-prod: read_slang -G SAFETY=0 --top gmb_collar_fv gmb_pkg.sv gmb_collar.sv gmb_collar_fv.sv
-safety_2p: read_slang -G SAFETY=1 -G TWO_PORT=1 --top gmb_collar_fv gmb_pkg.sv gmb_collar.sv gmb_collar_fv.sv
-prod_2p: read_slang -G SAFETY=0 -G TWO_PORT=1 --top gmb_collar_fv gmb_pkg.sv gmb_collar.sv gmb_collar_fv.sv
+safety: read_slang -G SAFETY=1 --top gmb_collar_fv gmb_pkg.sv gmb_collar.sv gmb_reset_fv.sv gmb_collar_fv.sv
+prod: read_slang -G SAFETY=0 --top gmb_collar_fv gmb_pkg.sv gmb_collar.sv gmb_reset_fv.sv gmb_collar_fv.sv
+safety_2p: read_slang -G SAFETY=1 -G TWO_PORT=1 --top gmb_collar_fv gmb_pkg.sv gmb_collar.sv gmb_reset_fv.sv gmb_collar_fv.sv
+prod_2p: read_slang -G SAFETY=0 -G TWO_PORT=1 --top gmb_collar_fv gmb_pkg.sv gmb_collar.sv gmb_reset_fv.sv gmb_collar_fv.sv
 prep -top gmb_collar_fv
 
 [files]
 ../../rtl/gmb_pkg.sv
 ../../rtl/gmb_collar.sv
+gmb_reset_fv.sv
 gmb_collar_fv.sv

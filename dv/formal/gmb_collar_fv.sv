@@ -136,16 +136,20 @@ module gmb_collar_fv
   assign mem_raddr_a = g_copy[0].mem_raddr;
   assign mem_raddr_b = g_copy[1].mem_raddr;
 
+  logic init;
+
+  gmb_reset_fv #(
+      .RESETS(2),
+      .FREE  (1'b1)
+  ) u_reset (
+      .clk  (clk),
+      .rst_n({rst_n, win_rst_n}),
+      .init (init)
+  );
+
   // both copies start alike; the test port's data flops have no reset
-  logic init_q = 1'b1;
-
-  always_ff @(posedge clk) begin
-    init_q <= 1'b0;
-  end
-
   always_comb begin
-    if (init_q) begin
-      assume (!rst_n && !win_rst_n);
+    if (init) begin
       assume (g_copy[0].u_collar.test_we_q == g_copy[1].u_collar.test_we_q);
       assume (g_copy[0].u_collar.test_addr_q == g_copy[1].u_collar.test_addr_q);
       assume (g_copy[0].u_collar.test_wdata_q == g_copy[1].u_collar.test_wdata_q);
@@ -199,7 +203,7 @@ module gmb_collar_fv
 
   // properties
   always_comb begin
-    if (!init_q) begin
+    if (!init) begin
       // the stall and test mode do not depend on the owner
       assert (stall_a == stall_b && test_mode_a == test_mode_b);
       // the owner is stalled in test mode and while a window holds the macro
@@ -231,7 +235,7 @@ module gmb_collar_fv
 
   // reachable states
   always_comb begin
-    if (!init_q) begin
+    if (!init) begin
       cover (test_mode_a && mem_a.ce && func_a.ce && func_a.addr != func_b.addr);
       cover (test_mode_a && !mem_a.ce && func_a.ce && func_a.we && !hold);
       cover (!stall_a && func_a.ce && func_a.we && rst_n);
@@ -241,7 +245,7 @@ module gmb_collar_fv
 
   if (TWO_PORT) begin : g_read_port_cover
     always_comb begin
-      if (!init_q) begin
+      if (!init) begin
         cover (test_mode_a && mem_a.ce && mem_a.we && mem_re_a && func_re_a &&
                func_raddr_a != func_raddr_b);
         cover (test_mode_a && mem_re_a && !mem_a.ce && func_a.ce);
@@ -252,7 +256,7 @@ module gmb_collar_fv
 
   if (SAFETY) begin : g_window_cover
     always_comb begin
-      if (!init_q) begin
+      if (!init) begin
         cover (win_held_q && win_req && win_collar.open && mem_a.ce && func_a.ce);
         cover (win_held_q && win_req && !win_collar.open && func_a.ce && !test_mode_a);
         cover (win_held_q && win_req && !rst_n && func_a.ce);

@@ -16,9 +16,9 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-rows4: read_slang -G GEOMETRY=0 --top gmb_cread_next_fv gmb_pkg.sv gmb_chk_pkg.sv gmb_fv_pkg.sv gmb_addr_gen.sv gmb_cread_next_fv.sv
-rows6: read_slang -G GEOMETRY=1 --top gmb_cread_next_fv gmb_pkg.sv gmb_chk_pkg.sv gmb_fv_pkg.sv gmb_addr_gen.sv gmb_cread_next_fv.sv
-rows3: read_slang -G GEOMETRY=2 --top gmb_cread_next_fv gmb_pkg.sv gmb_chk_pkg.sv gmb_fv_pkg.sv gmb_addr_gen.sv gmb_cread_next_fv.sv
+rows4: read_slang -G GEOMETRY=0 --top gmb_cread_next_fv gmb_pkg.sv gmb_chk_pkg.sv gmb_fv_pkg.sv gmb_addr_gen.sv gmb_reset_fv.sv gmb_cread_next_fv.sv
+rows6: read_slang -G GEOMETRY=1 --top gmb_cread_next_fv gmb_pkg.sv gmb_chk_pkg.sv gmb_fv_pkg.sv gmb_addr_gen.sv gmb_reset_fv.sv gmb_cread_next_fv.sv
+rows3: read_slang -G GEOMETRY=2 --top gmb_cread_next_fv gmb_pkg.sv gmb_chk_pkg.sv gmb_fv_pkg.sv gmb_addr_gen.sv gmb_reset_fv.sv gmb_cread_next_fv.sv
 prep -top gmb_cread_next_fv
 
 [files]
@@ -26,4 +26,5 @@ prep -top gmb_cread_next_fv
 ../../rtl/gmb_chk_pkg.sv
 gmb_fv_pkg.sv
 ../../rtl/gmb_addr_gen.sv
+gmb_reset_fv.sv
 gmb_cread_next_fv.sv

@@ -18,10 +18,10 @@ cover: depth 12
 smtbmc yices
 
 [script]
-rows4: read_slang -G GEOMETRY=0 --top gmb_cread_order_fv gmb_pkg.sv gmb_chk_pkg.sv gmb_fv_pkg.sv gmb_addr_gen.sv gmb_sequencer.sv gmb_issue.sv gmb_cread_order_fv.sv
-rows6: read_slang -G GEOMETRY=1 --top gmb_cread_order_fv gmb_pkg.sv gmb_chk_pkg.sv gmb_fv_pkg.sv gmb_addr_gen.sv gmb_sequencer.sv gmb_issue.sv gmb_cread_order_fv.sv
-rows3: read_slang -G GEOMETRY=2 --top gmb_cread_order_fv gmb_pkg.sv gmb_chk_pkg.sv gmb_fv_pkg.sv gmb_addr_gen.sv gmb_sequencer.sv gmb_issue.sv gmb_cread_order_fv.sv
-single: read_slang -G GEOMETRY=3 --top gmb_cread_order_fv gmb_pkg.sv gmb_chk_pkg.sv gmb_fv_pkg.sv gmb_addr_gen.sv gmb_sequencer.sv gmb_issue.sv gmb_cread_order_fv.sv
+rows4: read_slang -G GEOMETRY=0 --top gmb_cread_order_fv gmb_pkg.sv gmb_chk_pkg.sv gmb_fv_pkg.sv gmb_addr_gen.sv gmb_sequencer.sv gmb_issue.sv gmb_reset_fv.sv gmb_cread_order_fv.sv
+rows6: read_slang -G GEOMETRY=1 --top gmb_cread_order_fv gmb_pkg.sv gmb_chk_pkg.sv gmb_fv_pkg.sv gmb_addr_gen.sv gmb_sequencer.sv gmb_issue.sv gmb_reset_fv.sv gmb_cread_order_fv.sv
+rows3: read_slang -G GEOMETRY=2 --top gmb_cread_order_fv gmb_pkg.sv gmb_chk_pkg.sv gmb_fv_pkg.sv gmb_addr_gen.sv gmb_sequencer.sv gmb_issue.sv gmb_reset_fv.sv gmb_cread_order_fv.sv
+single: read_slang -G GEOMETRY=3 --top gmb_cread_order_fv gmb_pkg.sv gmb_chk_pkg.sv gmb_fv_pkg.sv gmb_addr_gen.sv gmb_sequencer.sv gmb_issue.sv gmb_reset_fv.sv gmb_cread_order_fv.sv
 prep -top gmb_cread_order_fv
 
 [files]
@@ -31,4 +31,5 @@ gmb_fv_pkg.sv
 ../../rtl/gmb_addr_gen.sv
 ../../rtl/gmb_sequencer.sv
 ../../rtl/gmb_issue.sv
+gmb_reset_fv.sv
 gmb_cread_order_fv.sv

@@ -68,16 +68,16 @@ module gmb_cread_order_fv
   assign cread_col = op.next_col;
   assign cread_addr = op.next_addr;
 
+  gmb_reset_fv u_reset (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .init ()
+  );
+
   // run control as the wrapper gives it: a clear outside run cycles, then one start
-  logic init_q = 1'b1;
   logic armed_q;
 
-  always_ff @(posedge clk) begin
-    init_q <= 1'b0;
-  end
-
   always_comb begin
-    assume (rst_n == !init_q);
     if (run_clear) assume (!run_en);
     if (lane_start) assume (run_en && armed_q && !lane_abort);
     if (lane_abort) assume (run_en);

@@ -17,14 +17,15 @@ cover: depth 24
 smtbmc yices
 
 [script]
-link0: read_slang -G LINK_STAGES=0 --top gmb_fail_fifo_fv gmb_pkg.sv gmb_fail_fifo.sv gmb_fail_fifo_fv.sv
-full_log0: read_slang -G LINK_STAGES=0 -G FULL_LOG=1 --top gmb_fail_fifo_fv gmb_pkg.sv gmb_fail_fifo.sv gmb_fail_fifo_fv.sv
-link1: read_slang -G LINK_STAGES=1 --top gmb_fail_fifo_fv gmb_pkg.sv gmb_fail_fifo.sv gmb_fail_fifo_fv.sv
-link3: read_slang -G LINK_STAGES=3 --top gmb_fail_fifo_fv gmb_pkg.sv gmb_fail_fifo.sv gmb_fail_fifo_fv.sv
-full_log3: read_slang -G LINK_STAGES=3 -G FULL_LOG=1 --top gmb_fail_fifo_fv gmb_pkg.sv gmb_fail_fifo.sv gmb_fail_fifo_fv.sv
+link0: read_slang -G LINK_STAGES=0 --top gmb_fail_fifo_fv gmb_pkg.sv gmb_fail_fifo.sv gmb_reset_fv.sv gmb_fail_fifo_fv.sv
+full_log0: read_slang -G LINK_STAGES=0 -G FULL_LOG=1 --top gmb_fail_fifo_fv gmb_pkg.sv gmb_fail_fifo.sv gmb_reset_fv.sv gmb_fail_fifo_fv.sv
+link1: read_slang -G LINK_STAGES=1 --top gmb_fail_fifo_fv gmb_pkg.sv gmb_fail_fifo.sv gmb_reset_fv.sv gmb_fail_fifo_fv.sv
+link3: read_slang -G LINK_STAGES=3 --top gmb_fail_fifo_fv gmb_pkg.sv gmb_fail_fifo.sv gmb_reset_fv.sv gmb_fail_fifo_fv.sv
+full_log3: read_slang -G LINK_STAGES=3 -G FULL_LOG=1 --top gmb_fail_fifo_fv gmb_pkg.sv gmb_fail_fifo.sv gmb_reset_fv.sv gmb_fail_fifo_fv.sv
 prep -top gmb_fail_fifo_fv
 
 [files]
 ../../rtl/gmb_pkg.sv
 ../../rtl/gmb_fail_fifo.sv
+gmb_reset_fv.sv
 gmb_fail_fifo_fv.sv

@@ -55,13 +55,14 @@ module gmb_fail_fifo_fv
       .fifo_wrap_low(low)
   );
 
-  // stop path: fifo_low seen by the scheduler stops the run clock of the lane
-  logic init_q = 1'b1;
-  logic stop;
+  gmb_reset_fv u_reset (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .init ()
+  );
 
-  always_ff @(posedge clk) begin
-    init_q <= 1'b0;
-  end
+  // stop path: fifo_low seen by the scheduler stops the run clock of the lane
+  logic stop;
 
   if (STOP_LATENCY == 0) begin : g_stop_now
     assign stop = low;
@@ -94,7 +95,6 @@ module gmb_fail_fifo_fv
   logic [COUNT_W-1:0] count_q;
 
   always_comb begin
-    assume (rst_n == !init_q);
     if (stop) assume (!run_en);
     if (compare_push) begin
       assume (run_en);

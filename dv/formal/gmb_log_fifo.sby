@@ -13,12 +13,13 @@ cover: depth 16
 smtbmc yices
 
 [script]
-depth4: read_slang -G LOG_DEPTH=4 --top gmb_log_fifo_fv gmb_pkg.sv gmb_ram_2p.sv gmb_log_fifo.sv gmb_log_fifo_fv.sv
-depth5: read_slang -G LOG_DEPTH=5 --top gmb_log_fifo_fv gmb_pkg.sv gmb_ram_2p.sv gmb_log_fifo.sv gmb_log_fifo_fv.sv
+depth4: read_slang -G LOG_DEPTH=4 --top gmb_log_fifo_fv gmb_pkg.sv gmb_ram_2p.sv gmb_log_fifo.sv gmb_reset_fv.sv gmb_log_fifo_fv.sv
+depth5: read_slang -G LOG_DEPTH=5 --top gmb_log_fifo_fv gmb_pkg.sv gmb_ram_2p.sv gmb_log_fifo.sv gmb_reset_fv.sv gmb_log_fifo_fv.sv
 prep -top gmb_log_fifo_fv
 
 [files]
 ../../rtl/gmb_pkg.sv
 ../../rtl/gmb_ram_2p.sv
 ../../rtl/gmb_log_fifo.sv
+gmb_reset_fv.sv
 gmb_log_fifo_fv.sv

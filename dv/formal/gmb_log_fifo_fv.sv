@@ -32,11 +32,11 @@ module gmb_log_fifo_fv
 
   // environment: the merge claims a free entry and writes it in the next cycle, and the
   // access side pops a valid head
-  logic init_q = 1'b1;
-
-  always_ff @(posedge clk) begin
-    init_q <= 1'b0;
-  end
+  gmb_reset_fv u_reset (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .init ()
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -47,7 +47,6 @@ module gmb_log_fifo_fv
   end
 
   always_comb begin
-    assume (rst_n == !init_q);
     if (claim) assume (!full);
     if (pop) assume (head.valid);
   end

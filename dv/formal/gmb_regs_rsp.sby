@@ -14,9 +14,9 @@ cover: depth 8
 smtbmc yices
 
 [script]
-safety: read_slang --top gmb_regs_rsp_fv gmb_pkg.sv gmb_table_full_pkg.sv gmb_regs_pkg.sv gmb_regs_stage.sv gmb_regs_run.sv gmb_regs_log.sv gmb_regs_safety.sv gmb_regs.sv gmb_regs_rsp_model.sv gmb_regs_rsp_fv.sv
-safety_small: read_slang -G NUM_MACROS=3 -G NUM_CTRLS=2 -G LOG_DEPTH=4 --top gmb_regs_rsp_fv gmb_pkg.sv gmb_table_full_pkg.sv gmb_regs_pkg.sv gmb_regs_stage.sv gmb_regs_run.sv gmb_regs_log.sv gmb_regs_safety.sv gmb_regs.sv gmb_regs_rsp_model.sv gmb_regs_rsp_fv.sv
-prod: read_slang -G SAFETY=0 --top gmb_regs_rsp_fv gmb_pkg.sv gmb_table_full_pkg.sv gmb_regs_pkg.sv gmb_regs_stage.sv gmb_regs_run.sv gmb_regs_log.sv gmb_regs_safety.sv gmb_regs.sv gmb_regs_rsp_model.sv gmb_regs_rsp_fv.sv
+safety: read_slang --top gmb_regs_rsp_fv gmb_pkg.sv gmb_table_full_pkg.sv gmb_regs_pkg.sv gmb_regs_stage.sv gmb_regs_run.sv gmb_regs_log.sv gmb_regs_safety.sv gmb_regs.sv gmb_regs_rsp_model.sv gmb_reset_fv.sv gmb_regs_rsp_fv.sv
+safety_small: read_slang -G NUM_MACROS=3 -G NUM_CTRLS=2 -G LOG_DEPTH=4 --top gmb_regs_rsp_fv gmb_pkg.sv gmb_table_full_pkg.sv gmb_regs_pkg.sv gmb_regs_stage.sv gmb_regs_run.sv gmb_regs_log.sv gmb_regs_safety.sv gmb_regs.sv gmb_regs_rsp_model.sv gmb_reset_fv.sv gmb_regs_rsp_fv.sv
+prod: read_slang -G SAFETY=0 --top gmb_regs_rsp_fv gmb_pkg.sv gmb_table_full_pkg.sv gmb_regs_pkg.sv gmb_regs_stage.sv gmb_regs_run.sv gmb_regs_log.sv gmb_regs_safety.sv gmb_regs.sv gmb_regs_rsp_model.sv gmb_reset_fv.sv gmb_regs_rsp_fv.sv
 prep -top gmb_regs_rsp_fv
 
 [files]
@@ -29,4 +29,5 @@ prep -top gmb_regs_rsp_fv
 ../../rtl/gmb_regs_safety.sv
 ../../rtl/gmb_regs.sv
 gmb_regs_rsp_model.sv
+gmb_reset_fv.sv
 gmb_regs_rsp_fv.sv

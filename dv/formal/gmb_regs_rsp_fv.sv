@@ -94,15 +94,13 @@ module gmb_regs_rsp_fv
 
   // environment: reset in the first cycle, then free, as are all requests and the
   // status inputs
-  logic init_q = 1'b1;
-
-  always_ff @(posedge clk) begin
-    init_q <= 1'b0;
-  end
-
-  always_comb begin
-    if (init_q) assume (!rst_n);
-  end
+  gmb_reset_fv #(
+      .FREE(1'b1)
+  ) u_reset (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .init ()
+  );
 
   // every requester, the APB port included, sees its response exactly in the second
   // cycle after its accept and at no other time

@@ -17,13 +17,14 @@ cover: depth 32
 smtbmc yices
 
 [script]
-m3_link0: read_slang -G LINK_STAGES=0 --top gmb_scheduler_flags_fv gmb_pkg.sv gmb_scheduler.sv gmb_scheduler_flags_fv.sv
-m3_link1: read_slang -G LINK_STAGES=1 --top gmb_scheduler_flags_fv gmb_pkg.sv gmb_scheduler.sv gmb_scheduler_flags_fv.sv
-m3_link3: read_slang -G LINK_STAGES=3 --top gmb_scheduler_flags_fv gmb_pkg.sv gmb_scheduler.sv gmb_scheduler_flags_fv.sv
-m16_link3: read_slang -G NUM_MACROS=16 -G NUM_CTRLS=3 -G LINK_STAGES=3 --top gmb_scheduler_flags_fv gmb_pkg.sv gmb_scheduler.sv gmb_scheduler_flags_fv.sv
+m3_link0: read_slang -G LINK_STAGES=0 --top gmb_scheduler_flags_fv gmb_pkg.sv gmb_scheduler.sv gmb_reset_fv.sv gmb_scheduler_flags_fv.sv
+m3_link1: read_slang -G LINK_STAGES=1 --top gmb_scheduler_flags_fv gmb_pkg.sv gmb_scheduler.sv gmb_reset_fv.sv gmb_scheduler_flags_fv.sv
+m3_link3: read_slang -G LINK_STAGES=3 --top gmb_scheduler_flags_fv gmb_pkg.sv gmb_scheduler.sv gmb_reset_fv.sv gmb_scheduler_flags_fv.sv
+m16_link3: read_slang -G NUM_MACROS=16 -G NUM_CTRLS=3 -G LINK_STAGES=3 --top gmb_scheduler_flags_fv gmb_pkg.sv gmb_scheduler.sv gmb_reset_fv.sv gmb_scheduler_flags_fv.sv
 prep -top gmb_scheduler_flags_fv
 
 [files]
 ../../rtl/gmb_pkg.sv
 ../../rtl/gmb_scheduler.sv
+gmb_reset_fv.sv
 gmb_scheduler_flags_fv.sv

@@ -85,11 +85,11 @@ module gmb_scheduler_flags_fv
       .sched_hub_ctrl_pass(ctrl_pass)
   );
 
-  logic init_q = 1'b1;
-
-  always_ff @(posedge clk) begin
-    init_q <= 1'b0;
-  end
+  gmb_reset_fv u_reset (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .init ()
+  );
 
   // low bits of the run cycle count, entry k from k clk cycles ago
   logic [FINISH_LAG:1][STAMP_LOW_W-1:0] cycles_low_q;
@@ -143,7 +143,6 @@ module gmb_scheduler_flags_fv
   // every other input is free: commands and aborts of both ports, budget, selection,
   // online window, fifo_low, fails, verdicts, loads and drains
   always_comb begin
-    assume (rst_n == !init_q);
     for (int unsigned macro = 0; macro < NUM_MACROS; macro++) begin
       if (link[macro].lane_finish) assume (finish_timed[macro]);
     end
