@@ -119,6 +119,23 @@ module gmb_addr_gen_chk
   end
 
   if (TWO_PORT) begin : g_ahead
+    // next position given at a step
+    logic [ ROW_W-1:0] given_row_q;
+    logic [ COL_W-1:0] given_col_q;
+    logic [ADDR_W-1:0] given_addr_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        given_row_q  <= '0;
+        given_col_q  <= '0;
+        given_addr_q <= '0;
+      end else if (run_en && seq_addr_step) begin
+        given_row_q  <= addr_issue_next_row;
+        given_col_q  <= addr_issue_next_col;
+        given_addr_q <= addr_issue_next_addr;
+      end
+    end
+
     assert property (@(posedge clk) disable iff (!rst_n)
         in_elem_q && !addr_seq_elem_end |-> addr_issue_next_row == ahead_row &&
         addr_issue_next_col == ahead_col &&
@@ -129,6 +146,15 @@ module gmb_addr_gen_chk
       $error(
           "next position not the one after %0d,%0d in the order", addr_issue_row, addr_issue_col
       );
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        in_elem_q && !addr_seq_elem_end |-> addr_issue_next_addr != addr_issue_addr)
+    else $error("next address equals the current address %0d", addr_issue_addr);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        in_elem_q && fresh_q && !loaded_q |-> addr_issue_row == given_row_q &&
+        addr_issue_col == given_col_q && addr_issue_addr == given_addr_q)
+    else $error("step did not reach the next position given before it");
   end else begin : g_no_ahead
     assert property (@(posedge clk) disable iff (!rst_n)
         addr_issue_next_row == '0 && addr_issue_next_col == '0 && addr_issue_next_addr == '0)

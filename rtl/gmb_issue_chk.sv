@@ -273,6 +273,50 @@ module gmb_issue_chk
   a_cread_single_port :
   assert property (!TWO_PORT |-> !issue_lane_op.cread);
 
+  // the element's next position is the one its last concurrent read gave
+  logic cread_pending_q;
+  logic [ROW_W-1:0] cread_row_q;
+  logic [COL_W-1:0] cread_col_q;
+  logic [ROW_W-1:0] cread_from_row_q;
+  logic [COL_W-1:0] cread_from_col_q;
+  logic [ELEM_IDX_W-1:0] cread_elem_q;
+  logic [WALK_W-1:0] cread_walk_q;
+  logic moved;
+
+  assign moved = issue_lane_op.valid &&
+      (issue_lane_op.row != cread_from_row_q || issue_lane_op.col != cread_from_col_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cread_pending_q <= 1'b0;
+      cread_row_q <= '0;
+      cread_col_q <= '0;
+      cread_from_row_q <= '0;
+      cread_from_col_q <= '0;
+      cread_elem_q <= '0;
+      cread_walk_q <= '0;
+    end else if (lane_clear || (run_en && lane_start)) begin
+      cread_pending_q <= 1'b0;
+    end else if (run_en && issue_lane_op.cread) begin
+      cread_pending_q <= 1'b1;
+      cread_row_q <= issue_lane_op.next_row;
+      cread_col_q <= issue_lane_op.next_col;
+      cread_from_row_q <= issue_lane_op.row;
+      cread_from_col_q <= issue_lane_op.col;
+      cread_elem_q <= issue_lane_op.elem;
+      cread_walk_q <= issue_lane_op.walk;
+    end else if (run_en && cread_pending_q && moved) begin
+      cread_pending_q <= 1'b0;
+    end
+  end
+
+  a_cread_next_visit :
+  assert property (run_en && cread_pending_q && moved |-> issue_lane_op.row == cread_row_q
+      && issue_lane_op.col == cread_col_q && issue_lane_op.elem == cread_elem_q
+      && issue_lane_op.walk == cread_walk_q);
+  a_cread_pending_busy :
+  assert property (cread_pending_q |-> issue_lane_busy);
+
   a_addr_count :
   assert property (run_en && issue_lane_op.valid |-> count_now <= total_q);
   a_elem_count :
