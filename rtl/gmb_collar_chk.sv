@@ -223,6 +223,29 @@ module gmb_collar_chk
     else $error("read port driven on a single-port macro");
   end
 
+  // The read return takes exactly the test reads at the read port, the only port of a
+  // single-port macro. A read RL cycles after a window open in test mode is left out, because
+  // the online engine never opens one there.
+  logic port_read;
+  logic [READ_LAT-1:0] port_read_q;
+  logic [READ_LAT-1:0] win_open_q;
+
+  assign port_read = test_mode_q && !win_collar.open && (TWO_PORT ? mem_re : mem_ce && !mem_we);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_read_q <= '0;
+      win_open_q  <= '0;
+    end else begin
+      port_read_q <= flush ? '0 : READ_LAT'({port_read_q, port_read});
+      win_open_q  <= READ_LAT'({win_open_q, win_collar.open});
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !win_open_q[READ_LAT-1] |-> return_valid == port_read_q[READ_LAT-1])
+  else $error("read return differs from the test reads at the read port");
+
   // read return buffer
   assert property (@(posedge clk) disable iff (!rst_n)
       return_pop |-> return_count != '0 || return_valid)
