@@ -241,6 +241,10 @@ module gmb_issue_chk
       && issue_lane_op.row >= first_q && issue_lane_op.row <= last_q
       && int'(issue_lane_op.col) < COL_MUX
       && int'(issue_lane_op.addr) < int'(CFG.depth));
+  a_op_addr :
+  assert property (run_en && issue_lane_op.valid |-> issue_lane_op.addr == scramble_addr(
+      CFG, issue_lane_op.row, issue_lane_op.col
+  ));
 
   // operations of one address follow each other
   a_op_sequence :
