@@ -123,6 +123,7 @@ def test_regs_three_controllers():
         test_dir=HERE,
         build_dir=build_dir,
         results_xml=build_dir / "results.xml",
+        plusargs=coverage_plusargs("regs_ctrl3"),
     )
     total, failed = get_results(results)
     assert total > 0
