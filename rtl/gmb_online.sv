@@ -45,14 +45,17 @@ module gmb_online
   localparam int unsigned SLOTS_USED = slot_count();
   localparam int unsigned SLOTS = (SLOTS_USED == 0) ? 2 : SLOTS_USED;  // slot index in range
   localparam int unsigned SLOT_W = clog2_min1(SLOTS);
+  localparam int unsigned SLOT_SPAN = 2 ** SLOT_W;
 
-  typedef int unsigned slot_macro_t[SLOTS];
+  // Entries past the last slot are zero, so that a read at any slot index is defined in the
+  // netlist as in simulation.
+  typedef int unsigned slot_macro_t[SLOT_SPAN];
   typedef gmb_macro_cfg_t [SLOTS-1:0] slot_cfg_t;
 
   function automatic slot_macro_t slot_macros();
     slot_macro_t macros;
     int unsigned slot = 0;
-    for (int unsigned index = 0; index < SLOTS; index++) begin
+    for (int unsigned index = 0; index < SLOT_SPAN; index++) begin
       macros[index] = 0;
     end
     for (int unsigned macro = 0; macro < NUM_MACROS; macro++) begin

@@ -5,7 +5,8 @@ module gmb_online_seq
     parameter int unsigned SLOTS = 1,
     parameter gmb_macro_cfg_t [SLOTS-1:0] SLOT_CFG = '0,
     parameter int unsigned BUF_W = 8,
-    localparam int unsigned SLOT_W = clog2_min1(SLOTS)
+    localparam int unsigned SLOT_W = clog2_min1(SLOTS),
+    localparam int unsigned SLOT_SPAN = 2 ** SLOT_W
 ) (
     input logic clk,
     input logic win_rst_n,
@@ -30,8 +31,11 @@ module gmb_online_seq
     output logic [BUF_W-1:0] seq_sig_expect
 );
 
-  function automatic logic [SLOTS-1:0][BUF_W-1:0] slot_masks();
-    logic [SLOTS-1:0][BUF_W-1:0] masks;
+  // Entries past the last slot are zero, so that a read at any slot index is defined in the
+  // netlist as in simulation.
+  function automatic logic [SLOT_SPAN-1:0][BUF_W-1:0] slot_masks();
+    logic [SLOT_SPAN-1:0][BUF_W-1:0] masks;
+    masks = '0;
     for (int unsigned slot = 0; slot < SLOTS; slot++) begin
       for (int unsigned bit_index = 0; bit_index < BUF_W; bit_index++) begin
         masks[slot][bit_index] = bit_index < int'(SLOT_CFG[slot].width);
@@ -40,7 +44,7 @@ module gmb_online_seq
     return masks;
   endfunction
 
-  localparam logic [SLOTS-1:0][BUF_W-1:0] SLOT_MASK = slot_masks();
+  localparam logic [SLOT_SPAN-1:0][BUF_W-1:0] SLOT_MASK = slot_masks();
 
   // window held for the sequencer
   logic [SLOT_W-1:0] slot_q;
@@ -184,7 +188,7 @@ module gmb_online_seq
   online_op_t s1_q;
   logic [BUF_W-1:0] s1_mask;
   logic [BUF_W-1:0] s1_write_data;
-  logic [SLOTS-1:0][ADDR_W-1:0] slot_addr;
+  logic [SLOT_SPAN-1:0][ADDR_W-1:0] slot_addr;
   logic [ADDR_W-1:0] s1_addr;
 
   always_ff @(posedge clk or negedge win_rst_n) begin
@@ -198,10 +202,14 @@ module gmb_online_seq
     end
   end
 
-  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_map
-    assign slot_addr[slot] = win_addr(
-        SLOT_CFG[slot].col_mux_log2, SLOT_CFG[slot].scramble, s1_q.pos
-    );
+  for (genvar slot = 0; slot < SLOT_SPAN; slot++) begin : g_map
+    if (slot < SLOTS) begin : g_used
+      assign slot_addr[slot] = win_addr(
+          SLOT_CFG[slot].col_mux_log2, SLOT_CFG[slot].scramble, s1_q.pos
+      );
+    end else begin : g_unused
+      assign slot_addr[slot] = '0;
+    end
   end
 
   assign s1_addr = slot_addr[slot_q];

@@ -6,7 +6,8 @@ module gmb_online_sig
     parameter gmb_macro_cfg_t [SLOTS-1:0] SLOT_CFG = '0,
     parameter int unsigned BUF_W = 8,
     parameter int unsigned LINK_STAGES = 1,
-    localparam int unsigned SLOT_W = clog2_min1(SLOTS)
+    localparam int unsigned SLOT_W = clog2_min1(SLOTS),
+    localparam int unsigned SLOT_SPAN = 2 ** SLOT_W
 ) (
     input logic clk,
     input logic win_rst_n,
@@ -34,15 +35,18 @@ module gmb_online_sig
   // line holds the tags of the last 2L + 2 bus cycles, oldest last.
   localparam int unsigned TAG_DEPTH = 2 * LINK_STAGES + 2;
 
-  function automatic logic [SLOTS-1:0] slot_rl2();
-    logic [SLOTS-1:0] rl2;
+  // Entries past the last slot are zero, so that a read at any slot index is defined in the
+  // netlist as in simulation.
+  function automatic logic [SLOT_SPAN-1:0] slot_rl2();
+    logic [SLOT_SPAN-1:0] rl2;
+    rl2 = '0;
     for (int unsigned slot = 0; slot < SLOTS; slot++) begin
       rl2[slot] = SLOT_CFG[slot].read_latency == 2'd2;
     end
     return rl2;
   endfunction
 
-  localparam logic [SLOTS-1:0] SLOT_RL2 = slot_rl2();
+  localparam logic [SLOT_SPAN-1:0] SLOT_RL2 = slot_rl2();
 
   logic [SLOT_W-1:0] slot_q;
   logic rl2_q;
@@ -80,9 +84,15 @@ module gmb_online_sig
   assign line_tap = rl2_q ? line_q[2*LINK_STAGES+1] : line_q[2*LINK_STAGES];
 
   // capture of the returning word
+  logic [SLOT_SPAN-1:0][DATA_W-1:0] slot_rdata;
   logic cap_valid_q;
   online_tag_t cap_tag_q;
   logic [DATA_W-1:0] cap_data_q;
+
+  always_comb begin
+    slot_rdata = '0;
+    slot_rdata[SLOTS-1:0] = wrap_sig_rdata;
+  end
 
   always_ff @(posedge clk or negedge win_rst_n) begin
     if (!win_rst_n) begin
@@ -98,7 +108,7 @@ module gmb_online_sig
 
   always_ff @(posedge clk) begin
     if (line_tap.valid) begin
-      cap_data_q <= wrap_sig_rdata[slot_q];
+      cap_data_q <= slot_rdata[slot_q];
     end
   end
 
