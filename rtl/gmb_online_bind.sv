@@ -3,7 +3,8 @@ bind gmb_online gmb_online_chk #(
     .NUM_MACROS (NUM_MACROS),
     .MACRO_CFG  (MACRO_CFG),
     .LINK_STAGES(LINK_STAGES),
-    .SETTINGS_W ($bits(settings_q))
+    .SETTINGS_W ($bits(settings_q)),
+    .SLOTS      ($bits(slot_en))
 ) u_online_chk (
     .clk(clk),
     .win_rst_n(win_rst_n),
@@ -26,5 +27,10 @@ bind gmb_online gmb_online_chk #(
     .count_q(count_q),
     .timeout_last_q(timeout_last_q),
     .settings_q(settings_q),
-    .macro_q(macro_q)
+    .macro_q(macro_q),
+    .cand_slot_q(cand_slot_q),
+    .prev_slot_q(prev_slot_q),
+    .slot_q(slot_q),
+    .seq_slot_q(u_seq.slot_q),
+    .sig_slot_q(u_sig.slot_q)
 );

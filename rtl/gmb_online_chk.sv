@@ -6,7 +6,9 @@ module gmb_online_chk
     parameter int unsigned NUM_MACROS = 1,
     parameter gmb_macro_cfg_t [NUM_MACROS-1:0] MACRO_CFG = '0,
     parameter int unsigned LINK_STAGES = 1,
-    parameter int unsigned SETTINGS_W = 1
+    parameter int unsigned SETTINGS_W = 1,
+    parameter int unsigned SLOTS = 1,
+    localparam int unsigned SLOT_W = clog2_min1(SLOTS)
 ) (
     input logic clk,
     input logic win_rst_n,
@@ -29,7 +31,12 @@ module gmb_online_chk
     input logic [WINDOW_W-1:0] count_q,
     input logic [ONLINE_TIMEOUT_W-1:0] timeout_last_q,
     input logic [SETTINGS_W-1:0] settings_q,
-    input logic [MACRO_IDX_W-1:0] macro_q
+    input logic [MACRO_IDX_W-1:0] macro_q,
+    input logic [SLOT_W-1:0] cand_slot_q,
+    input logic [SLOT_W-1:0] prev_slot_q,
+    input logic [SLOT_W-1:0] slot_q,
+    input logic [SLOT_W-1:0] seq_slot_q,
+    input logic [SLOT_W-1:0] sig_slot_q
 );
 
   localparam int unsigned AGE_W = ONLINE_TIMEOUT_W + 1;
@@ -85,6 +92,15 @@ module gmb_online_chk
       age_q <= age_q + AGE_W'(1);
     end
   end
+
+  // slot indices name a slot of this controller
+  assert property (@(posedge clk) disable iff (!win_rst_n)
+      (int'(cand_slot_q) < SLOTS) && (int'(prev_slot_q) < SLOTS))
+  else $error("next slot index past the controller's last slot");
+
+  assert property (@(posedge clk) disable iff (!win_rst_n)
+      (int'(slot_q) < SLOTS) && (int'(seq_slot_q) < SLOTS) && (int'(sig_slot_q) < SLOTS))
+  else $error("window slot index past the controller's last slot");
 
   // one request, for the macro on the window bus
   assert property (@(posedge clk) disable iff (!win_rst_n) $onehot0(online_win_req))
