@@ -37,6 +37,7 @@ module gmb_regs_log
 
   localparam int unsigned HEAD_WORDS = 8;
   localparam int unsigned FAIL_WORDS = HEAD_WORDS - 3;
+  localparam int unsigned WDATA_W = MACRO_IDX_W;
 
   // one bit per register, or per word of a register array
   typedef struct packed {
@@ -64,7 +65,7 @@ module gmb_regs_log
   logic exec_valid_q;
   logic exec_write_q;
   logic exec_partial_q;
-  logic [REG_DATA_W-1:0] exec_wdata_q;
+  logic [WDATA_W-1:0] exec_wdata_q;
   logic unused_wdata;
   logic [CTRL_IDX_W-1:0] exec_log_ctrl_q;
 
@@ -128,14 +129,15 @@ module gmb_regs_log
   end
 
   gmb_regs_stage #(
-      .DECODE_W($bits(gmb_log_decode_t))
+      .DECODE_W($bits(gmb_log_decode_t)),
+      .WDATA_W (WDATA_W)
   ) u_stage (
       .clk(clk),
       .rst_n(rst_n),
       .area_stage_decode(decode_d),
       .area_stage_write(regs_log_req.write),
       .area_stage_strb_bad(regs_log_req.strb_bad),
-      .area_stage_wdata(regs_log_req.wdata),
+      .area_stage_wdata(regs_log_req.wdata[WDATA_W-1:0]),
       .area_stage_load(regs_log_load),
       .area_stage_accept(regs_log_accept),
       .stage_area_valid_q(exec_valid_q),
@@ -151,9 +153,8 @@ module gmb_regs_log
     end
   end
 
-  // only the low bits of the write data are read here, so synthesis removes the other
-  // write data flops of this area's stage
-  assign unused_wdata = ^exec_wdata_q[REG_DATA_W-1:MACRO_IDX_W];
+  // write data above a macro index unused
+  assign unused_wdata = ^regs_log_req.wdata[REG_DATA_W-1:WDATA_W];
 
   // execute
   assign sel_head = ctrl_regs_log_head[log_sel_q];

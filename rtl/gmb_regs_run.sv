@@ -153,7 +153,8 @@ module gmb_regs_run
   end
 
   gmb_regs_stage #(
-      .DECODE_W($bits(gmb_run_decode_t))
+      .DECODE_W($bits(gmb_run_decode_t)),
+      .WDATA_W (REG_DATA_W)
   ) u_stage (
       .clk(clk),
       .rst_n(rst_n),

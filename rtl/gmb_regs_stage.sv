@@ -1,7 +1,8 @@
 module gmb_regs_stage
   import gmb_pkg::*;
 #(
-    parameter int unsigned DECODE_W = 1
+    parameter int unsigned DECODE_W = 1,
+    parameter int unsigned WDATA_W  = REG_DATA_W
 ) (
     input logic clk,
     input logic rst_n,
@@ -10,7 +11,7 @@ module gmb_regs_stage
     input logic [DECODE_W-1:0] area_stage_decode,
     input logic area_stage_write,
     input logic area_stage_strb_bad,
-    input logic [REG_DATA_W-1:0] area_stage_wdata,
+    input logic [WDATA_W-1:0] area_stage_wdata,
     input logic area_stage_load,
     input logic area_stage_accept,
 
@@ -19,7 +20,7 @@ module gmb_regs_stage
     output logic [DECODE_W-1:0] stage_area_decode_q,
     output logic stage_area_write_q,
     output logic stage_area_partial_q,
-    output logic [REG_DATA_W-1:0] stage_area_wdata_q
+    output logic [WDATA_W-1:0] stage_area_wdata_q
 );
 
   always_ff @(posedge clk or negedge rst_n) begin
