@@ -183,9 +183,7 @@ module gmb_bira
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fail_valid_s1_q <= 1'b0;
-    end else if (flush) begin
-      fail_valid_s1_q <= 1'b0;
-    end else if (fail_accept || fail_valid_s1_q) begin
+    end else begin
       fail_valid_s1_q <= fail_accept;
     end
   end
