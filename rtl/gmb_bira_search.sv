@@ -222,11 +222,11 @@ module gmb_bira_search
     end
   end
 
+  // The candidates are read only while valid_s1_q is set, so they load in every cycle. An
+  // enable from the start would bring the wrapper's run controls onto every candidate flop.
   always_ff @(posedge clk) begin
-    if (bira_search_start) begin
-      cost_s1_q <= cost;
-      cand_col_s1_q <= cand_col;
-    end
+    cost_s1_q <= cost;
+    cand_col_s1_q <= cand_col;
   end
 
   // S2: the first candidate of the lowest cost
