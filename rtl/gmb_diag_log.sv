@@ -136,6 +136,7 @@ module gmb_diag_log
       .wrap_pool_busy(wrap_log_busy),
       .wrap_pool_want(wrap_log_want),
       .wrap_pool_release(wrap_log_release),
+      .wrap_pool_fail_valid(wrap_log_fail_valid),
       .wrap_pool_fail(wrap_log_fail),
       .slots_pool_push(slots_pool_push),
       .slots_pool_pop(slots_pool_pop),

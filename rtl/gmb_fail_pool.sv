@@ -11,6 +11,7 @@ module gmb_fail_pool
     input logic [LANES_PER_CTRL-1:0] wrap_pool_busy,
     input logic [LANES_PER_CTRL-1:0] wrap_pool_want,
     input logic [LANES_PER_CTRL-1:0] wrap_pool_release,
+    input logic [LANES_PER_CTRL-1:0] wrap_pool_fail_valid,
     // lanes past the controller's own macros are tied off and leave these unread
     /* verilator lint_off UNUSEDSIGNAL */
     input gmb_fail_t [LANES_PER_CTRL-1:0] wrap_pool_fail,
@@ -39,6 +40,7 @@ module gmb_fail_pool
   logic release_take;
   logic push;
   logic pop;
+  logic store;
   gmb_fail_t push_entry;
   gmb_fail_t [(2**PTR_W)-1:0] entry_q;
   logic [PTR_W-1:0] write_ptr_q;
@@ -126,8 +128,14 @@ module gmb_fail_pool
     end
   end
 
+  // Every fail of the holder's link is stored behind the last entry, and only the push,
+  // which arrives late from the merge's pop, moves the write pointer over it. A full pool
+  // takes a fail only in a cycle that pops its head (the wrapper's credits), so the entry
+  // under the write pointer is never a live one.
+  assign store = |(wrap_pool_fail_valid & holder_q) && !clear_q;
+
   always_ff @(posedge clk) begin
-    if (push) begin
+    if (store) begin
       entry_q[write_ptr_q] <= push_entry;
     end
   end
