@@ -1,17 +1,21 @@
 Known issues
 ============
 
-This list belongs to release 1.0 and the two-port macros built after it. Each entry is a
-limit or a weakness that remains, with its reason. None of them is data corruption or a
-hang. Every feature of the requirements is built and wired into both shipped tops, no test
-fails, and every target of the requirements is met (``README.rst``, Measured results).
+This list belongs to release 1.0 and the two-port macros built after it, which are not yet
+a release. Each entry is a limit or a weakness that remains, with its reason. None of them
+is data corruption or a hang. Every feature of the requirements is built and wired into
+both shipped tops. One target is missed at three link stages (March C- at three link
+stages, below), and the one test that measures it is listed as a known issue of its suite;
+every other test passes and every other target is met (``README.rst``, Measured results).
 ECC syndrome logging, shared-bus collars, register-file test and compressed fuse storage
 are later work and are not built.
 
 Tests
 -----
 
-No test of ``make test`` or ``make test-release`` fails. Every mutant row of
+No test of ``make test`` or ``make test-release`` fails except
+``march_cm_2p_cycle_target_worst_end`` of suite ``two_port_cycles_l3``, which is named as a
+known issue of that suite (``dv/tests/suites.yaml``) for the miss below. Every mutant row of
 ``dv/mutants/mutants.tsv`` is killed by its named test or proved equivalent (rows 10, 15,
 22, 24, 36, 40 and 42 by eqy, row 28 by the miter described below), and none is waived.
 Row 42 is proved on the ``twoport`` and ``powerup32tp`` tables only, because its proof on
@@ -26,15 +30,15 @@ Limits and weaknesses
 
    * - Item
      - Reason and state
-   * - Two-port macros without synthesis or layout
-     - The two-port collar, lane, program store and scheduler have not been synthesized.
-       ``make synth`` was not run on the full table with its sixteen two-port entries, so
-       their timing at 425 MHz and their area rest on the structure of the RTL (the next
-       position sits in registers, the store's flag is a registered reduction) and on
-       estimates before layout, not on a run of the synthesis flow. The layout build has no
-       two-port entry, and ``gmb_top_layout`` stops elaboration on one, because the
-       platform's register-file macro has no simulation model and no repair shell in the
-       build yet.
+   * - Two-port macros in synthesis and layout
+     - Both tops with the full table, sixteen two-port entries among them, were synthesized at
+       seed 0 only (commit ``62d7b94``, ``syn/README.rst``). Every group keeps the 100 ps margin,
+       the lowest by 41.1 ps (production) and 36.1 ps (safety), but the synthesis tool's layout
+       estimate meets the clock with nothing to spare on both tops, on a fail slot select and on
+       the online weight return into the scheduler's free budget. Seeds 1 and 2 have not been
+       run, and the online engine changed after these runs (its slot tables), so release 1.1's
+       synthesis figures are still to be made on one tree. The reduced layout build places and
+       routes one two-port entry (124 x 62 on the platform's 128 x 64 register file).
    * - Concurrent reads in proofs
      - The next position that the address generator announces is proved without a bound at
        three small two-port geometries (``gmb_cread_next``), but the concurrent reads of the
@@ -44,19 +48,38 @@ Limits and weaknesses
        single-port geometries only.
    * - Two-port tests
      - The suites ``two_port`` and ``two_port_deep`` check concurrent reads through the log,
-       the stamps and the verdicts, and suite ``two_port_system`` checks both ports' pins
-       cycle by cycle in its functional-toggling test only. The two-port suites run at link
-       stages 0, 1 and 3 (``two_port_system``, ``two_port``, ``two_port_online``) but not
-       every suite at each. The reset tests inside two-port windows use macros whose depth
-       is a multiple of the window, so a shorter last window is not reset in mid-window. The
-       functional driver's read port was not run with a request held through a stall. The
-       model's repair memory takes masked functional writes without updating the cells
-       where a spare row and a spare column cross, and the tests write whole words there.
-       No cover bin of the two-port behaviour exists yet.
-   * - Mutant tests of two-port lines
-     - The lane unit's own bench (``unit:lane``) builds single-port configurations only, so
-       rows 37 and 38 name the bench's two-port builds and suite ``two_port_online``, and
-       row 41 suite ``two_port``, which killed them.
+       the stamps and the verdicts. Suites ``two_port_system`` and ``two_port_stall`` check both
+       ports' pins cycle by cycle, the latter through a two-port March C- run, an online window,
+       the repair reload after ``func_rst_n`` and the power-up hold, with a read, a write and a
+       write beside a read held through each stall. The reload there is run with a blank fuse
+       image only, so a held read of a row that the reload repairs again is not run. Every
+       two-port suite runs at link stages 0 and 3 (the suites and their ``_l0`` or ``_l3``
+       configurations), and ``two_port``, ``two_port_deep``, ``two_port_powerup`` and
+       ``two_port_cycles`` also at 1. ``sram_model_2p`` tests the SRAM model alone, which has no
+       link. Suite ``two_port_stall`` resets the shorter last window (8 of 200 words at read
+       latency 1, 32 of 96 words at read latency 2 on a macro with spares, W = 64) with ``rst_n``
+       alone and ``func_rst_n`` alone in the prediction pass and in every element. ``rst_n`` and
+       ``func_rst_n`` together are not applied in a shorter last window. Masked functional writes
+       at the crossings of spare rows and columns are tested after a fuse load in the production
+       build (``two_port_system``), not after a soft repair, in the safety build or around an
+       online window. Concurrent reads next to a pass boundary are reached only by the loaded
+       programs of suite ``two_port``, because the two-port March C- issues none there.
+   * - March C- at three link stages
+     - At ``LINK_STAGES`` 3 a March C- run whose ``ctrl_done`` waits for the analyzer's verdict
+       of its last reads (two spare rows and two spare columns, last reads failing) takes 673
+       ``clk`` cycles at N = 64 and 10,273 at N = 1,024 against 672 and 10,272 (10N + 32), in five
+       of the six cases of ``march_cm_2p_cycle_target_worst_end`` in suite ``two_port_cycles_l3``.
+       Every link stage adds two cycles to the run (the start down the link and the done back up),
+       and the verdict path keeps three cycles of slack at one stage. The plain runs meet the
+       target at three stages (671 and 10,271), and every run meets it at 0 to 2 stages. The
+       single-port suites ``cycles`` and ``cycles_end`` run at one stage only; by the same count
+       their worst ends would take 673 cycles at three. No change to the end of run has been
+       tried: the verdict stage that costs the cycle was added to meet 425 MHz in the analyzer.
+   * - Spares on one row or bit
+     - The specification does not say which spare a macro uses when both spare rows name one
+       physical row or both spare columns one data bit. The analyzer never allocates two spares
+       so, but a fuse image or a soft repair can. The SRAM model and the reference model then use
+       spare 0.
    * - Fail credit pool
      - Every lane keeps two own credits and each controller lends a pool of R - 2 credits
        (R = 2L + 6) to one lane at a time, a lane that wants it first. One macro failing on
@@ -76,7 +99,10 @@ Limits and weaknesses
        pool's entries. On the ``ctrl1`` table it meets 425 MHz with the 100 ps margin by
        409 ps, 256 ps and 412 ps at safety seeds 0, 1 and 2 (``make synth SYNTH_TABLE=ctrl1
        SYNTH_TOPS=gmb_top_safety``, commit ``501d429``), so it was left as it is. With the full
-       table it meets by 28 ps to 243 ps in the six runs of this release (``syn/README.rst``).
+       table it met by 28 ps to 243 ps in the six runs of release 1.0. On the two-port RTL it
+       missed by 1.4 ps (safety, seed 0, commit ``a379611``), and the pool now writes its
+       entry on every fail of the holder's link, so that the push only moves the pointer; it
+       then met by 250.3 ps (production) and 221.2 ps (safety) at seed 0 (``syn/README.rst``).
    * - CI time on two cores
      - Not measured on this tree, whose ``.ci/run`` took 1,845 s on eight cores, nor on
        release 1.0, whose ``.ci/run`` took 2,541 s on eight cores shared with other work. One whole ``.ci/run`` restricted to two cores
@@ -124,12 +150,16 @@ Limits and weaknesses
        and run on the four-state simulator in ``make test``.
    * - Layout build writes whole words
      - The platform macros have no write mask, so the layout top has no ``func_mask`` port
-       and every functional write stores the whole word. With a spare column enabled, the
-       layout macro models differ from the SRAM model in two fault effects: an address
-       decoder fault moves the spare bits with the word, and a coupling fault driven from a
-       replaced bit still acts. The shell bench and the layout suite leave these cases out.
-       The layout bench matches each macro model to its table entry by size, so a table
-       with two entries on the same platform macro stops elaboration.
+       and every functional write stores the whole word. The two-port entry's shell sets every
+       mask bit of the register file. With a spare column enabled, the layout macro models differ
+       from the SRAM model in three fault effects: an address decoder fault moves the spare bits
+       with the word, and a coupling fault or a port disturb driven from a replaced bit still
+       acts. The shell bench and the layout suite leave these cases out. The layout bench matches
+       each macro model to its table entry by ports and size, so a table with two entries of the
+       same ports on the same platform macro stops elaboration. The shell bench clears its faults
+       and writes every word before each phase's faults. The two-port entry has one column
+       select, so a column-fast order carries no concurrent read on it, and the layout tests run
+       the two-port March C- row-fast only.
    * - Layout sign-off
      - The grid step of ``make pnr`` reports nothing and every supply shape is joined after
        routing. No DRC beyond the router's own check and no LVS have been run, and the IR
@@ -137,7 +167,7 @@ Limits and weaknesses
        A-to-Y arc that only the fast-corner Liberty gives XOR2 and XNOR2. It is never faster
        than the faster conditional arc but up to 6.2 ps (x2 cells) and 32.3 ps (XOR2x1)
        faster than the slower one, and the worst hold slack through these cells is 51 ps
-       against 21.8 ps for the design. The macro step leaves a macro in place where its
+       against the design's worst hold slack (21.8 ps in release 1.0). The macro step leaves a macro in place where its
        neighbours are too close, and a strap across its edge then stops the flow at the
        grid check.
    * - Equivalence of the layout netlist
@@ -152,13 +182,21 @@ Limits and weaknesses
        word of synthesis the register bits that it removed as constant (5,436) or unused
        (545) and the 64 that it merged into an equal bit, which the free job covers.
        Glitches on clocks and resets and the crossings between ``clk`` and ``tck`` are not
-       checked, and the free job says nothing about power-up values.
+       checked, and the free job says nothing about power-up values. A bug job passes on any
+       difference with a counterexample, wherever it lies, so a row counts only where the
+       real netlist's paired job is equal. On the five-entry build before the online slot
+       tables were sized to every index value, the real design's paired job ended without a
+       verdict and row ``compare_fail_inverted`` passed on that same difference, not on its
+       own.
    * - Gate-level test length
      - ``make gatesim`` runs suite ``gate`` on the synthesized netlist to its end, but the
        four-state simulator runs the netlist at about 3 to 12 ``clk`` cycles a second with
        the cocotb library loaded (about 100 without it), so the test is limited to March C-
-       over rows 0 to 15 of the four macros (4,425 ``clk`` cycles). The routed netlist of this
-       release was not simulated.
+       over rows 0 to 15 of the four single-port macros and the two-port March C- over rows 0 to
+       15 of the two-port entry (5,046 ``clk`` cycles). The routed netlist was not simulated.
+       Where a bug leaves log words unknown, the drain stops on a Python type error at the
+       unknown ``PRDATA`` word rather than on a scoreboard mismatch, so the message does not
+       name the entry.
    * - Formal proofs
      - The address-order harness drives the address generator from a model of the
        sequencer's element control, not the RTL sequencer, because a proof over the whole
@@ -176,7 +214,13 @@ Limits and weaknesses
        checker asserts that its search never starts over a staged fail, but not over a fail
        accepted in the same cycle, and the queue proof sends no fail in or after the lane's
        finish, so the term of ``search_start`` that waits for such a fail is neither
-       asserted nor proved.
+       asserted nor proved. The scramble map and the order step of the proofs and the bound
+       checkers are one definition (``rtl/gmb_chk_pkg.sv``), so an error in it would pass
+       both; the reference model and the lane bench keep their own. ``gmb_apb_miter_fv``
+       keeps its own reset assumptions, because the proof of mutant 28 names its files. The
+       lane and issue unit benches do not compile ``gmb_addr_gen_chk``, so its assertions run
+       in the suites only. The online engine's slot index bounds are asserted in simulation
+       and not proved.
    * - Proof of mutant 28
      - Row 28 of ``dv/mutants/mutants.tsv`` is proved by a miter of ``gmb_apb`` and its
        mutated copy that assumes the register block answers exactly two cycles after an
@@ -193,10 +237,9 @@ Limits and weaknesses
        from the wrapper RTL and is neither proved nor asserted, and the 128-macro table is not
        proved.
    * - Register areas
-     - The three register areas share one execute stage module (``gmb_regs_stage``). The log
-       area's copy keeps a 32-bit write-data register of which it reads the low seven bits,
-       and synthesis removes the others. The response register and the read word's OR are
-       still written out in each area file.
+     - The three register areas share one execute stage module (``gmb_regs_stage``), whose
+       write data width each area sets. The response register and the read word's OR are still
+       written out in each area file.
    * - Full-size layout
      - Only the reduced build (one controller, four macros) is placed and routed. The full
        table is synthesized and timed before layout (``make synth``), with wire loads by
@@ -204,8 +247,10 @@ Limits and weaknesses
        estimate.
    * - Coverage points not analysed
      - ``gmb_apb.sv`` is the one file under 90 % of its branches (77.8 %), from the listed
-       ``APB_HELD`` points. The lane unit bench leaves the wrapper's window reset
-       unconnected, so its collar checker sees it asserted. The arm of an infinite lower key
+       ``APB_HELD`` points. The lane unit bench does not clear a run during an online window,
+       so the collar's wait for the window's release is reached by the suites only, and it
+       runs on Verilator only: on the four-state simulator its collar checker reports a
+       window in test mode and nine of its tests report fail entries never sent. The arm of an infinite lower key
        in the merge compares of ``gmb_diag_group`` and ``gmb_diag_log`` had no count because
        the simulator places the count of an ``if`` arm after its statements, and a ``return``
        there becomes a jump past it. With one exit the arm counts 1,512,516 in
