@@ -649,6 +649,61 @@ by cycle in benches that are not kept in the repository. No case broke it.
      - The layout build's fifth entry is a 124 x 62 two-port macro with one spare row and
        two spare columns on the platform's 128 x 64 register-file macro behind a repair
        shell, whose functional writes are whole words as in the other layout entries.
-     - no run yet: the layout build keeps its four single-port entries in this version, and
-       ``gmb_top_layout`` stops elaboration on a two-port entry, because the fifth entry and
-       its register-file model come with the next layout run (``make pnr``)
+     - ``make pnr`` of the five-entry layout build (every net routed, no DRC violation, no
+       negative slack at either corner), suite ``layout`` (test
+       ``two_port_march_with_faults``) and the shell bench (``unit_shell``, two-port cases)
+
+Two-port closure review
+-----------------------
+
+The cases below were found while the two-port work was closed: by the synthesis tool's
+design checks on the reduced layout build with five entries, by running every two-port
+suite at zero and three link stages, and by synthesis of the full table. The RTL changes
+that followed (the fail pool's entry write, the analyzer's fail and candidate stages, the
+register stage's write data width, the online slot tables and the layout build's two-port
+repair shell) were then read and worked case by case, with benches that are not kept in the
+repository: a full pool, an empty pool, abort, clear and ``rst_n`` in mid-run, every value of
+the slot index at reset and after either reset in a window, and a read and a write in one
+cycle of the two-port shell with one of them in the spare row. No case broke them. That
+reading took the wrapper's credit logic from the specification rather than from its RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 30 22
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - A controller with five macros has a 3-bit online slot index and five-entry slot
+       tables. Slot values 5 to 7 read past the end of four tables, which simulation reads
+       as X and the netlist as some other value, so the equivalence check of the layout
+       build ends with no verdict. Only controllers whose macro count is not a power of two
+       show it, and no table of the lint and elab runs had one before.
+     - medium
+     - Every slot table holds an entry for each value of the index, the unused ones
+       constant zero, and the online checker asserts that every slot index stays below the
+       slot count.
+     - ``make elab`` of the layout build, ``make equivalence`` (both RTL jobs equal), the
+       online unit bench with five macros on a controller, suites ``online``,
+       ``two_port_online`` and ``layout``
+   * - At three link stages a March C- run at read latency 2 whose ``ctrl_done`` waits for
+       the analyzer's verdict of its last reads takes 10N + 33 ``clk`` cycles (673 at
+       N = 64), one over the target. Each link stage adds two cycles, and the verdict path
+       keeps three cycles of slack at one stage.
+     - medium
+     - None yet. The verdict stage that costs the cycle was added to meet 425 MHz, and the
+       miss is listed in ``doc/known_issues.rst``.
+     - suite ``two_port_cycles_l3`` (test ``march_cm_2p_cycle_target_worst_end``, a known
+       issue of the suite)
+   * - Synthesis of the full table on the two-port RTL misses the 100 ps margin by 18.2 ps
+       on the path from a wrapper's run control through the analyzer's search start into the
+       enable of its candidate stage, and by 1.4 ps (another seed of the same logic) from a
+       diagnosis group's merge stamp through the merge pop and the slots' push into the fail
+       pool's write decode.
+     - medium
+     - The search's candidate registers load in every cycle, since they are read only in the
+       cycle after a start. The fail pool writes the entry under its write pointer on every
+       fail of the holder's link, and the push only moves the pointer.
+     - ``make synth`` at seed 0 of both tops (``syn/README.rst``), the analyzer and
+       diagnosis log unit benches, suites ``bira``, ``fail_credit`` and ``cover_stop``
