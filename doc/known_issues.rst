@@ -166,8 +166,8 @@ Limits and weaknesses
        drop is that of the flow's default activity. The timer drops the unconditional
        A-to-Y arc that only the fast-corner Liberty gives XOR2 and XNOR2. It is never faster
        than the faster conditional arc but up to 6.2 ps (x2 cells) and 32.3 ps (XOR2x1)
-       faster than the slower one, and the worst hold slack through these cells is 51 ps
-       against the design's worst hold slack (21.8 ps in release 1.0). The macro step leaves a macro in place where its
+       faster than the slower one, and the worst hold slack through these cells is 50.4 ps
+       against 18.9 ps for the design (``make pnr``, commit ``9e889f7``). The macro step leaves a macro in place where its
        neighbours are too close, and a strap across its edge then stops the flow at the
        grid check.
    * - Equivalence of the layout netlist
@@ -179,12 +179,15 @@ Limits and weaknesses
        counterexample (``make equivalence-bugs``), while the job with registers free gave no
        verdict on the one bug copy it was run on (``synth_inverted_gate``, at its 900 s
        budget), so only its pass on the real netlist counts. The paired RTL job takes on the
-       word of synthesis the register bits that it removed as constant (5,436) or unused
-       (545) and the 64 that it merged into an equal bit, which the free job covers.
+       word of synthesis the register bits that it removed as constant (6,327) or unused
+       (572) and the 39 that it merged into an equal bit, which the free job covers.
        Glitches on clocks and resets and the crossings between ``clk`` and ``tck`` are not
        checked, and the free job says nothing about power-up values. A bug job passes on any
        difference with a counterexample, wherever it lies, so a row counts only where the
-       real netlist's paired job is equal. On the five-entry build before the online slot
+       real netlist's paired job is equal. Row ``concurrent_read_address_inverted`` is
+       planted on the lane's read address, which reaches its first register in the collar,
+       so its difference shows at the same register as that of
+       ``collar_read_address_swapped``. On the five-entry build before the online slot
        tables were sized to every index value, the real design's paired job ended without a
        verdict and row ``compare_fail_inverted`` passed on that same difference, not on its
        own.
@@ -241,7 +244,7 @@ Limits and weaknesses
        write data width each area sets. The response register and the read word's OR are still
        written out in each area file.
    * - Full-size layout
-     - Only the reduced build (one controller, four macros) is placed and routed. The full
+     - Only the reduced build (one controller, five macros) is placed and routed. The full
        table is synthesized and timed before layout (``make synth``), with wire loads by
        fan-out and 100 ps of the period kept for wires, and the synthesis tool's layout
        estimate.
