@@ -104,15 +104,16 @@ Limits and weaknesses
        entry on every fail of the holder's link, so that the push only moves the pointer; it
        then met by 250.3 ps (production) and 221.2 ps (safety) at seed 0 (``syn/README.rst``).
    * - CI time on two cores
-     - Not measured on this tree, whose ``.ci/run`` took 1,845 s on eight cores, nor on
-       release 1.0, whose ``.ci/run`` took 2,541 s on eight cores shared with other work. One whole ``.ci/run`` restricted to two cores
-       (``taskset``) on an earlier tree took 4,542 s (76 minutes) while other work loaded
-       the machine, and this release adds suites ``fail_credit``, ``ctrl1``, ``ctrl3``,
-       ``ctrl1_safety``, ``ctrl3_safety`` and ``gate`` and line and branch coverage in the
-       unit benches. Most of ``make test`` is the Verilator builds, one per suite
-       configuration, which coverage needs. Under load the unit benches came close to their
-       time limits with coverage: ``unit_lane`` and ``unit_diag_log`` took 499 s of 900 s,
-       ``unit_bira`` 1,286 s of 2,400 s and ``unit_repair`` 1,153 s of 1,800 s.
+     - One whole ``.ci/run`` held to two cores (``taskset -c 0,1``) passed on commit
+       ``9e889f7``, whose ``rtl/`` and ``dv/`` are those of this tree, in 4,989 s (83
+       minutes), against about 90 minutes aimed at and the two-hour limit. The other six
+       cores ran other work meanwhile (a second ``.ci/run``, the layout, equivalence and
+       gate-level runs and ``make test-release``), so memory bandwidth and disk were shared.
+       The Verilator part of ``make test`` took 6,300 s of CPU time. Ten suite
+       configurations at zero and three link stages and the two-port safety builds of the lane
+       bench were added in this version, and ccache and one shared copy of the simulator's
+       run-time library were added to cut compile time. The margin to the aim is small, and
+       the Verilator builds, one per suite configuration, are most of it.
    * - Suites kept out of CI
      - ``make test-release`` runs ``full_release`` (the whole-table run over four rows with
        two faults on one macro of every controller) and ``fail_margin_l0`` to
