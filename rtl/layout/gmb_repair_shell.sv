@@ -26,46 +26,22 @@ module gmb_repair_shell
 );
 
   localparam int unsigned WIDTH = int'(CFG.width);
-  localparam int unsigned DEPTH = int'(CFG.depth);
-  localparam int unsigned COL_MUX_LOG2 = int'(CFG.col_mux_log2);
-  localparam int unsigned COL_MUX = 1 << COL_MUX_LOG2;
-  localparam int unsigned SPARE_ROWS = int'(CFG.spare_rows);
   localparam int unsigned SPARE_COLS = int'(CFG.spare_cols);
   localparam int unsigned READ_LAT = (CFG.read_latency == 2'd2) ? 2 : 1;
-  localparam int unsigned ROW_BITS = int'(CFG.scramble.row_bits);
-  localparam int unsigned ROW_IDX_W = $clog2(ROW_W);
 
-  // physical row of the address, as the scrambling table places it
-  logic [ROW_W-1:0] logical_row;
-  logic [ROW_W-1:0] physical_row;
-
-  assign logical_row = ROW_W'(mem_addr >> COL_MUX_LOG2);
-
-  always_comb begin
-    physical_row = logical_row;
-    for (int j = 0; j < int'(ROW_BITS); j++) begin
-      physical_row[ROW_IDX_W'(CFG.scramble.row_sel[j])] = logical_row[j] ^ CFG.scramble.row_inv[j];
-    end
-  end
-
-  // spare rows are the words past DEPTH, one column-mux group each; slot 0 wins a tie
+  // spare row steering
   logic [SPARE_MAX-1:0] row_hit;
 
-  always_comb begin
-    row_hit = '0;
-    for (int k = 0; k < int'(SPARE_ROWS); k++) begin
-      row_hit[k] = mem_spare_row_en[k] && (mem_spare_row_addr[k] == physical_row);
-    end
-  end
-
-  always_comb begin
-    macro_addr = RAM_ADDR_W'(mem_addr);
-    for (int k = int'(SPARE_ROWS) - 1; k >= 0; k--) begin
-      if (row_hit[k]) begin
-        macro_addr = RAM_ADDR_W'(DEPTH + k * COL_MUX) | RAM_ADDR_W'(mem_addr & ADDR_W'(COL_MUX - 1));
-      end
-    end
-  end
+  gmb_repair_row #(
+      .CFG(CFG),
+      .RAM_WORDS(RAM_WORDS)
+  ) u_row (
+      .mem_addr(mem_addr),
+      .mem_spare_row_en(mem_spare_row_en),
+      .mem_spare_row_addr(mem_spare_row_addr),
+      .row_hit(row_hit),
+      .macro_addr(macro_addr)
+  );
 
   assign macro_ce = mem_ce;
   assign macro_we = mem_we;
@@ -113,16 +89,10 @@ module gmb_repair_shell
     assign mem_rdata  = DATA_W'(read_data);
   end
 
-  // address and data bits past the macro, and spare pins of slots that are not fitted
+  // data bits past the macro, spare pins of slots that are not fitted, and the row hits,
+  // which only the checker reads
   logic unused_pins;
 
-  assign unused_pins = ^{
-          mem_addr,
-          mem_wdata,
-          mem_spare_row_en,
-          mem_spare_row_addr,
-          mem_spare_col_en,
-          mem_spare_col_addr
-      };
+  assign unused_pins = ^{mem_wdata, mem_spare_col_en, mem_spare_col_addr, row_hit};
 
 endmodule
