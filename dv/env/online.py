@@ -99,6 +99,19 @@ class WindowTracker:
     def opened(self, macro=None):
         return [t for t in self.traces if t.stall_rise is not None and (macro is None or t.macro == macro)]
 
+    async def reach(self, macro, index, ops, limit=20_000):
+        """The index-th opened window of macro once it has issued ops operations, checked at
+        each falling edge of clk, or None after limit cycles."""
+        waited = 0
+        while True:
+            opened = self.opened(macro)
+            if len(opened) > index and len(opened[index].ops) >= ops:
+                return opened[index]
+            waited += 1
+            if waited > limit:
+                return None
+            await FallingEdge(self.dut.clk)
+
     def stop(self):
         self.running = False
 

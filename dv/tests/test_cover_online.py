@@ -39,18 +39,11 @@ async def event_in_restore(bench, online, first, second, offset):
     expected = online.engines[ctrl].take({MACRO}, WORDS)
     await bench.online_setup(enable=1 << ctrl, words=WORDS, interval=INTERVAL, timeout=TIMEOUT, macros=(MACRO,))
     threshold = WORDS + 2 * WORDS * ELEMENT + 3
-    waited = 0
-    while True:
-        opened = online.tracker.opened(MACRO)
-        if len(opened) > before and len(opened[before].ops) >= threshold:
-            break
-        waited += 1
-        if waited > 20_000:
-            bench.scoreboard.error(f"{what}: the window did not reach element {ELEMENT}")
-            await bench.write(REG["ONLINE_CTRL"], 0)
-            return
-        await FallingEdge(dut.clk)
-    trace = online.tracker.opened(MACRO)[before]
+    trace = await online.tracker.reach(MACRO, before, threshold)
+    if trace is None:
+        bench.scoreboard.error(f"{what}: the window did not reach element {ELEMENT}")
+        await bench.write(REG["ONLINE_CTRL"], 0)
+        return
     addresses = window_addresses(bench.mtable[MACRO], expected.start, expected.length)
 
     await Timer(700, unit="ps")

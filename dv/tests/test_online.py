@@ -315,18 +315,11 @@ async def reset_in_element(bench, online, macro, words, element, kind):
     expected = online.engines[ctrl].take({macro}, words)
     await bench.online_setup(enable=1 << ctrl, words=words, interval=INTERVAL, timeout=TIMEOUT, macros=(macro,))
     threshold = 3 if element < 0 else words + 2 * words * element + 3
-    waited = 0
-    while True:
-        opened = online.tracker.opened(macro)
-        if len(opened) > before and len(opened[before].ops) >= threshold:
-            break
-        waited += 1
-        if waited > 20_000:
-            bench.scoreboard.error(f"{what}: the window did not reach element {element}")
-            await bench.write(REG["ONLINE_CTRL"], 0)
-            return
-        await FallingEdge(dut.clk)
-    trace = online.tracker.opened(macro)[before]
+    trace = await online.tracker.reach(macro, before, threshold)
+    if trace is None:
+        bench.scoreboard.error(f"{what}: the window did not reach element {element}")
+        await bench.write(REG["ONLINE_CTRL"], 0)
+        return
     addresses = window_addresses(bench.mtable[macro], expected.start, expected.length)
     # a window cut by a reset is not repeated, so the engine goes on with the next one
     bench.scoreboard.check_equal(f"{what}: window start", trace.addresses(words)[:3], addresses[:3])

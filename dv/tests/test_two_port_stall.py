@@ -469,18 +469,11 @@ async def reset_in_last_window(bench, online, macro, element, kind):
     expected = engine.take({macro}, words)
     await bench.online_setup(enable=1 << ctrl, words=words, interval=INTERVAL, timeout=TIMEOUT, macros=(macro,))
     threshold = 3 if element < 0 else length + 2 * length * element + 3
-    waited = 0
-    while True:
-        opened = online.tracker.opened(macro)
-        if len(opened) > before and len(opened[before].ops) >= threshold:
-            break
-        waited += 1
-        if waited > 20_000:
-            bench.scoreboard.error(f"{what}: the window did not reach element {element}")
-            await bench.write(REG["ONLINE_CTRL"], 0)
-            return
-        await FallingEdge(dut.clk)
-    trace = online.tracker.opened(macro)[before]
+    trace = await online.tracker.reach(macro, before, threshold)
+    if trace is None:
+        bench.scoreboard.error(f"{what}: the window did not reach element {element}")
+        await bench.write(REG["ONLINE_CTRL"], 0)
+        return
     bench.scoreboard.check_equal(f"{what}: window start", trace.addresses(length)[:3], area[:3])
     monitor = CollarMonitor(bench, (macro,))
     owner = HeldOwner(bench, macro, write, read_address)
