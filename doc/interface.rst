@@ -669,8 +669,8 @@ whole register, and reserved bits read 0.
    * - 0x008
      - ``VERSION``
      - RO
-     - 0x00010000
-     - [15:0] ``MINOR``, [31:16] ``MAJOR`` of the release, 1.0 in this version
+     - 0x00010001
+     - [15:0] ``MINOR``, [31:16] ``MAJOR`` of the release, 1.1 in this version
    * - 0x010
      - ``RUN_CTRL``
      - WO

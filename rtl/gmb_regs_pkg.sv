@@ -4,7 +4,7 @@ package gmb_regs_pkg;
 
   // release number in VERSION
   localparam int unsigned VERSION_MAJOR = 1;
-  localparam int unsigned VERSION_MINOR = 0;
+  localparam int unsigned VERSION_MINOR = 1;
 
   // ERR bits
   localparam int unsigned ERR_W = 7;

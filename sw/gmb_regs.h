@@ -57,7 +57,7 @@
 
 /* reset values */
 #define GMB_ID_RESET              0x474D4231u
-#define GMB_VERSION_RESET         0x00010000u
+#define GMB_VERSION_RESET         0x00010001u
 #define GMB_RUN_RANGE_RESET       0x3FFF0000u
 #define GMB_ONLINE_WORDS_RESET    16u
 #define GMB_ONLINE_INTERVAL_RESET 4096u

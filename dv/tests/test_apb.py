@@ -29,7 +29,7 @@ TABLE = "safety"
 REG_ID_VALUE = 0x474D4231
 # VERSION at its address in the specification, so that a map that moves it is caught
 REG_VERSION = 0x008
-VERSION_VALUE = 0x0001_0000
+VERSION_VALUE = 0x0001_0001
 FUSE_MARKER = 0x474D4655
 MARCH_CM = [0x00000222, 0x00000C40, 0x00000940, 0x00000C41, 0x00000941, 0x00000022]
 
@@ -248,7 +248,7 @@ async def read_only_and_write_only(dut):
 
 @cocotb.test()
 async def version_register(dut):
-    """VERSION reads release 1.0 over APB and through the TAP. A write fails with PSLVERR and
+    """VERSION reads release 1.1 over APB and through the TAP. A write fails with PSLVERR and
     READ_ONLY from either port, with any PSTRB, and changes nothing. A read issued in rst_n, one
     whose setup phase is the first cycle after rst_n and the first TAP reads after rst_n and
     trst_n return it."""

@@ -15,7 +15,7 @@ IDCODE = 0x1B150001
 REG_ID_VALUE = 0x474D4231
 # VERSION at its address in the specification, so that a map that moves it is caught
 REG_VERSION = 0x008
-VERSION_VALUE = 0x0001_0000
+VERSION_VALUE = 0x0001_0001
 
 ERR_UNMAPPED = 1 << 0
 ERR_READ_ONLY = 1 << 1
@@ -251,7 +251,7 @@ async def check_error_responses(bench):
 
 @cocotb.test()
 async def version_register(dut):
-    """VERSION reads release 1.0, a write fails with READ_ONLY and changes nothing, and the
+    """VERSION reads release 1.1, a write fails with READ_ONLY and changes nothing, and the
     first read after rst_n, trst_n and Test-Logic-Reset returns it."""
     bench = await bring_up(dut)
     bench.scoreboard.check_equal("VERSION", await bench.reg.read(REG_VERSION), VERSION_VALUE)

@@ -4,7 +4,7 @@ from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, ReadOnly
 
 RUN_CTRL, RUN_CFG, LOG_SEL, ERR = 0x010, 0x014, 0x070, 0x038
 VERSION = 0x008
-VERSION_VALUE = 0x00010000
+VERSION_VALUE = 0x00010001
 ERR_READ_ONLY = 1 << 1
 
 
@@ -135,7 +135,7 @@ async def one_access(dut, host, write, address, data=0):
 
 
 async def check_version(dut, host):
-    """VERSION reads 1.0, and a write fails with READ_ONLY alone and changes nothing."""
+    """VERSION reads 1.1, and a write fails with READ_ONLY alone and changes nothing."""
     assert await one_access(dut, host, True, RUN_CFG, 5) == (0, 0)
     assert await one_access(dut, host, False, VERSION) == (0, VERSION_VALUE)
     assert await one_access(dut, host, False, ERR) == (0, 0)
