@@ -613,7 +613,10 @@ with ``COL_FAST`` = 0 it is the adjacent row, a cell on the same bit lines, and 
 row with ``COL_FAST`` = 1 it is the adjacent column select, a cell on the same word line.
 At a wrap of the order (row-fast from the last row of the range to the first row of the
 next column select, column-fast from the last column select of a row to the first of
-the next row) it is neither. A range of one position has no concurrent read.
+the next row) it is neither, except in two cases. In a range of one row every row-fast step
+is a wrap to the next column select of the same row, a cell on the same word line, and on a
+macro of column mux 1 every column-fast step is a wrap to the adjacent row, a cell on the
+same bit lines. A range of one position has no concurrent read.
 
 A concurrent read compares like any read. A read of a position that the current pass has
 not yet written compares against the current pass's background and logs what it finds,
