@@ -1640,9 +1640,11 @@ row-fast up order for the either elements, the full range, and the budget
 reach the hub over the links, so a controller joins a run no earlier than 2 x
 ``LINK_STAGES`` + 4 ``clk`` cycles after its synchronized ``func_rst_n[c]`` has ended.
 A controller still held in functional reset stays due and is tested by a later
-power-up run. A software START is refused with ``RUN_ACTIVE`` while a power-up run is
-waiting to start, that is while a controller with ``powerup`` macros is due and out of
-functional reset.
+power-up run. A controller that falls due while a software run is active waits until
+``RUN_STATUS.ACTIVE`` has fallen, so a power-up run never shares the budget with a
+software run, whose two-port macros may be charged ``weight_concurrent``. A software
+START is refused with ``RUN_ACTIVE`` while a power-up run is waiting to start, that is
+while a controller with ``powerup`` macros is due and out of functional reset.
 
 The power-up run starts macros strictly in start-rank order. In every run cycle the
 first pending macro in (``rank``, macro index) order starts if its effective weight fits
