@@ -958,16 +958,27 @@ Requests that meet
      - both are logged, in macro index order
    * - a power-up run due and a software START in the same cycle
      - the START is refused with ``RUN_ACTIVE`` and the power-up run starts
+   * - a controller falls due while a software run is active
+     - the power-up run starts after ``RUN_STATUS.ACTIVE`` has fallen, see Power-up run
+   * - a ``RUN_CFG`` or ``PROG_DATA`` write and a START from the other port in the same cycle
+     - the APB access is performed first. A write before the START is used by the run,
+       charged weights included. After the START a ``RUN_CFG`` write affects the next run
+       only and a ``PROG_DATA`` write is refused with ``PROG_LOCKED``
    * - a fuse command while a run is active, or START while the fuse controller is busy
      - refused with ``RUN_ACTIVE`` or ``FUSE_BUSY``
    * - ``SAFETY_CLEAR`` of controller c in the cycle of a new fault of c
      - the new fault stays recorded and ``safety_error[c]`` stays high
    * - an online window requested or open and a START
      - see Online transparent test
+   * - a functional request in the cycle in which ``func_stall`` rises or falls
+     - performed exactly when ``func_stall`` is low just before the edge, on both ports of a
+       two-port macro alike, see Functional side and collar
    * - both functional ports of a two-port macro on one address in one cycle
      - passed to the macro unchanged, the result is the macro's own
    * - a test write and a concurrent read in one cycle
      - never on one address, see Two-port macros
+   * - a window read and a window write of a two-port macro
+     - never in one cycle, see Two-port macros
 
 Test access
 -----------
