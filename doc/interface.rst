@@ -1821,7 +1821,11 @@ enabled or ``RUN_STATUS.ACTIVE`` read 1 in each of the two cycles before. An eng
 counts as enabled while its ``ENABLE`` bit reads 1 and for two cycles after it reads 0.
 A START accepted in cycle s while an engine is enabled and no window is requested is
 therefore held in cycles s + 1 to s + 3, and its macros enter test mode three cycles later
-than without the hold. A request that was up at the START is withdrawn as above unless it
+than without the hold. The results of the last run are cleared when the hold begins, and
+every ``ctrl_done`` stays low until the hold ends or the run is aborted, so ``CTRL_BUSY``
+reads 1 for every controller and a program write is refused with ``PROG_LOCKED`` throughout
+the hold. A controller with no selected macro raises ``ctrl_done`` within a few cycles of
+the end of the hold. A request that was up at the START is withdrawn as above unless it
 is granted first, and the run then waits for that window's release. No macro is put into
 test mode while a window is open, and no window opens while a macro is in test mode.
 
