@@ -1241,9 +1241,12 @@ run state that the effect left.
 block, so they show the selected macro as it was one cycle before the access is
 executed. An access right after a ``REPAIR_SEL`` write already shows the new macro.
 
-The scheduler raises ``RUN_STATUS.ACTIVE`` after START. For four cycles after a START
-pulse the register block treats the run as active, so a second START is refused with
-``RUN_ACTIVE`` and a ``PROG_DATA`` write with ``PROG_LOCKED``. ``ABORT`` is passed to the
+A START takes effect in the cycle of its response, two cycles after the register block
+accepts the access, and the scheduler raises ``RUN_STATUS.ACTIVE`` in the cycle after
+that. Where other sections count cycles from the cycle in which a START is accepted, they
+count from the cycle of its response. For four cycles after a START pulse the register
+block treats the run as active, so a second START is refused with ``RUN_ACTIVE`` and a
+``PROG_DATA`` write with ``PROG_LOCKED``. ``ABORT`` is passed to the
 scheduler only while the run is active in this sense.
 
 A failed access sets exactly one ``ERR`` bit, checked in this order: ``UNMAPPED``,
