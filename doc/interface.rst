@@ -613,7 +613,10 @@ with ``COL_FAST`` = 0 it is the adjacent row, a cell on the same bit lines, and 
 row with ``COL_FAST`` = 1 it is the adjacent column select, a cell on the same word line.
 At a wrap of the order (row-fast from the last row of the range to the first row of the
 next column select, column-fast from the last column select of a row to the first of
-the next row) it is neither. A range of one position has no concurrent read.
+the next row) it is neither, except in two cases. In a range of one row every row-fast step
+is a wrap to the next column select of the same row, a cell on the same word line, and on a
+macro of column mux 1 every column-fast step is a wrap to the adjacent row, a cell on the
+same bit lines. A range of one position has no concurrent read.
 
 A concurrent read compares like any read. A read of a position that the current pass has
 not yet written compares against the current pass's background and logs what it finds,
@@ -955,16 +958,27 @@ Requests that meet
      - both are logged, in macro index order
    * - a power-up run due and a software START in the same cycle
      - the START is refused with ``RUN_ACTIVE`` and the power-up run starts
+   * - a controller falls due while a software run is active
+     - the power-up run starts after ``RUN_STATUS.ACTIVE`` has fallen, see Power-up run
+   * - a ``RUN_CFG`` or ``PROG_DATA`` write and a START from the other port in the same cycle
+     - the APB access is performed first. A write before the START is used by the run,
+       charged weights included. After the START a ``RUN_CFG`` write affects the next run
+       only and a ``PROG_DATA`` write is refused with ``PROG_LOCKED``
    * - a fuse command while a run is active, or START while the fuse controller is busy
      - refused with ``RUN_ACTIVE`` or ``FUSE_BUSY``
    * - ``SAFETY_CLEAR`` of controller c in the cycle of a new fault of c
      - the new fault stays recorded and ``safety_error[c]`` stays high
    * - an online window requested or open and a START
      - see Online transparent test
+   * - a functional request in the cycle in which ``func_stall`` rises or falls
+     - performed exactly when ``func_stall`` is low just before the edge, on both ports of a
+       two-port macro alike, see Functional side and collar
    * - both functional ports of a two-port macro on one address in one cycle
      - passed to the macro unchanged, the result is the macro's own
    * - a test write and a concurrent read in one cycle
      - never on one address, see Two-port macros
+   * - a window read and a window write of a two-port macro
+     - never in one cycle, see Two-port macros
 
 Test access
 -----------
@@ -1227,9 +1241,12 @@ run state that the effect left.
 block, so they show the selected macro as it was one cycle before the access is
 executed. An access right after a ``REPAIR_SEL`` write already shows the new macro.
 
-The scheduler raises ``RUN_STATUS.ACTIVE`` after START. For four cycles after a START
-pulse the register block treats the run as active, so a second START is refused with
-``RUN_ACTIVE`` and a ``PROG_DATA`` write with ``PROG_LOCKED``. ``ABORT`` is passed to the
+A START takes effect in the cycle of its response, two cycles after the register block
+accepts the access, and the scheduler raises ``RUN_STATUS.ACTIVE`` in the cycle after
+that. Where other sections count cycles from the cycle in which a START is accepted, they
+count from the cycle of its response. For four cycles after a START pulse the register
+block treats the run as active, so a second START is refused with ``RUN_ACTIVE`` and a
+``PROG_DATA`` write with ``PROG_LOCKED``. ``ABORT`` is passed to the
 scheduler only while the run is active in this sense.
 
 A failed access sets exactly one ``ERR`` bit, checked in this order: ``UNMAPPED``,
@@ -1637,9 +1654,11 @@ row-fast up order for the either elements, the full range, and the budget
 reach the hub over the links, so a controller joins a run no earlier than 2 x
 ``LINK_STAGES`` + 4 ``clk`` cycles after its synchronized ``func_rst_n[c]`` has ended.
 A controller still held in functional reset stays due and is tested by a later
-power-up run. A software START is refused with ``RUN_ACTIVE`` while a power-up run is
-waiting to start, that is while a controller with ``powerup`` macros is due and out of
-functional reset.
+power-up run. A controller that falls due while a software run is active waits until
+``RUN_STATUS.ACTIVE`` has fallen, so a power-up run never shares the budget with a
+software run, whose two-port macros may be charged ``weight_concurrent``. A software
+START is refused with ``RUN_ACTIVE`` while a power-up run is waiting to start, that is
+while a controller with ``powerup`` macros is due and out of functional reset.
 
 The power-up run starts macros strictly in start-rank order. In every run cycle the
 first pending macro in (``rank``, macro index) order starts if its effective weight fits
@@ -1805,7 +1824,11 @@ enabled or ``RUN_STATUS.ACTIVE`` read 1 in each of the two cycles before. An eng
 counts as enabled while its ``ENABLE`` bit reads 1 and for two cycles after it reads 0.
 A START accepted in cycle s while an engine is enabled and no window is requested is
 therefore held in cycles s + 1 to s + 3, and its macros enter test mode three cycles later
-than without the hold. A request that was up at the START is withdrawn as above unless it
+than without the hold. The results of the last run are cleared when the hold begins, and
+every ``ctrl_done`` stays low until the hold ends or the run is aborted, so ``CTRL_BUSY``
+reads 1 for every controller and a program write is refused with ``PROG_LOCKED`` throughout
+the hold. A controller with no selected macro raises ``ctrl_done`` within a few cycles of
+the end of the hold. A request that was up at the START is withdrawn as above unless it
 is granted first, and the run then waits for that window's release. No macro is put into
 test mode while a window is open, and no window opens while a macro is in test mode.
 
