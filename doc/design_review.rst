@@ -318,9 +318,9 @@ its RTL was written, by working its cases through the specification and the run 
        four reads failed back to back, one cycle past the target. With the credit pool the
        case meets it.
      - suite ``cycles_end``, tests ``march_cm_cycle_target_must_repair_at_end`` and
-       ``march_cm_cycle_target_last_16_reads_failing`` (669 of 672 ``clk`` cycles at
-       N = 64), and unit bench ``dv/unit/bira``, tests ``worst_end_of_run`` and
-       ``last_reads_must_repair``
+       ``march_cm_cycle_target_last_16_reads_failing`` (RELEASE-FIGURE(cycles_end worst end
+       N = 64) of 672 ``clk`` cycles at N = 64), and unit bench ``dv/unit/bira``, tests
+       ``worst_end_of_run`` and ``last_reads_must_repair``
    * - The loop formed its must-repair scan from the summary registers in the decision
        cycle: the fatal, must-repair row and must-repair column flags and their picks, then
        the action, then the table's next state. With the full table the analyzer missed
@@ -332,14 +332,15 @@ its RTL was written, by working its cases through the specification and the run 
        insert that writes nothing, so the action waits for no overflow count. The loop
        still takes one head per ``clk`` and makes the same decisions in the same cycles.
      - unit bench ``dv/unit/bira`` (the registered scan compared with the table in every
-       cycle, verdicts against the model), suite ``cycles_end`` (669 of 672 ``clk`` cycles
-       at N = 64 and 10,269 of 10,272 at N = 1,024, as before) and ``make synth`` of the
+       cycle, verdicts against the model), suite ``cycles_end`` (RELEASE-FIGURE(cycles_end
+       worst end N = 64) of 672 ``clk`` cycles at N = 64 and RELEASE-FIGURE(cycles_end worst
+       end N = 1,024) of 10,272 at N = 1,024) and ``make synth`` of the
        production top. The analyzer group ends at 310, 379 and 257 ps on the ``bira`` table
        and 416, 525 and 481 ps on the ``ctrl1`` table at seeds 0, 1 and 2, against 287,
        133 and 351 ps and 283, 212 and 323 ps before. Its worst path now runs from the
        lane's compare stage through the encoder into the next head's matches at five of the
-       six runs. On the full table (``make synth``) the loop meets, and that encoder path
-       misses the margin by 17 ps at safety seed 0 (``doc/known_issues.rst``).
+       six runs. The analyzer group's slack on the full table at seeds 0, 1 and 2 of both
+       tops is in ``syn/README.rst`` (``make synth``).
    * - The arms of the loop that declare a must-repair unrepairable, at the queue head and
        from the scan, and the fatal scan result while a fail waits, were reached by no test,
        and whether they could be reached was not known.
@@ -650,7 +651,7 @@ by cycle in benches that are not kept in the repository. No case broke it.
        two spare columns on the platform's 128 x 64 register-file macro behind a repair
        shell, whose functional writes are whole words as in the other layout entries.
      - ``make pnr`` of the five-entry layout build (every net routed, no DRC violation, no
-       negative slack at either corner), suite ``layout`` (test
+       negative slack at either corner, figures in ``README.rst``), suite ``layout`` (test
        ``two_port_march_with_faults``) and the shell bench (``unit_shell``, two-port cases)
 
 Two-port closure review
@@ -705,5 +706,5 @@ reading took the wrapper's credit logic from the specification rather than from 
      - The search's candidate registers load in every cycle, since they are read only in the
        cycle after a start. The fail pool writes the entry under its write pointer on every
        fail of the holder's link, and the push only moves the pointer.
-     - ``make synth`` at seed 0 of both tops (``syn/README.rst``), the analyzer and
+     - ``make synth`` at seeds 0, 1 and 2 of both tops (``syn/README.rst``), the analyzer and
        diagnosis log unit benches, suites ``bira``, ``fail_credit`` and ``cover_stop``
