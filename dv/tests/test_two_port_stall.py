@@ -12,7 +12,7 @@ from env.functional import ADDR_W, DATA_W, _bit, _field  # noqa: E402
 from env.resets import set_func_rst  # noqa: E402
 from env.safety import REG  # noqa: E402
 from model import RunSettings  # noqa: E402
-from model.online import offline_cycles, offline_limit, transparent_window, window_addresses  # noqa: E402
+from model.online import Engine, offline_cycles, offline_limit, transparent_window, window_addresses  # noqa: E402
 from model.powerup import run_powerup  # noqa: E402
 from test_online import INTERVAL, RELEASED, TIMEOUT, ctrl_of  # noqa: E402
 from test_two_port_online import TwoPortOnline, bring_up  # noqa: E402
@@ -33,6 +33,11 @@ VARIANTS = ("read", "write", "both")
 LAST_WINDOW_WORDS = 64
 # the prediction pass (-1) and the five elements
 RESET_POINTS = tuple(range(-1, 5))
+# resets that overlap, in the order of assertion
+OVERLAPS = {
+    "rst_n, then func_rst_n": ("rst_n", "func_rst_n"),
+    "func_rst_n, then rst_n": ("func_rst_n", "rst_n"),
+}
 # after the falling edge and 177 ps before the rising edge, once a reset asserted between them has settled
 SAMPLE_DELAY_PS = 1000
 
@@ -99,7 +104,8 @@ class CollarMonitor:
 class HeldOwner:
     """Owner of one two-port macro that presents its request from the next falling edge
     on and keeps it through the next stall: it is performed in every cycle whose func_stall
-    is low, and the owner removes it after the first such cycle that follows a high one."""
+    is low just before the rising edge, and the owner removes it after the first such cycle
+    that follows a high one."""
 
     def __init__(self, bench, macro, write=None, read=None, limit=200_000):
         self.bench = bench
@@ -128,6 +134,9 @@ class HeldOwner:
         func._drive()
         seen_high = False
         for _ in range(self.limit):
+            # sampled as the monitor does, because func_stall can fall between the edges when
+            # a reset drops a window, and the request is then performed on the next edge
+            await Timer(SAMPLE_DELAY_PS, unit="ps")
             if func.stall(macro) == 1:
                 seen_high = True
             elif seen_high:
@@ -439,11 +448,42 @@ async def request_held_through_a_powerup_hold(dut):
     bench.finish()
 
 
+def drive_reset(bench, ctrl, name, level):
+    if name == "rst_n":
+        bench.dut.rst_n.value = level
+    else:
+        set_func_rst(bench.dut, RELEASED if level else RELEASED & ~(1 << ctrl))
+
+
+async def pulse_resets(bench, ctrl, kind):
+    """Asserts the resets of kind in the current cycle. A single reset and both together
+    are held for four cycles. An overlap asserts its second reset two cycles after the
+    first and releases each four cycles after its assertion, so both are low for two."""
+    if kind in OVERLAPS:
+        first, second = OVERLAPS[kind]
+        drive_reset(bench, ctrl, first, 0)
+        await bench.clk_cycles(2)
+        drive_reset(bench, ctrl, second, 0)
+        await bench.clk_cycles(2)
+        drive_reset(bench, ctrl, first, 1)
+        await bench.clk_cycles(2)
+        drive_reset(bench, ctrl, second, 1)
+        return
+    for name in ("rst_n", "func_rst_n"):
+        if kind in (name, "both"):
+            drive_reset(bench, ctrl, name, 0)
+    await bench.clk_cycles(4)
+    drive_reset(bench, ctrl, "rst_n", 1)
+    drive_reset(bench, ctrl, "func_rst_n", 1)
+
+
 async def reset_in_last_window(bench, online, macro, element, kind):
-    """Runs the macro's full windows, then asserts rst_n or func_rst_n of its controller a
-    few operations into element (-1 is the prediction pass) of its shorter last window,
-    with the owner holding a write beside a read outside the window. The window's words
-    must be restored, the owner held until the release, and the stall within its bound."""
+    """Runs the macro's full windows, then asserts rst_n, func_rst_n of its controller or
+    both a few operations into element (-1 is the prediction pass) of its shorter last
+    window, with the owner holding a write beside a read outside the window. After one
+    reset the window's words must be restored, and after both each must be kept or
+    complemented. The owner is held until the release, and the stall stays within 16n + 32,
+    and within the write-back bound where one reset alone leaves the window restored."""
     dut = bench.dut
     ctrl = ctrl_of(bench, macro)
     depth = bench.table[macro]["depth"]
@@ -481,13 +521,7 @@ async def reset_in_last_window(bench, online, macro, element, kind):
         await FallingEdge(dut.clk)
     await Timer(700, unit="ps")
     asserted = bench.cycle()
-    if kind == "rst_n":
-        dut.rst_n.value = 0
-    else:
-        set_func_rst(dut, RELEASED & ~(1 << ctrl))
-    await bench.clk_cycles(4)
-    dut.rst_n.value = 1
-    set_func_rst(dut, RELEASED)
+    await pulse_resets(bench, ctrl, kind)
     waited = 0
     while trace.stall_fall is None and waited < 5000:
         await FallingEdge(dut.clk)
@@ -503,16 +537,32 @@ async def reset_in_last_window(bench, online, macro, element, kind):
     await bench.write(REG["ONLINE_CTRL"], 0)
 
     seen = await bench.dump_words(macro, area)
-    wrong = [(a, s, memory.words[a]) for a, s in zip(area, seen) if s != memory.words[a]]
-    bench.scoreboard.check_equal(f"{what}: window words not restored (addr, seen, before)", wrong[:3], [])
+    dropped = kind not in ("rst_n", "func_rst_n")
+    if dropped:
+        mask = bench.mtable[macro].width_mask
+        odd = [(a, s, memory.words[a]) for a, s in zip(area, seen)
+               if s not in (memory.words[a], memory.words[a] ^ mask)]
+        bench.scoreboard.check_equal(f"{what}: window words neither kept nor complemented (addr, seen, before)",
+                                     odd[:3], [])
+        complemented = sum(1 for a, s in zip(area, seen) if s != memory.words[a])
+        for address, word in zip(area, seen):
+            if word is not None:
+                memory.words[address] = word
+        online.engines[ctrl] = Engine(bench.mtable, ctrl)
+    else:
+        wrong = [(a, s, memory.words[a]) for a, s in zip(area, seen) if s != memory.words[a]]
+        bench.scoreboard.check_equal(f"{what}: window words not restored (addr, seen, before)", wrong[:3], [])
     if trace.stall_fall is None:
         bench.scoreboard.error(f"{what}: window never released")
         return
     release = trace.stall_fall
     word = memory.words[read_address]
     rise, fall = check_held(bench, monitor, owner, what, "window", word, word, set(area))
+    # a dropped window lets func_stall fall between the edges, which the tracker sees one
+    # cycle late, and the owner's request is then performed in the cycle before
+    early = 1 if dropped else 0
     bench.scoreboard.check_equal(f"{what}: owner's write and read performed after the release",
-                                 performed is not None and performed >= release, True)
+                                 performed is not None and performed >= release - early, True)
     bench.scoreboard.check_equal(f"{what}: owner stalled from the reset", rise, owner.start)
     memory.words[write_address] = merged(memory.words[write_address], write)
     stray = [op for op in trace.ops if op[2] not in set(area)]
@@ -521,7 +571,14 @@ async def reset_in_last_window(bench, online, macro, element, kind):
     limit = offline_limit(length)
     bound = offline_cycles(length, latency, bench.link_stages) + length + bench.link_stages + 2
     offline = trace.offline
-    if offline is None or offline > min(limit, offline_limit(words), bound):
+    if dropped:
+        # the write-back bound holds for a restored window only
+        bench.log.info("%s: %d of %d window words left complemented, func_stall low from cycle %s", what,
+                       complemented, length, fall)
+        if offline is None or offline > min(limit, offline_limit(words)):
+            bench.scoreboard.error(f"{what}: offline {offline} clk, limits 16n + 32 = {limit}, 16W + 32 = "
+                                   f"{offline_limit(words)}")
+    elif offline is None or offline > min(limit, offline_limit(words), bound):
         bench.scoreboard.error(f"{what}: offline {offline} clk, limits 16n + 32 = {limit}, 16W + 32 = "
                                f"{offline_limit(words)}, write-back bound {bound}")
     bench.scoreboard.check_equal(f"{what}: safety_error", int(dut.safety_error.value), 0)
@@ -558,3 +615,26 @@ async def resets_in_the_shorter_last_window(dut):
     online.check_ports("last windows cut by a reset")
     online.tracker.stop()
     bench.finish()
+
+
+@cocotb.test()
+async def both_resets_in_the_shorter_last_window(dut):
+    """rst_n and func_rst_n asserted together, in one cycle or overlapping for two cycles in
+    either order, in the prediction pass and in each element of the shorter last window of
+    two-port macros whose depth is not a multiple of W (200 and 96 words at W = 64, read
+    latency 1 and 2, the second with spares): the window is dropped, each of its words is
+    kept or complemented, the owner's write and read outside the window wait for the
+    release, and the stall stays within 16n + 32."""
+    bench = await bring_up(dut)
+    online = TwoPortOnline(bench)
+    for macro in WINDOW_MACROS:
+        depth = bench.table[macro]["depth"]
+        assert depth % LAST_WINDOW_WORDS, f"macro {macro}: depth {depth} is a multiple of W"
+        await online.load(macro)
+        for kind in ("both", *OVERLAPS):
+            for element in RESET_POINTS:
+                await reset_in_last_window(bench, online, macro, element, kind)
+    online.check_ports("last windows dropped by both resets")
+    online.tracker.stop()
+    bench.finish()
+
