@@ -8,13 +8,16 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 import cocotb  # noqa: E402
 from cocotb.triggers import FallingEdge, Timer  # noqa: E402
 
+from env.faults import Fault, FaultKind  # noqa: E402
 from env.functional import ADDR_W, DATA_W, _bit, _field  # noqa: E402
+from env.repair import FUSE_SOFT_REPAIR, RepairBench  # noqa: E402
 from env.resets import set_func_rst  # noqa: E402
 from env.safety import REG  # noqa: E402
-from model import RunSettings  # noqa: E402
+from model import RunSettings, SpareState  # noqa: E402
 from model.online import Engine, offline_cycles, offline_limit, transparent_window, window_addresses  # noqa: E402
 from model.powerup import run_powerup  # noqa: E402
 from test_online import INTERVAL, RELEASED, TIMEOUT, ctrl_of  # noqa: E402
+from test_repair import program_and_verify, stored_image  # noqa: E402
 from test_two_port_online import TwoPortOnline, bring_up  # noqa: E402
 from test_two_port_system import ALGO_2P, PortMonitor, compare_ports  # noqa: E402
 
@@ -638,3 +641,104 @@ async def both_resets_in_the_shorter_last_window(dut):
     online.tracker.stop()
     bench.finish()
 
+
+def spare_faults(config, row, column_rows):
+    """Stuck cells that the analyzer can cover only with the spare row on row and the
+    spare column on data bit 2: bits 0 and 9 of one word of row, and bit 2 of one word
+    of each of column_rows."""
+    faults = [Fault(FaultKind.STUCK, config.logical(row, 0), bit, value=value) for bit, value in ((0, 1), (9, 0))]
+    faults += [Fault(FaultKind.STUCK, config.logical(r, 1), 2, value=1) for r in column_rows]
+    return faults
+
+
+def avoid_stuck(word, address, faults):
+    """The word with every stuck bit of its address set against the stuck value, so that a
+    read without the spares returns another word."""
+    for fault in faults:
+        if fault.addr_a == address:
+            word = word & ~(1 << fault.bit_a) | ((fault.value ^ 1) << fault.bit_a)
+    return word
+
+
+@cocotb.test()
+async def request_held_through_a_reload_of_programmed_fuses(dut):
+    """A run with stuck cells on the two-port macro with spares, soft repair of the
+    analyzer's spare row and spare column, and PROGRAM and VERIFY of that image. The owner
+    then holds a read, a write, or a write beside a read of words in the replaced row and
+    data bit while func_rst_n of its controller is pulsed: both ports stay idle while
+    func_stall is high, the reload reads the programmed fuses, the held request is
+    performed once in the cycle of the fall through the spares that the image names, and
+    every word reads back through them as the owner left it."""
+    bench = await bring_up(dut)
+    repair = RepairBench(bench)
+    macro = SPARED
+    ctrl = ctrl_of(bench, macro)
+    config = repair.mtable[macro]
+    rng = bench.rng
+    score = bench.scoreboard
+    assert (config.spare_rows, config.spare_cols) == (1, 1), f"macro {macro} has not one spare row and one column"
+
+    # program the analyzer's spares
+    rows = rng.sample(range(config.rows), 3)
+    faults = spare_faults(config, rows[0], rows[1:])
+    settings = RunSettings(algo=ALGO_2P, bg=1, select=frozenset({macro}))
+    result, verdicts, start, _ = await repair.run(settings, {macro: faults})
+    await repair.check_analyzer(result, verdicts, start)
+    await repair.fuse_command(FUSE_SOFT_REPAIR)
+    repair.expect_soft_repair()
+    repair.check_pins("after soft repair")
+    state = repair.outputs[macro]
+    score.check_equal(f"macro {macro}: spares after soft repair", state.normal(),
+                      SpareState(((True, rows[0]),), ((True, 2),)).normal())
+    await program_and_verify(repair)
+    image = await stored_image(bench, repair)
+    score.check_equal(f"macro {macro}: fuse records", [image[1 + k] & 1 for k in range(2)], [1, 1])
+
+    # contents written through the spares
+    words = []
+    for address in range(config.depth):
+        words.append(avoid_stuck(rng.getrandbits(config.width), address, faults))
+        await bench.func.write(macro, address, words[address])
+    row_words = [config.logical(rows[0], column) for column in range(config.col_mux)]
+    column_words = [fault.addr_a for fault in faults if fault.bit_a == 2]
+    targets = row_words + column_words
+
+    for variant in VARIANTS:
+        for lead in (0, 1, 6):
+            what = (f"{variant} held through the reload of programmed fuses of controller {ctrl}, reset {lead} "
+                    f"cycles after the request")
+            write_address, read_address = rng.sample(targets, 2)
+            write, read = owner_request(bench, macro, variant, write_address, read_address)
+            reads = bench.fuse.reads()
+            monitor = CollarMonitor(bench, (macro,))
+            owner = HeldOwner(bench, macro, write, read)
+            while owner.start is None:
+                await FallingEdge(dut.clk)
+            for _ in range(lead):
+                await FallingEdge(dut.clk)
+            # between edges: the reset is asynchronous
+            await Timer(700, unit="ps")
+            asserted = bench.cycle()
+            set_func_rst(dut, RELEASED & ~(1 << ctrl))
+            await bench.clk_cycles(4)
+            await Timer(700, unit="ps")
+            set_func_rst(dut, RELEASED)
+            await owner.done()
+            await bench.clk_cycles(4)
+            monitor.stop()
+            before = None if read is None else words[read_address]
+            rise, fall = check_held(bench, monitor, owner, what, "idle", before, before)
+            bench.log.info("%s: func_rst_n asserted in cycle %d, func_stall high from cycle %s to %s, %d fuse words "
+                           "read", what, asserted, rise, fall, bench.fuse.reads() - reads)
+            score.check_equal(f"{what}: fuse words read by the reload", bench.fuse.reads() > reads, True)
+            repair.check_pins(f"{what}: repair outputs after the reload")
+            if write is not None:
+                words[write_address] = merged(words[write_address], write)
+            seen = []
+            for address in range(config.depth):
+                _, data = await bench.func.read(macro, address)
+                seen.append(data)
+            wrong = [(a, s, w) for a, (s, w) in enumerate(zip(seen, words)) if s != w]
+            score.check_equal(f"{what}: words read through the spares that differ (addr, seen, expected)",
+                              wrong[:3], [])
+    bench.finish()
