@@ -36,10 +36,13 @@ VARIANTS = ("read", "write", "both")
 LAST_WINDOW_WORDS = 64
 # the prediction pass (-1) and the five elements
 RESET_POINTS = tuple(range(-1, 5))
-# resets that overlap, in the order of assertion
+# resets that overlap, in the order of assertion, and whether the second waits for the
+# write-back that the first alone starts
 OVERLAPS = {
-    "rst_n, then func_rst_n": ("rst_n", "func_rst_n"),
-    "func_rst_n, then rst_n": ("func_rst_n", "rst_n"),
+    "rst_n, then func_rst_n": ("rst_n", "func_rst_n", False),
+    "func_rst_n, then rst_n": ("func_rst_n", "rst_n", False),
+    "rst_n, then func_rst_n in the write-back": ("rst_n", "func_rst_n", True),
+    "func_rst_n, then rst_n in the write-back": ("func_rst_n", "rst_n", True),
 }
 # after the falling edge and 177 ps before the rising edge, once a reset asserted between them has settled
 SAMPLE_DELAY_PS = 1000
@@ -460,16 +463,20 @@ def drive_reset(bench, ctrl, name, level):
 
 async def pulse_resets(bench, ctrl, kind):
     """Asserts the resets of kind in the current cycle. A single reset and both together
-    are held for four cycles. An overlap asserts its second reset two cycles after the
-    first and releases each four cycles after its assertion, so both are low for two."""
+    are held for four cycles. An overlap asserts its second reset a lead after the first,
+    releases the first two cycles later and the second a lead after that, so both are low
+    for two cycles. The lead is two cycles, or 8 + L, which asserts the second reset while
+    the write-back that the first alone starts is under way in every element, and after
+    the release of a window cut in its prediction pass."""
     if kind in OVERLAPS:
-        first, second = OVERLAPS[kind]
+        first, second, write_back = OVERLAPS[kind]
+        lead = 8 + bench.link_stages if write_back else 2
         drive_reset(bench, ctrl, first, 0)
-        await bench.clk_cycles(2)
+        await bench.clk_cycles(lead)
         drive_reset(bench, ctrl, second, 0)
         await bench.clk_cycles(2)
         drive_reset(bench, ctrl, first, 1)
-        await bench.clk_cycles(2)
+        await bench.clk_cycles(lead)
         drive_reset(bench, ctrl, second, 1)
         return
     for name in ("rst_n", "func_rst_n"):
@@ -623,11 +630,12 @@ async def resets_in_the_shorter_last_window(dut):
 @cocotb.test()
 async def both_resets_in_the_shorter_last_window(dut):
     """rst_n and func_rst_n asserted together, in one cycle or overlapping for two cycles in
-    either order, in the prediction pass and in each element of the shorter last window of
-    two-port macros whose depth is not a multiple of W (200 and 96 words at W = 64, read
-    latency 1 and 2, the second with spares): the window is dropped, each of its words is
-    kept or complemented, the owner's write and read outside the window wait for the
-    release, and the stall stays within 16n + 32."""
+    either order with the second 2 or 8 + L cycles after the first, in the prediction pass
+    and in each element of the shorter last window of two-port macros whose depth is not a
+    multiple of W (200 and 96 words at W = 64, read latency 1 and 2, the second with
+    spares): the window is dropped, each of its words is kept or complemented, the owner's
+    write and read outside the window wait for the release, and the stall stays within
+    16n + 32."""
     bench = await bring_up(dut)
     online = TwoPortOnline(bench)
     for macro in WINDOW_MACROS:
