@@ -8,13 +8,16 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 import cocotb  # noqa: E402
 from cocotb.triggers import FallingEdge, Timer  # noqa: E402
 
+from env.faults import Fault, FaultKind  # noqa: E402
 from env.functional import ADDR_W, DATA_W, _bit, _field  # noqa: E402
+from env.repair import FUSE_SOFT_REPAIR, RepairBench  # noqa: E402
 from env.resets import set_func_rst  # noqa: E402
 from env.safety import REG  # noqa: E402
-from model import RunSettings  # noqa: E402
-from model.online import offline_cycles, offline_limit, transparent_window, window_addresses  # noqa: E402
+from model import RunSettings, SpareState  # noqa: E402
+from model.online import Engine, offline_cycles, offline_limit, transparent_window, window_addresses  # noqa: E402
 from model.powerup import run_powerup  # noqa: E402
 from test_online import INTERVAL, RELEASED, TIMEOUT, ctrl_of  # noqa: E402
+from test_repair import program_and_verify, stored_image  # noqa: E402
 from test_two_port_online import TwoPortOnline, bring_up  # noqa: E402
 from test_two_port_system import ALGO_2P, PortMonitor, compare_ports  # noqa: E402
 
@@ -33,6 +36,14 @@ VARIANTS = ("read", "write", "both")
 LAST_WINDOW_WORDS = 64
 # the prediction pass (-1) and the five elements
 RESET_POINTS = tuple(range(-1, 5))
+# resets that overlap, in the order of assertion, and whether the second waits for the
+# write-back that the first alone starts
+OVERLAPS = {
+    "rst_n, then func_rst_n": ("rst_n", "func_rst_n", False),
+    "func_rst_n, then rst_n": ("func_rst_n", "rst_n", False),
+    "rst_n, then func_rst_n in the write-back": ("rst_n", "func_rst_n", True),
+    "func_rst_n, then rst_n in the write-back": ("func_rst_n", "rst_n", True),
+}
 # after the falling edge and 177 ps before the rising edge, once a reset asserted between them has settled
 SAMPLE_DELAY_PS = 1000
 
@@ -99,7 +110,8 @@ class CollarMonitor:
 class HeldOwner:
     """Owner of one two-port macro that presents its request from the next falling edge
     on and keeps it through the next stall: it is performed in every cycle whose func_stall
-    is low, and the owner removes it after the first such cycle that follows a high one."""
+    is low just before the rising edge, and the owner removes it after the first such cycle
+    that follows a high one."""
 
     def __init__(self, bench, macro, write=None, read=None, limit=200_000):
         self.bench = bench
@@ -128,6 +140,9 @@ class HeldOwner:
         func._drive()
         seen_high = False
         for _ in range(self.limit):
+            # sampled as the monitor does, because func_stall can fall between the edges when
+            # a reset drops a window, and the request is then performed on the next edge
+            await Timer(SAMPLE_DELAY_PS, unit="ps")
             if func.stall(macro) == 1:
                 seen_high = True
             elif seen_high:
@@ -439,11 +454,46 @@ async def request_held_through_a_powerup_hold(dut):
     bench.finish()
 
 
+def drive_reset(bench, ctrl, name, level):
+    if name == "rst_n":
+        bench.dut.rst_n.value = level
+    else:
+        set_func_rst(bench.dut, RELEASED if level else RELEASED & ~(1 << ctrl))
+
+
+async def pulse_resets(bench, ctrl, kind):
+    """Asserts the resets of kind in the current cycle. A single reset and both together
+    are held for four cycles. An overlap asserts its second reset a lead after the first,
+    releases the first two cycles later and the second a lead after that, so both are low
+    for two cycles. The lead is two cycles, or 8 + L, which asserts the second reset while
+    the write-back that the first alone starts is under way in every element, and after
+    the release of a window cut in its prediction pass."""
+    if kind in OVERLAPS:
+        first, second, write_back = OVERLAPS[kind]
+        lead = 8 + bench.link_stages if write_back else 2
+        drive_reset(bench, ctrl, first, 0)
+        await bench.clk_cycles(lead)
+        drive_reset(bench, ctrl, second, 0)
+        await bench.clk_cycles(2)
+        drive_reset(bench, ctrl, first, 1)
+        await bench.clk_cycles(lead)
+        drive_reset(bench, ctrl, second, 1)
+        return
+    for name in ("rst_n", "func_rst_n"):
+        if kind in (name, "both"):
+            drive_reset(bench, ctrl, name, 0)
+    await bench.clk_cycles(4)
+    drive_reset(bench, ctrl, "rst_n", 1)
+    drive_reset(bench, ctrl, "func_rst_n", 1)
+
+
 async def reset_in_last_window(bench, online, macro, element, kind):
-    """Runs the macro's full windows, then asserts rst_n or func_rst_n of its controller a
-    few operations into element (-1 is the prediction pass) of its shorter last window,
-    with the owner holding a write beside a read outside the window. The window's words
-    must be restored, the owner held until the release, and the stall within its bound."""
+    """Runs the macro's full windows, then asserts rst_n, func_rst_n of its controller or
+    both a few operations into element (-1 is the prediction pass) of its shorter last
+    window, with the owner holding a write beside a read outside the window. After one
+    reset the window's words must be restored, and after both each must be kept or
+    complemented. The owner is held until the release, and the stall stays within 16n + 32,
+    and within the write-back bound where one reset alone leaves the window restored."""
     dut = bench.dut
     ctrl = ctrl_of(bench, macro)
     depth = bench.table[macro]["depth"]
@@ -481,13 +531,7 @@ async def reset_in_last_window(bench, online, macro, element, kind):
         await FallingEdge(dut.clk)
     await Timer(700, unit="ps")
     asserted = bench.cycle()
-    if kind == "rst_n":
-        dut.rst_n.value = 0
-    else:
-        set_func_rst(dut, RELEASED & ~(1 << ctrl))
-    await bench.clk_cycles(4)
-    dut.rst_n.value = 1
-    set_func_rst(dut, RELEASED)
+    await pulse_resets(bench, ctrl, kind)
     waited = 0
     while trace.stall_fall is None and waited < 5000:
         await FallingEdge(dut.clk)
@@ -503,16 +547,32 @@ async def reset_in_last_window(bench, online, macro, element, kind):
     await bench.write(REG["ONLINE_CTRL"], 0)
 
     seen = await bench.dump_words(macro, area)
-    wrong = [(a, s, memory.words[a]) for a, s in zip(area, seen) if s != memory.words[a]]
-    bench.scoreboard.check_equal(f"{what}: window words not restored (addr, seen, before)", wrong[:3], [])
+    dropped = kind not in ("rst_n", "func_rst_n")
+    if dropped:
+        mask = bench.mtable[macro].width_mask
+        odd = [(a, s, memory.words[a]) for a, s in zip(area, seen)
+               if s not in (memory.words[a], memory.words[a] ^ mask)]
+        bench.scoreboard.check_equal(f"{what}: window words neither kept nor complemented (addr, seen, before)",
+                                     odd[:3], [])
+        complemented = sum(1 for a, s in zip(area, seen) if s != memory.words[a])
+        for address, word in zip(area, seen):
+            if word is not None:
+                memory.words[address] = word
+        online.engines[ctrl] = Engine(bench.mtable, ctrl)
+    else:
+        wrong = [(a, s, memory.words[a]) for a, s in zip(area, seen) if s != memory.words[a]]
+        bench.scoreboard.check_equal(f"{what}: window words not restored (addr, seen, before)", wrong[:3], [])
     if trace.stall_fall is None:
         bench.scoreboard.error(f"{what}: window never released")
         return
     release = trace.stall_fall
     word = memory.words[read_address]
     rise, fall = check_held(bench, monitor, owner, what, "window", word, word, set(area))
+    # a dropped window lets func_stall fall between the edges, which the tracker sees one
+    # cycle late, and the owner's request is then performed in the cycle before
+    early = 1 if dropped else 0
     bench.scoreboard.check_equal(f"{what}: owner's write and read performed after the release",
-                                 performed is not None and performed >= release, True)
+                                 performed is not None and performed >= release - early, True)
     bench.scoreboard.check_equal(f"{what}: owner stalled from the reset", rise, owner.start)
     memory.words[write_address] = merged(memory.words[write_address], write)
     stray = [op for op in trace.ops if op[2] not in set(area)]
@@ -521,7 +581,14 @@ async def reset_in_last_window(bench, online, macro, element, kind):
     limit = offline_limit(length)
     bound = offline_cycles(length, latency, bench.link_stages) + length + bench.link_stages + 2
     offline = trace.offline
-    if offline is None or offline > min(limit, offline_limit(words), bound):
+    if dropped:
+        # the write-back bound holds for a restored window only
+        bench.log.info("%s: %d of %d window words left complemented, func_stall low from cycle %s", what,
+                       complemented, length, fall)
+        if offline is None or offline > min(limit, offline_limit(words)):
+            bench.scoreboard.error(f"{what}: offline {offline} clk, limits 16n + 32 = {limit}, 16W + 32 = "
+                                   f"{offline_limit(words)}")
+    elif offline is None or offline > min(limit, offline_limit(words), bound):
         bench.scoreboard.error(f"{what}: offline {offline} clk, limits 16n + 32 = {limit}, 16W + 32 = "
                                f"{offline_limit(words)}, write-back bound {bound}")
     bench.scoreboard.check_equal(f"{what}: safety_error", int(dut.safety_error.value), 0)
@@ -557,4 +624,129 @@ async def resets_in_the_shorter_last_window(dut):
                 await reset_in_last_window(bench, online, macro, element, kind)
     online.check_ports("last windows cut by a reset")
     online.tracker.stop()
+    bench.finish()
+
+
+@cocotb.test()
+async def both_resets_in_the_shorter_last_window(dut):
+    """rst_n and func_rst_n asserted together, in one cycle or overlapping for two cycles in
+    either order with the second 2 or 8 + L cycles after the first, in the prediction pass
+    and in each element of the shorter last window of two-port macros whose depth is not a
+    multiple of W (200 and 96 words at W = 64, read latency 1 and 2, the second with
+    spares): the window is dropped, each of its words is kept or complemented, the owner's
+    write and read outside the window wait for the release, and the stall stays within
+    16n + 32."""
+    bench = await bring_up(dut)
+    online = TwoPortOnline(bench)
+    for macro in WINDOW_MACROS:
+        depth = bench.table[macro]["depth"]
+        assert depth % LAST_WINDOW_WORDS, f"macro {macro}: depth {depth} is a multiple of W"
+        await online.load(macro)
+        for kind in ("both", *OVERLAPS):
+            for element in RESET_POINTS:
+                await reset_in_last_window(bench, online, macro, element, kind)
+    online.check_ports("last windows dropped by both resets")
+    online.tracker.stop()
+    bench.finish()
+
+
+def spare_faults(config, row, column_rows):
+    """Stuck cells that the analyzer can cover only with the spare row on row and the
+    spare column on data bit 2: bits 0 and 9 of one word of row, and bit 2 of one word
+    of each of column_rows."""
+    faults = [Fault(FaultKind.STUCK, config.logical(row, 0), bit, value=value) for bit, value in ((0, 1), (9, 0))]
+    faults += [Fault(FaultKind.STUCK, config.logical(r, 1), 2, value=1) for r in column_rows]
+    return faults
+
+
+def avoid_stuck(word, address, faults):
+    """The word with every stuck bit of its address set against the stuck value, so that a
+    read without the spares returns another word."""
+    for fault in faults:
+        if fault.addr_a == address:
+            word = word & ~(1 << fault.bit_a) | ((fault.value ^ 1) << fault.bit_a)
+    return word
+
+
+@cocotb.test()
+async def request_held_through_a_reload_of_programmed_fuses(dut):
+    """A run with stuck cells on the two-port macro with spares, soft repair of the
+    analyzer's spare row and spare column, and PROGRAM and VERIFY of that image. The owner
+    then holds a read, a write, or a write beside a read of words in the replaced row and
+    data bit while func_rst_n of its controller is pulsed: both ports stay idle while
+    func_stall is high, the reload reads the programmed fuses, the held request is
+    performed once in the cycle of the fall through the spares that the image names, and
+    every word reads back through them as the owner left it."""
+    bench = await bring_up(dut)
+    repair = RepairBench(bench)
+    macro = SPARED
+    ctrl = ctrl_of(bench, macro)
+    config = repair.mtable[macro]
+    rng = bench.rng
+    score = bench.scoreboard
+    assert (config.spare_rows, config.spare_cols) == (1, 1), f"macro {macro} has not one spare row and one column"
+
+    # program the analyzer's spares
+    rows = rng.sample(range(config.rows), 3)
+    faults = spare_faults(config, rows[0], rows[1:])
+    settings = RunSettings(algo=ALGO_2P, bg=1, select=frozenset({macro}))
+    result, verdicts, start, _ = await repair.run(settings, {macro: faults})
+    await repair.check_analyzer(result, verdicts, start)
+    await repair.fuse_command(FUSE_SOFT_REPAIR)
+    repair.expect_soft_repair()
+    repair.check_pins("after soft repair")
+    state = repair.outputs[macro]
+    score.check_equal(f"macro {macro}: spares after soft repair", state.normal(),
+                      SpareState(((True, rows[0]),), ((True, 2),)).normal())
+    await program_and_verify(repair)
+    image = await stored_image(bench, repair)
+    score.check_equal(f"macro {macro}: fuse records", [image[1 + k] & 1 for k in range(2)], [1, 1])
+
+    # contents written through the spares
+    words = []
+    for address in range(config.depth):
+        words.append(avoid_stuck(rng.getrandbits(config.width), address, faults))
+        await bench.func.write(macro, address, words[address])
+    row_words = [config.logical(rows[0], column) for column in range(config.col_mux)]
+    column_words = [fault.addr_a for fault in faults if fault.bit_a == 2]
+    targets = row_words + column_words
+
+    for variant in VARIANTS:
+        for lead in (0, 1, 6):
+            what = (f"{variant} held through the reload of programmed fuses of controller {ctrl}, reset {lead} "
+                    f"cycles after the request")
+            write_address, read_address = rng.sample(targets, 2)
+            write, read = owner_request(bench, macro, variant, write_address, read_address)
+            reads = bench.fuse.reads()
+            monitor = CollarMonitor(bench, (macro,))
+            owner = HeldOwner(bench, macro, write, read)
+            while owner.start is None:
+                await FallingEdge(dut.clk)
+            for _ in range(lead):
+                await FallingEdge(dut.clk)
+            # between edges: the reset is asynchronous
+            await Timer(700, unit="ps")
+            asserted = bench.cycle()
+            set_func_rst(dut, RELEASED & ~(1 << ctrl))
+            await bench.clk_cycles(4)
+            await Timer(700, unit="ps")
+            set_func_rst(dut, RELEASED)
+            await owner.done()
+            await bench.clk_cycles(4)
+            monitor.stop()
+            before = None if read is None else words[read_address]
+            rise, fall = check_held(bench, monitor, owner, what, "idle", before, before)
+            bench.log.info("%s: func_rst_n asserted in cycle %d, func_stall high from cycle %s to %s, %d fuse words "
+                           "read", what, asserted, rise, fall, bench.fuse.reads() - reads)
+            score.check_equal(f"{what}: fuse words read by the reload", bench.fuse.reads() > reads, True)
+            repair.check_pins(f"{what}: repair outputs after the reload")
+            if write is not None:
+                words[write_address] = merged(words[write_address], write)
+            seen = []
+            for address in range(config.depth):
+                _, data = await bench.func.read(macro, address)
+                seen.append(data)
+            wrong = [(a, s, w) for a, (s, w) in enumerate(zip(seen, words)) if s != w]
+            score.check_equal(f"{what}: words read through the spares that differ (addr, seen, expected)",
+                              wrong[:3], [])
     bench.finish()
