@@ -1856,7 +1856,9 @@ mode, and a functional request in between is performed.
        values of that time
    * - ``rst_n`` and ``func_rst_n[c]`` asserted together
      - the engine and its window state are reset, the window is dropped and its words
-       may be left complemented
+       may be left complemented. ``func_stall[m]`` falls when the later of the two
+       resets is asserted, not at a ``clk`` edge, so a request that the owner still holds
+       is performed on the next rising edge
    * - a run active (``RUN_STATUS.ACTIVE``)
      - no window is requested, and a requested window that is not yet granted is
        withdrawn without being counted
