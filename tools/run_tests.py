@@ -122,6 +122,58 @@ def load_suites(path=SUITE_LIST):
     return suites
 
 
+# the names that cocotb's discovery registers from each module, printed as JSON
+LIST_TESTS = """
+import importlib, json, sys
+from cocotb.regression import Test, TestGenerator
+names = {}
+for module in sys.argv[1:]:
+    found = names[module] = []
+    for value in vars(importlib.import_module(module)).values():
+        if isinstance(value, Test):
+            found.append(value.name)
+        elif isinstance(value, TestGenerator):
+            found += [test.name for test in value.generate_tests()]
+print(json.dumps(names))
+"""
+
+
+def module_tests(modules):
+    """{module: test names} of the cocotb test modules, as cocotb finds them without a filter."""
+    if not modules:
+        return {}
+    what = f"cannot list the tests of {', '.join(sorted(modules))}"
+    env = dict(os.environ, PYTHONDONTWRITEBYTECODE="1")
+    env["PYTHONPATH"] = os.pathsep.join(filter(None, (str(REPO), str(REPO / "dv" / "tests"),
+                                                      env.get("PYTHONPATH"))))
+    try:
+        command = [cocotb_config("--python-bin"), "-c", LIST_TESTS, *sorted(modules)]
+        done = subprocess.run(command, cwd=REPO, env=env, capture_output=True, text=True, timeout=MODEL_TIMEOUT)
+        names = json.loads(done.stdout) if done.returncode == 0 else None
+    except (OSError, subprocess.SubprocessError, ValueError) as error:
+        raise ConfigError(f"{what}: {error}") from error
+    if not isinstance(names, dict):
+        last = (done.stderr.strip().splitlines() or [f"exit code {done.returncode}"])[-1]
+        raise ConfigError(f"{what}: {last}")
+    return names
+
+
+def check_known_issue_tests(suites):
+    """Every name under known_issue_tests, in every suite of the file, must be a test of its
+    suite's module. The names come from the module rather than from a results file, so that
+    neither --suite nor --testcase can hide a stale one."""
+    flagged = [suite for suite in suites if suite.known_issue_tests]
+    tests = module_tests({suite.module for suite in flagged})
+    problems = []
+    for suite in flagged:
+        for name in suite.known_issue_tests:
+            if str(name) not in tests.get(suite.module, []):
+                problems.append(f"suite {suite.name}: known_issue_tests names {name}, "
+                                f"which is no test of {suite.module}")
+    if problems:
+        raise ConfigError(f"{rel(SUITE_LIST)}: " + f"\n{rel(SUITE_LIST)}: ".join(problems))
+
+
 def read_filelist(path, tokens, sources, seen=frozenset()):
     """Flatten a file list into tokens with absolute paths; each source is kept once."""
     path = path.resolve()
@@ -845,6 +897,7 @@ def main():
         return 1
     try:
         suites = load_suites()
+        check_known_issue_tests(suites)
         unknown = sorted((set(args.suite or []) | set(args.exclude)) - {s.name for s in suites})
         if unknown:
             raise ConfigError(f"no suite named {', '.join(unknown)} in {rel(SUITE_LIST)}")
