@@ -27,6 +27,7 @@ UNIT_LIST = REPO / "dv" / "unit" / "units.yaml"
 SIMULATORS = ("poppy", "verilator")
 COMPILE_TIMEOUT = 1800
 MODEL_TIMEOUT = 600
+LIST_TIMEOUT = 120
 UNIT_TIMEOUT = 900
 CXX_OPT = "-O1"
 
@@ -148,8 +149,9 @@ def module_tests(modules):
                                                       env.get("PYTHONPATH"))))
     try:
         command = [cocotb_config("--python-bin"), "-c", LIST_TESTS, *sorted(modules)]
-        done = subprocess.run(command, cwd=REPO, env=env, capture_output=True, text=True, timeout=MODEL_TIMEOUT)
-        names = json.loads(done.stdout) if done.returncode == 0 else None
+        done = subprocess.run(command, cwd=REPO, env=env, capture_output=True, text=True, timeout=LIST_TIMEOUT)
+        # a module may print on import, so only the last line is the list
+        names = json.loads((done.stdout.strip().splitlines() or [""])[-1]) if done.returncode == 0 else None
     except (OSError, subprocess.SubprocessError, ValueError) as error:
         raise ConfigError(f"{what}: {error}") from error
     if not isinstance(names, dict):
