@@ -121,12 +121,13 @@ a part of the design only.
        still keeps it inside ``gmb_access`` is argued by induction in
        ``dv/mutants/README.rst``, not proved by a tool.
    * - Two-port tests
-     - Suite ``two_port_stall`` checks the repair reload after ``func_rst_n`` with a blank
-       fuse image only, so a held read of a row that the reload repairs again is not run. It
-       resets the shorter last window (8 of 200 words at read latency 1, 32 of 96 words at
-       read latency 2 on a macro with spares, W = 64) with ``rst_n`` alone and
-       ``func_rst_n`` alone in the prediction pass and in every element, and ``rst_n`` and
-       ``func_rst_n`` together are not applied there. Masked functional writes at the
+     - Suite ``two_port_stall`` resets the shorter last window (8 of 200 words at read
+       latency 1, 32 of 96 words at read latency 2 on a macro with spares, W = 64) with
+       ``rst_n`` alone, ``func_rst_n`` alone and both together in the prediction pass and in
+       every element. With both together it checks that every window word holds its old
+       value or its complement, because the specification lets such a window be dropped, and
+       the next window starts at position 0 whether or not the engine was reset, so the test
+       cannot tell the two apart. Masked functional writes at the
        crossings of spare rows and columns are tested after a fuse load in the production
        build (``two_port_system``), not after a soft repair, in the safety build or around an
        online window. Concurrent reads next to a pass boundary are reached only by the
@@ -137,8 +138,9 @@ a part of the design only.
        ``_l3`` configurations), and ``two_port``, ``two_port_deep``, ``two_port_powerup``
        and ``two_port_cycles`` also at 1. Of the single-port suites, ``log_stop`` and
        ``cover_stop`` run at 0, ``run_control`` at 2, ``sched``, ``fail_credit``, ``online``
-       and ``cover_online`` at 3, ``fail_margin_l0`` to ``fail_margin_l3`` at 0 to 3, and
-       every other suite at 1.
+       and ``cover_online`` at 3, ``cycles`` and ``cycles_end`` at 0, 1 and 3 (their
+       ``_l0`` and ``_l3`` configurations), ``fail_margin_l0`` to ``fail_margin_l3`` at 0 to
+       3, and every other suite at 1.
    * - Fewer controllers in lint and elab
      - ``make lint`` and ``make elab`` take the full table (eight controllers) and the layout
        table (one). Tables of two to seven controllers are compiled only by the simulations
