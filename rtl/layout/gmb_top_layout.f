@@ -54,6 +54,7 @@ rtl/gmb_core.sv
 rtl/gmb_top_safety.sv
 rtl/layout/gmb_repair_shell.sv
 rtl/layout/gmb_repair_row.sv
+rtl/layout/gmb_repair_col.sv
 rtl/layout/gmb_repair_shell_2p.sv
 rtl/layout/gmb_layout_ram.sv
 rtl/layout/gmb_layout_ram_2p.sv
