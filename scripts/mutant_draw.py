@@ -39,7 +39,8 @@ UNITS = {
     "apb": (("gmb_apb",), "suite:apb"),
     "powerup": (("gmb_powerup", "gmb_fault_report"), "suite:powerup"),
     "core": (("gmb_core",), "suite:repair"),
-    "shell": (("layout/gmb_repair_shell",), "unit:shell"),
+    "shell": (("layout/gmb_repair_shell", "layout/gmb_repair_shell_2p", "layout/gmb_repair_row",
+               "layout/gmb_repair_col"), "unit:shell"),
     "pool": (("gmb_fail_pool",), "unit:diag_log"),
 }
 
