@@ -12,8 +12,6 @@ module gmb_repair_shell_chk
     input logic [ADDR_W-1:0] mem_addr,
     input logic [SPARE_MAX-1:0] mem_spare_row_en,
     input logic [SPARE_MAX-1:0][ROW_W-1:0] mem_spare_row_addr,
-    input logic [SPARE_MAX-1:0] mem_spare_col_en,
-    input logic [SPARE_MAX-1:0][BIT_IDX_W-1:0] mem_spare_col_addr,
     input logic [SPARE_MAX-1:0] row_hit,
     input logic macro_ce,
     input logic [RAM_ADDR_W-1:0] macro_addr
@@ -55,13 +53,6 @@ module gmb_repair_shell_chk
       assert property (@(posedge clk) mem_spare_row_en[k] !== 1'b1)
       else $error("%m: spare row %0d enabled but not fitted", k);
     end
-    if (k < SPARE_COLS) begin : g_col
-      assert property (@(posedge clk) mem_spare_col_en[k] |-> mem_spare_col_addr[k] < BIT_IDX_W'(WIDTH))
-      else $error("%m: spare column %0d on bit %0d past the width", k, mem_spare_col_addr[k]);
-    end else begin : g_no_col
-      assert property (@(posedge clk) mem_spare_col_en[k] !== 1'b1)
-      else $error("%m: spare column %0d enabled but not fitted", k);
-    end
   end
 
 endmodule
@@ -77,8 +68,6 @@ bind gmb_repair_shell gmb_repair_shell_chk #(
     .mem_addr(mem_addr),
     .mem_spare_row_en(mem_spare_row_en),
     .mem_spare_row_addr(mem_spare_row_addr),
-    .mem_spare_col_en(mem_spare_col_en),
-    .mem_spare_col_addr(mem_spare_col_addr),
     .row_hit(row_hit),
     .macro_ce(macro_ce),
     .macro_addr(macro_addr)

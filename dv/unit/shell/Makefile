@@ -16,6 +16,7 @@ RTL := $(RTL_ROOT)/gmb_pkg.sv \
 	$(RTL_ROOT)/layout/gmb_repair_shell_chk.sv \
 	$(RTL_ROOT)/layout/gmb_repair_row.sv \
 	$(RTL_ROOT)/layout/gmb_repair_col.sv \
+	$(RTL_ROOT)/layout/gmb_repair_col_chk.sv \
 	$(RTL_ROOT)/layout/gmb_repair_shell_2p.sv \
 	$(RTL_ROOT)/layout/gmb_repair_shell_2p_chk.sv
 TB := $(ROOT)/dv/tb/gmb_tb_pkg.sv \
