@@ -1,4 +1,5 @@
 +incdir+dv/tb
++incdir+dv/tb/fakeram
 dv/tb/gmb_tb_pkg.sv
 dv/tb/gmb_sram_model.sv
 dv/tb/fakeram/gmb_fakeram.sv

@@ -16,16 +16,7 @@ module gmb_fakeram
 
   // testbench side, driven through the hierarchy by the testbench top, because the macro
   // has no pins for it
-  logic check_en;
-  logic fault_we;
-  logic [FAULT_IDX_W-1:0] fault_index;
-  gmb_fault_t fault_data;
-  logic bd_we;
-  logic bd_fill;
-  logic bd_clear;
-  logic [ADDR_W-1:0] bd_addr;
-  logic [DATA_W-1:0] bd_wdata;
-  logic [DATA_W-1:0] bd_rdata;
+  `include "gmb_fakeram_side.svh"
 
   logic [DATA_W-1:0] rdata;
 

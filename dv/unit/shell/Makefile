@@ -33,7 +33,7 @@ COVERAGE_FLAGS := $(if $(COVERAGE_DIR),--coverage-line)
 coverage_file = $(if $(COVERAGE_DIR),+verilator+coverage+file+$(COVERAGE_DIR)/$(1).dat)
 
 VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O1 -j 2 \
-	--unroll-count 8 --top-module tb_repair_shell -I$(CURDIR) $(COVERAGE_FLAGS)
+	--unroll-count 8 --top-module tb_repair_shell -I$(CURDIR) -I$(ROOT)/dv/tb/fakeram $(COVERAGE_FLAGS)
 
 SHELL := bash
 
