@@ -15,6 +15,8 @@ RTL := $(RTL_ROOT)/gmb_pkg.sv \
 	$(RTL_ROOT)/layout/gmb_repair_shell.sv \
 	$(RTL_ROOT)/layout/gmb_repair_shell_chk.sv \
 	$(RTL_ROOT)/layout/gmb_repair_row.sv \
+	$(RTL_ROOT)/layout/gmb_repair_col.sv \
+	$(RTL_ROOT)/layout/gmb_repair_col_chk.sv \
 	$(RTL_ROOT)/layout/gmb_repair_shell_2p.sv \
 	$(RTL_ROOT)/layout/gmb_repair_shell_2p_chk.sv
 TB := $(ROOT)/dv/tb/gmb_tb_pkg.sv \
@@ -31,7 +33,7 @@ COVERAGE_FLAGS := $(if $(COVERAGE_DIR),--coverage-line)
 coverage_file = $(if $(COVERAGE_DIR),+verilator+coverage+file+$(COVERAGE_DIR)/$(1).dat)
 
 VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O1 -j 2 \
-	--unroll-count 8 --top-module tb_repair_shell $(COVERAGE_FLAGS)
+	--unroll-count 8 --top-module tb_repair_shell -I$(CURDIR) -I$(ROOT)/dv/tb/fakeram $(COVERAGE_FLAGS)
 
 SHELL := bash
 
