@@ -643,3 +643,50 @@ async def start_held_by_an_open_window(dut):
         bench.scoreboard.check_equal(f"store {ctrl} word 1 after the hold", await read_store(bench, ctrl, 1),
                                      MARCH_CM[1])
     bench.finish()
+
+
+@cocotb.test()
+async def start_held_while_an_engine_is_enabled(dut):
+    """With an engine enabled and no window requested, a START is held for three cycles: a
+    selected macro enters test mode exactly three cycles later than with every engine
+    disabled, ctrl_done of the controller without a selected macro stays low through the
+    hold, and both ALGO 3 runs give the model's results."""
+    bench = await bring_up(dut)
+    trace = ApbTrace(dut)
+    faults = stuck_faults(bench)
+    select = frozenset({1, 3})
+    settings = RunSettings(algo=3, budget=RUN_BUDGET, select=select)
+    result = bench.predict(settings, faults)
+    idle_ctrl = POWERUP_CTRL
+    figures = {}
+    for enabled in (False, True):
+        what = "engine enabled" if enabled else "engines disabled"
+        # a long interval keeps the enabled engine from requesting a window
+        await bench.online_setup(enable=(1 << 1) if enabled else 0, interval=1_000_000, macros=(2,))
+        await bench.prepare_apb(settings, faults)
+        await bench.clk_cycles(8)
+        watch = PinWatch(bench, 1)
+        trace.take()
+        await apb_start(bench)
+        response = trace.take()[-1].ready
+        await wait_all_done(bench)
+        watch.stop()
+        stall = watch.first(lambda s: s[2] == 1, after=response)
+        cleared = watch.first(lambda s: s[1] is not None and not (s[1] >> idle_ctrl) & 1, after=response - 2)
+        idle_done = watch.first(lambda s: s[1] is not None and (s[1] >> idle_ctrl) & 1, after=(cleared or response))
+        figures[enabled] = (stall - response if stall else None, idle_done - response if idle_done else None)
+        levels = "".join(str((s[1] >> idle_ctrl) & 1) for s in watch.samples if response - 2 <= s[0] <= response + 8)
+        bench.log.info("%s: START response at clk %d, func_stall of macro 1 at +%s, ctrl_done %d cleared at %+d "
+                       "and high at +%s (levels from -2: %s)", what, response, figures[enabled][0], idle_ctrl,
+                       (cleared or response) - response, figures[enabled][1], levels)
+        await check_run(bench, result, f"ALGO 3 run with {what}")
+    await bench.online_setup(enable=0)
+    trace.stop()
+    plain, held = figures[False], figures[True]
+    if None in plain or None in held:
+        bench.scoreboard.error(f"edges not seen: {figures}")
+    else:
+        bench.scoreboard.check_equal("test mode delay added by the hold", held[0] - plain[0], 3)
+        if held[1] <= 3:
+            bench.scoreboard.error(f"ctrl_done {idle_ctrl} high {held[1]} clk after the START, inside the hold")
+    bench.finish()
