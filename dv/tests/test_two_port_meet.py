@@ -690,3 +690,69 @@ async def start_held_while_an_engine_is_enabled(dut):
         if held[1] <= 3:
             bench.scoreboard.error(f"ctrl_done {idle_ctrl} high {held[1]} clk after the START, inside the hold")
     bench.finish()
+
+
+@cocotb.test()
+async def start_around_the_release_of_func_rst_n(dut):
+    """func_rst_n of the power-up controller held with no run active, then released with an
+    ALGO 3 START over APB accepted at offsets swept around the release. A START accepted
+    first runs alone and the power-up run follows it, a refused one sets RUN_ACTIVE and the
+    power-up run goes first, the power-up macro sees no access while the software run is
+    active, and no START is accepted at a later offset than one that was refused."""
+    bench = await bring_up(dut)
+    trace = ApbTrace(dut)
+    select = frozenset({3})
+    settings = RunSettings(algo=3, budget=RUN_BUDGET, select=select, row_first=0, row_last=3)
+    result = bench.predict(settings, {})
+    outcomes = []
+    for offset in range(-3, 12):
+        await bench.prepare_apb(settings, {})
+        await bench.write(REG["ERR"], 0xFFFF_FFFF)
+        await FallingEdge(dut.clk)
+        await Timer(700, unit="ps")
+        set_func_rst(dut, ALL_CTRL & ~(1 << POWERUP_CTRL))
+        await bench.clk_cycles(40)
+        watch = PinWatch(bench, POWERUP_MACRO)
+        await FallingEdge(dut.clk)
+        # the setup phase starts about one cycle after the call, and the accept is in it
+        if offset < 0:
+            trace.take()
+            task = cocotb.start_soon(bench.apb.write(REG["RUN_CTRL"], 1))
+            await bench.clk_cycles(-offset - 1)
+        await Timer(700, unit="ps")
+        set_func_rst(dut, ALL_CTRL)
+        released = bench.cycle()
+        watch.armed = released
+        if offset >= 0:
+            await bench.clk_cycles(max(0, offset - 1))
+            trace.take()
+            task = cocotb.start_soon(bench.apb.write(REG["RUN_CTRL"], 1))
+        _, error = await task
+        accept = trace.take()[-1].ready - 2
+        await bench.clk_cycles(8)
+        await bench.wait_powerup([POWERUP_CTRL], max_cycles=50_000, restart=True)
+        await wait_all_done(bench)
+        watch.stop()
+        what = f"START accepted at {accept - released:+d} clk from the release"
+        outcomes.append((accept - released, not error))
+        if error:
+            bench.scoreboard.check_equal(f"{what}: ERR", await bench.read(REG["ERR"]), ERR_RUN_ACTIVE)
+        else:
+            fall = watch.first(lambda s: s[1] is not None and s[1] != bench.all_ctrls, after=accept)
+            done = watch.first(lambda s: s[1] == bench.all_ctrls, after=(fall or accept) + 1)
+            if watch.first_access is None or done is None or watch.first_access <= done:
+                bench.scoreboard.error(f"{what}: power-up access at clk {watch.first_access}, software run done at "
+                                       f"clk {done}")
+            seen = await bench.drain_apb(bench.table[3]["ctrl"])
+            bench.scoreboard.compare_log(bench.table[3]["ctrl"], seen, result.logs[bench.table[3]["ctrl"]])
+        await bench.drain_apb(POWERUP_CTRL)
+        await bench.write(REG["ERR"], 0xFFFF_FFFF)
+    trace.stop()
+    bench.log.info("START outcomes by accept offset from the release (True accepted): %s", outcomes)
+    refused = [offset for offset, taken in outcomes if not taken]
+    late = [offset for offset, taken in outcomes if taken and refused and offset > min(refused)]
+    if late:
+        bench.scoreboard.error(f"START accepted at offsets {late}, after one refused at {min(refused)}")
+    if not refused:
+        bench.scoreboard.error("no START refused after the release")
+    bench.finish()
