@@ -130,13 +130,17 @@ a part of the design only.
        cannot tell the two apart. Masked functional writes at the
        crossings of spare rows and columns are tested after a fuse load in the production
        build (``two_port_system``), not after a soft repair, in the safety build or around an
-       online window. Concurrent reads next to a pass boundary are reached only by the
+       online window. Suite ``two_port_meet`` cannot place an APB write and a START through
+       the TAP provably in one cycle, because no port shows when the TAP request reaches the
+       register block. Its closest placements are the APB write accepted one cycle
+       (``RUN_CFG``, ``BUDGET``) or three cycles (``PROG_DATA``) before the START, and three
+       cycles after it. Concurrent reads next to a pass boundary are reached only by the
        loaded programs of suite ``two_port``, because the two-port March C- issues none
        there. ``sram_model_2p`` tests the SRAM model alone, which has no link.
    * - Link stages
      - The two-port suites run at link stages 0 and 3 (the suites and their ``_l0`` or
        ``_l3`` configurations), and ``two_port``, ``two_port_deep``, ``two_port_powerup``
-       and ``two_port_cycles`` also at 1. Of the single-port suites, ``log_stop`` and
+       and ``two_port_cycles`` also at 1, and ``two_port_meet`` runs at 3 only. Of the single-port suites, ``log_stop`` and
        ``cover_stop`` run at 0, ``run_control`` at 2, ``sched``, ``fail_credit``, ``online``
        and ``cover_online`` at 3, ``cycles`` and ``cycles_end`` at 0, 1 and 3 (their
        ``_l0`` and ``_l3`` configurations), ``fail_margin_l0`` to ``fail_margin_l3`` at 0 to
