@@ -395,9 +395,10 @@ def check_held_start(bench, recorder, macro, others, outcome, result, opened, ac
     request on macro: the window, if it opened, runs whole before any run operation on its
     macro and on the others, which enter test mode only after the request has fallen; an
     unanswered request falls in the third cycle after RUN_STATUS.ACTIVE reads 1, and no
-    request rises after that; every ctrl_done stays low through the hold, or up to the
-    response of an ABORT in cycle aborted. Returns the cycles of the request's rise and fall
-    relative to accepted."""
+    request rises after that; the other macros enter test mode at the latest LINK_STAGES + 3
+    cycles after the hold; every ctrl_done stays low through the hold, or up to the response
+    of an ABORT in cycle aborted. Returns the cycles of the request's rise and fall relative
+    to accepted."""
     score = bench.scoreboard
     window = window_port_ops(outcome) if opened else []
     ops = recorder.ops(macro)
@@ -443,6 +444,12 @@ def check_held_start(bench, recorder, macro, others, outcome, result, opened, ac
                               [c - req_fall for c in stall_low], list(range(bench.link_stages + 3)))
         if last >= req_fall:
             score.error(f"{what}: last window operation at {last}, release at {req_fall}")
+    # the run goes on once no request is up and RUN_STATUS.ACTIVE has read 1 for two cycles
+    go_on = max(accepted + 3, req_fall if req_fall is not None else 0)
+    entry = min((c for m in others for c, v in recorder.edges(m, "stall") if v == 1), default=None)
+    if not aborted and (entry is None or entry > go_on + bench.link_stages + 3):
+        score.error(f"{what}: test mode entered at {entry}, {None if entry is None else entry - go_on} cycles after "
+                    f"the end of the hold at {go_on}")
     hold_end = max(accepted + 3, (req_fall - 1) if req_fall is not None else 0)
     if aborted:
         hold_end = min(hold_end, aborted)
@@ -704,11 +711,13 @@ async def window_request_meets_two_port_start(dut):
             if grant == "none":
                 bench.scoreboard.check_equal(f"{what}: window opened without a grant", opened, 0)
             bench.scoreboard.check_equal(f"{what}: safety_error", int(dut.safety_error.value), 0)
-            outcomes[(grant, offset)] = ("window" if opened else "no window", rise, fall)
+            entry = min((c for m in others for c, v in recorder.edges(m, "stall") if v == 1), default=None)
+            outcomes[(grant, offset)] = ("window" if opened else "no window", rise, fall,
+                                         None if entry is None else entry - accepted)
     for grant, hit in met.items():
         if not hit:
             bench.scoreboard.error(f"grant {grant}: no request rose in the cycle in which the START was accepted")
-    bench.log.info("(grant, request offset aimed at): (outcome, request rise, request fall) from the START's "
-                   "response: %s", outcomes)
+    bench.log.info("(grant, request offset aimed at): (outcome, request rise, request fall, first test mode of "
+                   "the other macros) from the START's response: %s", outcomes)
     online.tracker.stop()
     bench.finish()
