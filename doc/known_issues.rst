@@ -132,7 +132,11 @@ a part of the design only.
        build (``two_port_system``), not after a soft repair, in the safety build or around an
        online window. Suite ``two_port_meet`` cannot place an APB write and a START through
        the TAP provably in one cycle, because no port shows when the TAP request reaches the
-       register block. Its closest placements are the APB write accepted one cycle
+       register block, and suites ``two_port_online`` and ``two_port_online_l0`` time a START
+       through the TAP by polling ``RUN_STATUS`` over APB, so they check its hold within looser
+       bounds than that of a START over APB. A write and a read of one address in one cycle
+       are checked on the macro pins only, since the word returned is the macro's own. The
+       closest placements of ``two_port_meet`` are the APB write accepted one cycle
        (``RUN_CFG``, ``BUDGET``) or three cycles (``PROG_DATA``) before the START, and three
        cycles after it. Concurrent reads next to a pass boundary are reached only by the
        loaded programs of suite ``two_port``, because the two-port March C- issues none
