@@ -1860,7 +1860,7 @@ mode, and a functional request in between is performed.
        resets is asserted, not at a ``clk`` edge, so a request that the owner still holds
        is performed on the next rising edge
    * - a run active (``RUN_STATUS.ACTIVE``)
-     - from the third cycle in which ``RUN_STATUS.ACTIVE`` reads 1, no window is requested,
+     - from the fourth cycle in which ``RUN_STATUS.ACTIVE`` reads 1, no window is requested,
        and a requested window that is not yet granted is withdrawn without being counted.
        A request that rises before then is handled as above
    * - START while a window is requested or open
