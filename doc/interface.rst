@@ -229,6 +229,12 @@ the spare column's cell in a replaced data bit, the crossing cell where both app
 every bit whose mask bit is 0 reads as before. The cells of a spare are undefined until
 they are written, so a bit that a masked write leaves out of a spare stays undefined.
 
+When both spare rows are enabled on one physical row, spare row 0 replaces it and spare
+row 1 is not used. Two spare columns enabled on one data bit follow the same rule. The
+cells of spare 1 are undefined from the moment spare 0 leaves that row or data bit until
+they are written. The analyzer counts both spares of such a pair as in use, so a failing
+cell in that row or data bit can be covered only by a free spare of the other kind.
+
 Functional side and collar
 --------------------------
 
