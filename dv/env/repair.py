@@ -33,6 +33,18 @@ def _field(value, index, width):
     return int(chunk, 2)
 
 
+def pack_spare_stuck(entries):
+    """The SRAM model's spare_faults vector for up to four model.repair.SpareStuck entries."""
+    if len(entries) > 4:
+        raise ValueError("the SRAM model holds four spare faults")
+    packed = 0
+    for index, entry in enumerate(entries):
+        word = (1 << 25) | (int(entry.column) << 24) | ((entry.slot & 1) << 23)
+        word |= (entry.addr & 0x3FFF) << 9 | (entry.bit & 0xFF) << 1 | (entry.value & 1)
+        packed |= word << (SPARE_FAULT_W * index)
+    return packed
+
+
 def popcount(value):
     return bin(value).count("1")
 
@@ -144,13 +156,7 @@ class RepairBench:
 
     async def set_spare_stuck(self, macro, entries):
         """Up to four stuck cells of spare storage (model.repair.SpareStuck)."""
-        if len(entries) > 4:
-            raise ValueError("the SRAM model holds four spare faults")
-        packed = 0
-        for index, entry in enumerate(entries):
-            word = (1 << 25) | (int(entry.column) << 24) | ((entry.slot & 1) << 23)
-            word |= (entry.addr & 0x3FFF) << 9 | (entry.bit & 0xFF) << 1 | (entry.value & 1)
-            packed |= word << (SPARE_FAULT_W * index)
+        packed = pack_spare_stuck(entries)
         await FallingEdge(self.dut.clk)
         self.dut.g_macro[macro].u_sram.spare_faults.value = packed
         self.spare_stuck[macro] = tuple(entries)

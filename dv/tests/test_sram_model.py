@@ -12,6 +12,7 @@ import model  # noqa: E402
 from env.clocks import CLK_PERIOD_PS, start_clk  # noqa: E402
 from env.faults import PORT_KINDS, Fault, FaultKind, FaultPort  # noqa: E402
 from env.functional import _field  # noqa: E402
+from env.repair import pack_spare_stuck  # noqa: E402
 from env.simulator import four_state_only, two_state  # noqa: E402
 from env.table import load_table  # noqa: E402
 
@@ -434,12 +435,12 @@ class SpareCycles:
         seen = {memory.peek(address) for memory in self.memories}
         return seen.pop() if len(seen) == 1 else None
 
-    async def cycle(self, write=None, read=None, label=""):
-        """write is (address, data, mask), read an address; a single-port macro takes one of them."""
+    async def cycle(self, write=None, read=None, label="", expected=None):
+        """write is (address, data, mask), read an address; a single-port macro takes one of them.
+        expected, a (word, known mask) pair, replaces the models' contents for the read."""
         pins, index, macro = self.pins, self.index, self.macro
         await FallingEdge(self.dut.clk)
         pins.clear()
-        expected = None
         if write is not None:
             address, data, mask = write
             pins.ce[index], pins.we[index], pins.addr[index] = 1, 1, address
@@ -449,7 +450,7 @@ class SpareCycles:
         elif read is not None:
             pins.ce[index], pins.addr[index] = 1, read
         pins.drive()
-        if read is not None:
+        if read is not None and expected is None:
             expected = self.expect(read)
         if write is not None:
             for memory in self.memories:
@@ -549,6 +550,77 @@ async def masked_writes_in_spares(dut):
             await cycles.cycle(read=address, label="at the end")
         dut._log.info("macro %d (%d ports, spares %s): %d reads compared, %d mismatches", index, macro.ports,
                       repairs[index], cycles.reads, len(cycles.mismatches))
+        mismatches += cycles.mismatches
+        reads += cycles.reads
+    drive_repair(dut, {}, len(table))
+    assert reads and not mismatches, f"{len(mismatches)} mismatches, first: {mismatches[:5]}"
+
+
+@cocotb.test()
+async def both_spares_on_one_row_and_bit(dut):
+    """Both spare rows enabled on one physical row and both spare columns on one data bit,
+    on every macro with two of either: spare 0 is used. Full and masked writes in the row,
+    in the data bit and at their crossing are read back against both model memories. Then
+    a stuck cell of spare 1 must stay hidden and the same cell of spare 0 must show."""
+    table, mtable, pins, port = await setup(dut)
+    rng = random.Random(16)
+    doubled = [i for i in range(len(table)) if mtable[i].spare_rows == 2 or mtable[i].spare_cols == 2]
+    assert doubled, "the table has no macro with two spares of one kind"
+
+    mismatches = []
+    reads = 0
+    for index in doubled:
+        macro = mtable[index]
+        row = rng.randrange(macro.rows)
+        bit = rng.randrange(macro.width)
+        rows = (row,) * macro.spare_rows
+        cols = (bit,) * macro.spare_cols
+        repair = model.Repair(rows=rows, cols=cols)
+        state = model.SpareState(tuple((True, r) for r in rows), tuple((True, b) for b in cols))
+        drive_repair(dut, {index: repair}, len(table))
+        await port.clear(index)
+        await port.forget(index)
+        fill = rng.getrandbits(macro.width)
+        await port.fill(index, fill)
+        memories = [
+            model.MacroMemory(macro, initial=fill, repair=repair, ports=macro.ports),
+            model.repair.spare_memory(macro, state, initial=fill),
+        ]
+        cycles = SpareCycles(dut, pins, index, macro, memories)
+        row_words = [macro.logical(row, c) for c in range(macro.col_mux)] if rows else []
+        plain = rng.sample([a for a in range(macro.depth) if a not in row_words], 4)
+        targets = plain + row_words
+        full = macro.width_mask
+
+        for address in targets:
+            await cycles.cycle(write=(address, rng.getrandbits(macro.width), full))
+        for address in targets:
+            for mask in (1 << bit, full & ~(1 << bit), rng.getrandbits(macro.width)):
+                await cycles.cycle(write=(address, rng.getrandbits(macro.width), mask))
+                await cycles.cycle(read=address, label=f"after a write of mask {mask:#x}")
+
+        # a stuck cell in spare 1 and then in spare 0, away from the crossing
+        stuck_bit = (bit + 1) % macro.width
+        for slot in (1, 0):
+            stuck = []
+            if rows:
+                stuck.append(model.repair.SpareStuck(False, slot, row_words[0], stuck_bit, 1))
+            if cols:
+                stuck.append(model.repair.SpareStuck(True, slot, plain[0], bit, 1))
+            await FallingEdge(dut.clk)
+            dut.g_macro[index].u_sram.spare_faults.value = pack_spare_stuck(stuck)
+            for entry in stuck:
+                written = full & ~(1 << entry.bit)
+                await cycles.cycle(write=(entry.addr, written, full))
+                shown = written | (1 << entry.bit) if slot == 0 else written
+                kind = "column" if entry.column else "row"
+                await cycles.cycle(read=entry.addr, expected=(shown, full),
+                                   label=f"with a stuck cell in spare {kind} {slot}")
+        await FallingEdge(dut.clk)
+        dut.g_macro[index].u_sram.spare_faults.value = 0
+
+        dut._log.info("macro %d (%d ports, spare rows %s, spare columns %s): %d reads compared, %d mismatches",
+                      index, macro.ports, rows, cols, cycles.reads, len(cycles.mismatches))
         mismatches += cycles.mismatches
         reads += cycles.reads
     drive_repair(dut, {}, len(table))
