@@ -6,7 +6,7 @@ module tb_shell_case_2p
     parameter int unsigned RAM_WORDS = 128,
     parameter int unsigned RAM_BITS = 64,
     parameter int unsigned CASE_INDEX = 0,
-    parameter int unsigned PHASES = 6,
+    parameter int unsigned PHASES = 7,
     parameter int unsigned OPS = 3000
 ) (
     input logic clk,
@@ -26,6 +26,8 @@ module tb_shell_case_2p
   localparam int unsigned READ_LAT = (CFG.read_latency == 2'd2) ? 2 : 1;
   localparam int unsigned RAM_ADDR_W = $clog2(RAM_WORDS);
   localparam int unsigned FAULTS = 6;
+  // both spares of each kind on one row and one data bit
+  localparam int unsigned DOUBLED_PHASE = PHASES - 1;
 
   // both ports of the shell and of the reference model
   logic mem_ce;
@@ -242,13 +244,18 @@ module tb_shell_case_2p
     for (int k = 0; k < int'(SPARE_ROWS); k++) begin
       do value = pick(ROWS); while (k == 1 && spare_row_addr[0] == ROW_W'(value));
       spare_row_addr[k] <= ROW_W'(value);
-      spare_row_en[k]   <= (phase == 1) || (phase > 1 && pick(10) < 6);
+      spare_row_en[k]   <= (phase == 1) || (phase == DOUBLED_PHASE) || (phase > 1 && pick(10) < 6);
       @(negedge clk);
     end
     for (int k = 0; k < int'(SPARE_COLS); k++) begin
       do value = pick(WIDTH); while (k == 1 && spare_col_addr[0] == BIT_IDX_W'(value));
       spare_col_addr[k] <= BIT_IDX_W'(value);
-      spare_col_en[k]   <= (phase == 1) || (phase > 1 && pick(10) < 6);
+      spare_col_en[k]   <= (phase == 1) || (phase == DOUBLED_PHASE) || (phase > 1 && pick(10) < 6);
+      @(negedge clk);
+    end
+    if (phase == DOUBLED_PHASE) begin
+      spare_row_addr[1] <= spare_row_addr[0];
+      spare_col_addr[1] <= spare_col_addr[0];
       @(negedge clk);
     end
   endtask
@@ -286,6 +293,33 @@ module tb_shell_case_2p
         hot_addr[index] = pick(2) == 1 ? fault.addr_a : fault.addr_v;
       end
       set_fault(index, fault);
+    end
+  endtask
+
+  // Stuck cells in the macro words of spare row 1 and the macro bit of spare column 1,
+  // which the reference does not hold. Spare 0 is used where both name one row or bit,
+  // so neither may reach the read data.
+  task automatic stick_spare_one();
+    gmb_fault_t fault;
+    if (SPARE_ROWS == 2) begin
+      for (int unsigned column = 0; column < (1 << COL_MUX_LOG2); column++) begin
+        fault = '0;
+        fault.kind = FAULT_STUCK;
+        fault.addr_a = ADDR_W'(DEPTH + (1 << COL_MUX_LOG2) + column);
+        fault.bit_a = BIT_IDX_W'(pick(WIDTH));
+        fault.value = pick(2) == 1;
+        set_fault(FAULTS + column, fault);
+      end
+    end
+    if (SPARE_COLS == 2) begin
+      for (int unsigned index = 0; index < 2; index++) begin
+        fault = '0;
+        fault.kind = FAULT_STUCK;
+        fault.addr_a = hot_addr[index];
+        fault.bit_a = BIT_IDX_W'(WIDTH + 1);
+        fault.value = pick(2) == 1;
+        set_fault(FAULT_SLOTS - 1 - index, fault);
+      end
     end
   endtask
 
@@ -353,6 +387,7 @@ module tb_shell_case_2p
         access (1'b1, 1'b0, address, 0, random_word());
       end
       choose_faults();
+      if (phase == DOUBLED_PHASE) stick_spare_one();
       // spare cells hold no defined contents until written, so every word is written first
       for (int unsigned address = 0; address < DEPTH; address++) begin
         access (1'b1, 1'b0, address, 0, random_word());
