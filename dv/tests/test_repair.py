@@ -21,8 +21,9 @@ from env.repair import (  # noqa: E402
 )
 from env.simulator import four_state_only  # noqa: E402
 from env.resets import set_func_rst  # noqa: E402
-from model import RunSettings, SpareState  # noqa: E402
+from model import RunSettings, SpareState, failing_cells  # noqa: E402
 from model import fuse as fuse_model  # noqa: E402
+from model.repair import SpareStuck  # noqa: E402
 
 TABLE = "fuse"
 F0, F1, F2, F3, F4, F5 = range(6)
@@ -277,6 +278,46 @@ async def corrupted_records_at_load(dut):
     bench.scoreboard.check_equal("model outputs without the marker", outcome.states, fuse_model.blank_states(table))
     bench.finish()
 
+
+
+@cocotb.test()
+async def both_spares_of_a_kind_on_one_row_or_bit(dut):
+    """Records that put both spare rows of macro 2 on one row and both spare columns of
+    macro 5 on one data bit load as they are, and spare 0 is used: a stuck cell of spare 1
+    never fails and one of spare 0 does. The analyzer counts both spares of each pair as
+    in use, so macro 2 cannot cover two failing bits of another row, and macro 5 covers
+    the fail in its spare column with its free spare row."""
+    bench, repair = await bring_up(dut)
+    table = repair.mtable
+    score = bench.scoreboard
+    states = fuse_model.blank_states(table)
+    states[F2] = SpareState(((True, 5), (True, 5)), ((False, 0), (False, 0)))
+    states[F5] = SpareState(((False, 0),), ((True, 71), (True, 71)))
+    await bench.fuse.write_image(dict(enumerate(fuse_model.image_words(table, states))))
+    await power_on_and_load(repair, "load of two spares on one row or bit")
+
+    await repair.set_spare_stuck(
+        F2, [SpareStuck(False, 1, table[F2].logical(5, 0), 4, 1), SpareStuck(False, 0, table[F2].logical(5, 1), 7, 1)]
+    )
+    await repair.set_spare_stuck(
+        F5, [SpareStuck(True, 1, table[F5].logical(3, 2), 71, 0), SpareStuck(True, 0, table[F5].logical(11, 5), 71, 1)]
+    )
+    faults = {F2: [stuck(table[F2], 30, 1, 1), stuck(table[F2], 30, 2, 0)]}
+    result, verdicts, start, _ = await repair.run(RunSettings(algo=1, bg=1, select=frozenset((F2, F5))), faults)
+    cells = {macro: failing_cells(result.fails[macro]) for macro in (F2, F5)}
+    score.check_equal("model fails of macro 2 in row 5", sorted(c for c in cells[F2] if c[0] == 5), [(5, 7)])
+    score.check_equal("model fails of macro 5", sorted(cells[F5]), [(11, 71)])
+    score.check_equal("model verdict of macro 2", verdicts[F2].repairable, False)
+    score.check_equal("model new spares of macro 5", (verdicts[F5].rows, verdicts[F5].cols), ((11,), ()))
+    await repair.check_analyzer(result, verdicts, start)
+
+    await repair.fuse_command(FUSE_SOFT_REPAIR)
+    repair.expect_soft_repair()
+    repair.check_pins("after SOFT_REPAIR")
+    result, _, _, _ = await repair.run(RunSettings(algo=0, bg=0, select=frozenset((F5,))))
+    score.check_equal("retest of macro 5 after SOFT_REPAIR, failing macros", sorted(result.macro_fail), [])
+    await repair.clear_spare_stuck()
+    bench.finish()
 
 def programmed_states(table):
     states = fuse_model.blank_states(table)
