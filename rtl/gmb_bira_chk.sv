@@ -120,4 +120,23 @@ module gmb_bira_chk
       result.done && !result.repairable |-> (result.row_new == '0) && (result.col_new == '0))
   else $error("unrepairable macro has a new spare");
 
+  // A new spare never names the row or data bit of another spare of its kind. Two spares in
+  // use at START can share one when the fuse image gives them the same address.
+  for (genvar slot = 0; slot < SPARE_MAX; slot++) begin : g_new_apart
+    for (genvar other = 0; other < SPARE_MAX; other++) begin : g_other
+      if (other != slot) begin : g_pair
+        assert property (@(posedge clk) disable iff (!rst_n)
+            result.done && result.row_new[slot] && result.alloc.row_en[other] |->
+            result.alloc.row_addr[slot] != result.alloc.row_addr[other])
+        else $error("analyzer puts new spare row %0d on the row of spare row %0d", slot, other);
+
+        assert property (@(posedge clk) disable iff (!rst_n)
+            result.done && result.col_new[slot] && result.alloc.col_en[other] |->
+            result.alloc.col_addr[slot] != result.alloc.col_addr[other])
+        else
+          $error("analyzer puts new spare column %0d on the bit of spare column %0d", slot, other);
+      end
+    end
+  end
+
 endmodule
