@@ -6,7 +6,7 @@ module tb_shell_case
     parameter int unsigned RAM_WORDS = 256,
     parameter int unsigned RAM_BITS = 32,
     parameter int unsigned CASE_INDEX = 0,
-    parameter int unsigned PHASES = 6,
+    parameter int unsigned PHASES = 7,
     parameter int unsigned OPS = 3000
 ) (
     input logic clk,
@@ -26,6 +26,8 @@ module tb_shell_case
   localparam int unsigned READ_LAT = (CFG.read_latency == 2'd2) ? 2 : 1;
   localparam int unsigned RAM_ADDR_W = $clog2(RAM_WORDS);
   localparam int unsigned FAULTS = 6;
+  // both spares of each kind on one row and one data bit
+  localparam int unsigned DOUBLED_PHASE = PHASES - 1;
 
   // port of the shell and of the reference model
   logic mem_ce;
@@ -288,6 +290,7 @@ module tb_shell_case
         access (1'b1, address, random_word());
       end
       choose_faults();
+      if (phase == DOUBLED_PHASE) stick_spare_one();
       // spare cells hold no defined contents until written, so every word is written first
       for (int unsigned address = 0; address < DEPTH; address++) begin
         access (1'b1, address, random_word());
