@@ -697,6 +697,32 @@ reading took the wrapper's credit logic from the specification rather than from 
        miss is listed in ``doc/known_issues.rst``.
      - suite ``two_port_cycles_l3`` (test ``march_cm_2p_cycle_target_worst_end``, a known
        issue of the suite)
+   * - Fuse records give both spare rows of a macro one row, or both spare columns one data
+       bit, from a foreign image or from a PROGRAM cut after an even number of bits. The
+       specification said neither which spare the macro uses nor what the analyzer counts as
+       free.
+     - medium
+     - Spare 0 is used, and the cells of spare 1 are undefined after such a pair is split
+       until they are written (Macro pins). The analyzer counts both as in use, and its
+       checker asserts that a new spare never names the row or bit of another spare of its
+       kind. The cut PROGRAM itself is listed in ``doc/known_issues.rst``.
+     - suites ``sram_model`` and ``sram_model_2p`` (``both_spares_on_one_row_and_bit``),
+       unit bench ``unit_shell`` (its seventh phase), suite ``repair``
+       (``both_spares_of_a_kind_on_one_row_or_bit``)
+   * - The specification counted cycles from "the START is accepted" in two senses: the
+       register block's accept of the access and the START's response two cycles later. A
+       verifier reading the first sense expects ``func_stall`` two cycles early.
+     - low
+     - The register block section states that a START takes effect in its response cycle
+       and that every count from an accepted START starts there.
+     - suites ``two_port_online`` (``window_request_meets_two_port_start``) and
+       ``two_port_meet`` (``start_held_while_an_engine_is_enabled``)
+   * - A window dropped by ``rst_n`` and ``func_rst_n`` together releases ``func_stall`` at
+       the assertion of the later reset, between clock edges, so a request still held by the
+       owner is performed at the next edge. The specification gave no time for it.
+     - low
+     - The online section's reset table states it.
+     - suite ``two_port_stall`` (``both_resets_in_the_shorter_last_window``)
    * - Synthesis of the full table on the two-port RTL misses the 100 ps margin by 18.2 ps
        on the path from a wrapper's run control through the analyzer's search start into the
        enable of its candidate stage, and by 1.4 ps (another seed of the same logic) from a

@@ -184,11 +184,19 @@ Weaknesses
 
    * - Item
      - Reason and state
-   * - Spares on one row or bit
-     - The specification does not say which spare a macro uses when both spare rows name one
-       physical row or both spare columns one data bit. The analyzer never allocates two
-       spares so, but a fuse image or a soft repair can. The SRAM model and the reference
-       model then use spare 0.
+   * - Interrupted fuse program
+     - The bits of a fuse record are programmed lowest first and its parity bit last, so a
+       PROGRAM cut by ``rst_n`` or a loss of power can leave a record whose parity passes
+       and which loads with part of its address (about half of such cuts). It can put a spare
+       on a wrong row or bit, or both spares of a kind on one row or data bit, which the
+       macro then resolves as the specification states (spare 0 is used). VERIFY counts such
+       a record as a mismatch and a later PROGRAM as a conflict. This was found by reading
+       the fuse controller and is not tested.
+   * - Spares of one kind on one row or bit
+     - No status bit shows that a load has put both spares of a kind on one row or data bit,
+       which wastes one spare. Only ``REPAIR_ROWS`` and ``REPAIR_COLS`` show it. The rule
+       of the specification binds the macro, and it is checked on the testbench's SRAM models
+       and the layout build's repair shells only.
    * - Fail credit pool
      - Every lane keeps two own credits and each controller lends a pool of R - 2 credits
        (R = 2L + 6) to one lane at a time, a lane that wants it first. One macro failing on
