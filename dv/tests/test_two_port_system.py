@@ -9,6 +9,7 @@ from cocotb.triggers import FallingEdge  # noqa: E402
 from env import Bench, Reg  # noqa: E402
 from env.faults import Fault, FaultKind  # noqa: E402
 from env.functional import ADDR_W, DATA_W, _bit, _field  # noqa: E402
+from env.predict import model_faults  # noqa: E402
 from env.repair import FUSE_SOFT_REPAIR, RepairBench  # noqa: E402
 from env.two_port import PORT_READ_DISTURB, PORT_WRITE_DISTURB  # noqa: E402
 from model import Backgrounds, RunSettings, SpareState  # noqa: E402
@@ -693,3 +694,120 @@ async def masked_writes_at_spare_crossings(dut):
             await masked_cycle(bench, memory, macro, (write_address, rng.getrandbits(config.width), mask),
                                read=read_address, what="beside a read")
     bench.finish()
+
+
+def crossing_faults(bench, rng, macro):
+    """Stuck cells that the analyzer can cover in one way only, with every spare of the
+    macro: each of spare_rows rows fails on one data bit more than there are spare columns,
+    and each of spare_cols other data bits fails in one row more than there are spare rows.
+    Returns the faults and the rows and data bits that the repair must take."""
+    config = bench.mtable[macro]
+    per_col = config.spare_rows + 1
+    rows = rng.sample(range(config.rows), config.spare_rows + config.spare_cols * per_col)
+    spare_rows, other_rows = rows[:config.spare_rows], rows[config.spare_rows:]
+    bits = rng.sample(range(config.width), config.spare_cols)
+    others = [b for b in range(config.width) if b not in bits]
+    faults = []
+    for row in spare_rows:
+        for bit in rng.sample(others, config.spare_cols + 1):
+            address = config.logical(row, rng.randrange(config.col_mux))
+            faults.append(Fault(FaultKind.STUCK, address, bit, value=rng.randint(0, 1)))
+    for index, bit in enumerate(bits):
+        for row in other_rows[index * per_col:(index + 1) * per_col]:
+            address = config.logical(row, rng.randrange(config.col_mux))
+            faults.append(Fault(FaultKind.STUCK, address, bit, value=rng.randint(0, 1)))
+    return faults, tuple(sorted(spare_rows)), tuple(sorted(bits))
+
+
+async def crossing_writes(bench, memory, macro, state, extra):
+    """Masked writes into every word of the spare rows of a macro and into the words of
+    extra, each read back: first two writes of complementary masks that leave every bit
+    known, then masks of the spare columns alone, of every other bit, of each spare column
+    and random ones. A two-port macro also takes masked writes beside a read of another word."""
+    rng = bench.rng
+    config = bench.mtable[macro]
+    full = config.width_mask
+    spare_bits = sum(1 << b for b in state.used_cols)
+    row_words = [[config.logical(r, c) for c in range(config.col_mux)] for r in state.used_rows]
+    crossings = sorted(a for words in row_words for a in words)
+    targets = crossings + sorted(set(extra) - set(crossings))
+    bench.log.info("macro %d: spares %s, %d words in spare rows, %d other words", macro, state, len(crossings),
+                   len(targets) - len(crossings))
+
+    # spare cells start undefined
+    for address in targets:
+        mask = rng.getrandbits(config.width) | spare_bits
+        await masked_cycle(bench, memory, macro, (address, rng.getrandbits(config.width), mask), read_back=False)
+        await masked_cycle(bench, memory, macro, (address, rng.getrandbits(config.width), full & ~mask),
+                           what="that completes the word")
+
+    masks = (spare_bits, full & ~spare_bits) + tuple(1 << b for b in state.used_cols)
+    for address in targets:
+        for mask in masks + (rng.getrandbits(config.width) | spare_bits, rng.getrandbits(config.width)):
+            await masked_cycle(bench, memory, macro, (address, rng.getrandbits(config.width), mask))
+
+    if not two_port(bench, macro):
+        return
+    outside = targets[len(crossings):]
+    pairs = [tuple(rng.sample(words, 2)) for words in row_words for _ in range(4)]
+    pairs += [(row_words[0][0], outside[0]), (outside[-1], row_words[-1][-1])]
+    for write_address, read_address in pairs:
+        mask = rng.getrandbits(config.width) | spare_bits
+        await masked_cycle(bench, memory, macro, (write_address, rng.getrandbits(config.width), mask),
+                           read=read_address, what="beside a read")
+
+
+async def soft_repair_crossings(bench, repair):
+    """A two-port March C- run over macros 1 to 3 with faults that need every spare, the
+    analyzer's verdicts against the model, SOFT_REPAIR, then masked writes at the crossing
+    cells, in the replaced rows, over the faulty cells and in plain words, checked against
+    the model's spare memory with the faults under it."""
+    rng = bench.rng
+    table = repair.mtable
+    repair.check_pins("before the run, blank eFuse")
+
+    faults = {}
+    wanted = {}
+    for macro in CROSSED:
+        faults[macro], rows, cols = crossing_faults(bench, rng, macro)
+        wanted[macro] = (rows, cols)
+    # walking backgrounds repeat the run for every data bit, which the 144-bit macro makes long
+    settings = RunSettings(algo=ALGO_2P, bg=rng.randrange(4), select=frozenset(CROSSED))
+    result, verdicts, start, _ = await repair.run(settings, faults)
+    await repair.check_analyzer(result, verdicts, start)
+    for macro in CROSSED:
+        plan = verdicts[macro]
+        bench.scoreboard.check_equal(f"model: repair of macro {macro}", (plan.repairable, plan.rows, plan.cols),
+                                     (True, *wanted[macro]))
+
+    await repair.fuse_command(FUSE_SOFT_REPAIR)
+    repair.expect_soft_repair()
+    repair.check_pins("after soft repair")
+    waited = await repair.wait_loaded(list(CROSSED))
+    bench.scoreboard.check_equal("func_stall of macros 1 to 3 after soft repair", waited, 0)
+
+    for macro in CROSSED:
+        config = table[macro]
+        rows, cols = wanted[macro]
+        state = SpareState.blank(config.spare_rows, config.spare_cols).with_new(rows, cols)
+        seen = repair.pins(macro)
+        bench.scoreboard.check_equal(f"macro {macro}: spares on the pins after soft repair",
+                                     (tuple(sorted(seen.used_rows)), tuple(sorted(seen.used_cols))), (rows, cols))
+        memory = spare_memory(config, state, model_faults(faults[macro]))
+        crossings = {config.logical(r, c) for r in rows for c in range(config.col_mux)}
+        faulty = {f.addr_a for f in faults[macro]}
+        plain = rng.sample([a for a in range(config.depth) if a not in crossings | faulty], 3)
+        await crossing_writes(bench, memory, macro, state, sorted(faulty) + plain)
+
+
+@cocotb.test()
+async def masked_writes_at_crossings_after_soft_repair(dut):
+    """Spares of macros 1 to 3 set by a run and SOFT_REPAIR in the production build, then
+    masked writes and reads across the crossing cells against the model."""
+    bench = await bring_up(dut)
+    repair = RepairBench(bench)
+    # an earlier test of this simulation may have left a fuse image that the reset reloads
+    await repair.restore_blank()
+    await soft_repair_crossings(bench, repair)
+    bench.finish()
+
