@@ -1,9 +1,11 @@
+import os
 import sys
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
 import cocotb  # noqa: E402
+import pytest  # noqa: E402
 from cocotb.triggers import FallingEdge  # noqa: E402
 
 from env import Bench, Reg  # noqa: E402
@@ -11,6 +13,8 @@ from env.faults import Fault, FaultKind  # noqa: E402
 from env.functional import ADDR_W, DATA_W, _bit, _field  # noqa: E402
 from env.predict import model_faults  # noqa: E402
 from env.repair import FUSE_SOFT_REPAIR, RepairBench  # noqa: E402
+from env.safety import REG as SAFETY_REG  # noqa: E402
+from env.safety import SafetyBench  # noqa: E402
 from env.two_port import PORT_READ_DISTURB, PORT_WRITE_DISTURB  # noqa: E402
 from model import Backgrounds, RunSettings, SpareState  # noqa: E402
 from model import fuse as fuse_model  # noqa: E402
@@ -30,6 +34,7 @@ HEAVY_CTRL = 2
 HEAVY_BUDGET = 100
 # a single-port macro and two two-port macros with spare rows and spare columns
 CROSSED = (1, 2, 3)
+SAFETY_TOP = "gmb_tb_safety"
 
 
 # two-port helpers shared by the other two-port suites
@@ -250,7 +255,14 @@ class Toggler:
         func._drive()
 
 
+def safety_build():
+    return os.environ.get("COCOTB_TOPLEVEL") == SAFETY_TOP
+
+
 async def bring_up(dut, watchdog_cycles=2_000_000):
+    # suite two_port_system_safety runs this module on the safety testbench
+    if safety_build():
+        pytest.skip("a test of the production build, this suite runs the safety build")
     bench = Bench(dut, TABLE, watchdog_cycles=watchdog_cycles)
     await bench.start()
     return bench
@@ -757,11 +769,11 @@ async def crossing_writes(bench, memory, macro, state, extra):
                            read=read_address, what="beside a read")
 
 
-async def soft_repair_crossings(bench, repair):
+async def soft_repair_crossings(bench, repair, apb=False):
     """A two-port March C- run over macros 1 to 3 with faults that need every spare, the
-    analyzer's verdicts against the model, SOFT_REPAIR, then masked writes at the crossing
-    cells, in the replaced rows, over the faulty cells and in plain words, checked against
-    the model's spare memory with the faults under it."""
+    analyzer's verdicts against the model, SOFT_REPAIR (over APB with apb), then masked
+    writes at the crossing cells, in the replaced rows, over the faulty cells and in plain
+    words, checked against the model's spare memory with the faults under it."""
     rng = bench.rng
     table = repair.mtable
     repair.check_pins("before the run, blank eFuse")
@@ -780,7 +792,11 @@ async def soft_repair_crossings(bench, repair):
         bench.scoreboard.check_equal(f"model: repair of macro {macro}", (plan.repairable, plan.rows, plan.cols),
                                      (True, *wanted[macro]))
 
-    await repair.fuse_command(FUSE_SOFT_REPAIR)
+    if apb:
+        await bench.write(SAFETY_REG["FUSE_CMD"], FUSE_SOFT_REPAIR)
+        await bench.wait_fuse_idle()
+    else:
+        await repair.fuse_command(FUSE_SOFT_REPAIR)
     repair.expect_soft_repair()
     repair.check_pins("after soft repair")
     waited = await repair.wait_loaded(list(CROSSED))
@@ -811,3 +827,18 @@ async def masked_writes_at_crossings_after_soft_repair(dut):
     await soft_repair_crossings(bench, repair)
     bench.finish()
 
+
+@cocotb.test()
+async def masked_writes_at_crossings_after_soft_repair_safety(dut):
+    """The same in the safety build, after the power-up run of every macro, with
+    SOFT_REPAIR written over APB."""
+    if not safety_build():
+        pytest.skip("a test of the safety build, this suite runs the production build")
+    bench = SafetyBench(dut, TABLE, watchdog_cycles=2_000_000)
+    await bench.start()
+    status = await bench.safety_status()
+    bench.scoreboard.check_equal("SAFETY_STATUS.POWERUP_PASS after the power-up run", status.powerup_pass,
+                                 bench.all_ctrls)
+    repair = RepairBench(bench)
+    await soft_repair_crossings(bench, repair, apb=True)
+    bench.finish()
