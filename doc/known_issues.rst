@@ -129,8 +129,14 @@ a part of the design only.
        the next window starts at position 0 whether or not the engine was reset, so the test
        cannot tell the two apart. Masked functional writes at the
        crossings of spare rows and columns are tested after a fuse load in the production
-       build (``two_port_system``), not after a soft repair, in the safety build or around an
-       online window. Suite ``two_port_meet`` cannot place an APB write and a START through
+       build (``two_port_system``) and after a run and soft repair in both builds
+       (``two_port_system`` and ``two_port_system_safety``), not after a fuse load in the
+       safety build, around an online window or after a soft repair on top of fused spares.
+       These tests draw solid, checkerboard and stripe backgrounds only, because a walking
+       background repeats the run for every data bit of the 144-bit macro. Suites
+       ``two_port_system_safety`` and ``two_port_system_safety_l0`` run the module of
+       ``two_port_system`` on the safety testbench, where its production tests are skipped
+       with their reason, as its safety test is in the production suites. Suite ``two_port_meet`` cannot place an APB write and a START through
        the TAP provably in one cycle, because no port shows when the TAP request reaches the
        register block, and suites ``two_port_online`` and ``two_port_online_l0`` time a START
        through the TAP by polling ``RUN_STATUS`` over APB, so they check its hold within looser
