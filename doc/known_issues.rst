@@ -136,8 +136,9 @@ a part of the design only.
        background repeats the run for every data bit of the 144-bit macro. Suites
        ``two_port_system_safety`` and ``two_port_system_safety_l0`` run the module of
        ``two_port_system`` on the safety testbench, where its production tests are skipped
-       with their reason, as its safety test is in the production suites. Suite ``two_port_meet`` cannot place an APB write and a START through
-       the TAP provably in one cycle, because no port shows when the TAP request reaches the
+       with their reason, as its safety test is in the production suites. Suite
+       ``two_port_meet`` cannot place an APB write and a START through the TAP provably in
+       one cycle, because no port shows when the TAP request reaches the
        register block, and suites ``two_port_online`` and ``two_port_online_l0`` time a START
        through the TAP by polling ``RUN_STATUS`` over APB, so they check its hold within looser
        bounds than that of a START over APB. A write and a read of one address in one cycle
