@@ -335,6 +335,17 @@ module tb_lane;
     end
   end
 
+  // entries sent once the wrapper has taken the abort
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aborted <= 1'b0;
+    end else if (u_dut.hub_wrap_link.run_clear) begin
+      aborted <= 1'b0;
+    end else if (u_dut.hub_wrap_link.run_abort) begin
+      aborted <= 1'b1;
+    end
+  end
+
   // reference model at the wrapper
   typedef struct {
     gmb_fail_t   fail;
