@@ -200,6 +200,9 @@ class Bench:
 
     def check_status(self, seen, result):
         status = seen["run_status"]
+        if status is None:
+            self.scoreboard.error("RUN_STATUS: unknown")
+            return
         self.scoreboard.check_equal("RUN_STATUS.ACTIVE", status & 1, 0)
         self.scoreboard.check_equal("RUN_STATUS.STOPPED", (status >> 1) & 1, 0)
         self.scoreboard.check_equal("RUN_STATUS.ABORTED", (status >> 2) & 1, 0)

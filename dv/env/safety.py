@@ -215,6 +215,11 @@ class SafetyBench(Bench):
         heads = [(False, REG["LOG_HEAD0"] + 4 * i, 0, 0xF, 0) for i in range(8)]
         while limit is None or len(entries) < limit:
             words = [data for data, _ in await self.apb.burst(heads)]
+            unknown = [index for index, word in enumerate(words) if word is None]
+            if unknown:
+                # the entry is left out, so the comparison names it as missing
+                self.scoreboard.error(f"LOG_HEAD of controller {ctrl}, entry {len(entries)}: words {unknown} unknown")
+                break
             if not words[0] & 1:
                 if any(words):
                     self.scoreboard.error(f"empty LOG_HEAD of controller {ctrl} reads {words}")
@@ -241,8 +246,9 @@ class SafetyBench(Bench):
         seen["macro_fail"] = values[4:8]
         seen["run_cycles"] = values[8]
         seen["run_status"] = values[9]
-        seen["ctrl_done"] = int(self.dut.ctrl_done.value)
-        seen["ctrl_pass"] = int(self.dut.ctrl_pass.value)
+        for name in ("ctrl_done", "ctrl_pass"):
+            value = getattr(self.dut, name).value
+            seen[name] = int(value) if value.is_resolvable else None
         return seen
 
     async def safety_status(self):

@@ -119,7 +119,7 @@ async def run_apb(bench, repair, settings, faults):
     seen["logs"] = logs
     score.compare_result(result, seen)
     bench.check_status(seen, result)
-    bench.log.info("run of %s: %d log entries (model %d), RUN_CYCLES %d (model %d), done %d clk after START",
+    bench.log.info("run of %s: %d log entries (model %d), RUN_CYCLES %s (model %d), done %d clk after START",
                    sorted(settings.select), sum(len(v) for v in logs.values()),
                    sum(len(result.logs[c]) for c in ctrls), seen["run_cycles"], result.run_cycles, done - begin)
     return result, verdicts, start, seen
@@ -161,8 +161,9 @@ async def march_cm_apb(dut):
     await repair.check_analyzer(result, verdicts, start)
 
     snapshot = await bench.tap_status()
-    bench.scoreboard.check_equal("STATUS TDR ctrl_done", snapshot.ctrl_done, (seen["run_status"] >> 8) & 0xFF)
-    bench.scoreboard.check_equal("STATUS TDR ctrl_pass", snapshot.ctrl_pass, (seen["run_status"] >> 16) & 0xFF)
+    if seen["run_status"] is not None:
+        bench.scoreboard.check_equal("STATUS TDR ctrl_done", snapshot.ctrl_done, (seen["run_status"] >> 8) & 0xFF)
+        bench.scoreboard.check_equal("STATUS TDR ctrl_pass", snapshot.ctrl_pass, (seen["run_status"] >> 16) & 0xFF)
     bench.scoreboard.check_equal("STATUS TDR active", snapshot.active, 0)
     await FallingEdge(dut.clk)
     check_known(bench, "at the end")
