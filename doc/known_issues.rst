@@ -254,6 +254,13 @@ Weaknesses
        the register block's files by hand, so a new file of that block stops those tasks until
        it is added. The lane and issue unit benches do not compile ``gmb_addr_gen_chk``, so its
        assertions run in the suites only.
+   * - Lane bench with the stand-in issue stage
+     - The lane bench's stand-in issue stage (``ISSUE=standin``, not run in ``make test``)
+       does not follow the two-port order, so on the two-port builds (for example
+       ``BUILDS=3:2:1``) both of its runs fail on the concurrent reads. It passes on the
+       single-port builds. The four-state simulator in its strict mode refuses that bench,
+       because two binds of ``gmb_mem_wrap_bind.sv`` name modules the bench does not compile
+       (the analyzer and the repair segment), which it otherwise reports as a warning.
    * - Register request cut by ``rst_n``
      - The top-level cases that cut a register request while it is itself high
        (``test_resets.rst_n_across_a_register_request``,
