@@ -135,7 +135,6 @@ module gmb_scheduler
   logic return_any_q;
   macro_vec_t macro_done_q;
   macro_vec_t macro_fail_q;
-  logic [NUM_CTRLS-1:0] drained_q;
   logic [NUM_CTRLS-1:0] ctrl_done_q;
   logic [NUM_CTRLS-1:0] ctrl_pass_q;
   logic stopped_q;
@@ -534,7 +533,6 @@ module gmb_scheduler
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      drained_q <= '0;
       macro_fail_q <= '0;
       ctrl_done_q <= '0;
       ctrl_pass_q <= '0;
@@ -542,7 +540,6 @@ module gmb_scheduler
       stopped_q <= 1'b0;
       abort_q <= 1'b0;
     end else begin
-      drained_q <= ctrl_sched_drained;
       stopped_q <= (state_q == RUN_CYCLE) && stop_seen;
       abort_q   <= abort_take;
       if ((state_q == RUN_CLEAR) || wait_enter) begin
@@ -562,8 +559,11 @@ module gmb_scheduler
         if (fails_open) begin
           macro_fail_q <= macro_fail_q | (fail_seen & sel_q);
         end
+        // The log's drained flag is a small AND of its own flops and is read here without
+        // a register, so that ctrl_done rises in the cycle after the last log write.
         for (int unsigned ctrl = 0; ctrl < NUM_CTRLS; ctrl++) begin
-          if (!ctrl_done_q[ctrl] && !ctrl_left[ctrl] && drained_q[ctrl] && ctrl_verdict[ctrl]) begin
+          if (!ctrl_done_q[ctrl] && !ctrl_left[ctrl] && ctrl_sched_drained[ctrl] &&
+              ctrl_verdict[ctrl]) begin
             ctrl_done_q[ctrl] <= 1'b1;
             ctrl_pass_q[ctrl] <= !ctrl_failed[ctrl];
           end

@@ -235,7 +235,7 @@ bind gmb_scheduler gmb_scheduler_chk #(
     .winner(winner_s2),
     .concurrent(concurrent_q),
     .ctrl_left(ctrl_left),
-    .drained(drained_q),
+    .drained(ctrl_sched_drained),
     .ctrl_done(ctrl_done_q),
     .active(sched_access_status.active),
     .running(state_q == RUN_CYCLE),
