@@ -693,10 +693,13 @@ reading took the wrapper's credit logic from the specification rather than from 
        N = 64), one over the target. Each link stage adds two cycles, and the verdict path
        keeps three cycles of slack at one stage.
      - medium
-     - None yet. The verdict stage that costs the cycle was added to meet 425 MHz, and the
-       miss is listed in ``doc/known_issues.rst``.
-     - suite ``two_port_cycles_l3`` (test ``march_cm_2p_cycle_target_worst_end``, a known
-       issue of the suite)
+     - The verdict and the weight return reach the scheduler in the same cycle, and the
+       log's drained flag came one cycle later through a register of its own in the
+       scheduler. That register is removed. The flag is an AND of flops in the log and
+       sits beside the verdict reduction, so no path grows. ``ctrl_done`` now rises in
+       cycle t + 6 + L after a last fail with Q = 0, and such a run takes 10N + 32 cycles
+       (672 at N = 64) at three link stages.
+     - suites ``cycles_l3``, ``cycles_end_l3`` and ``two_port_cycles_l3``
    * - Synthesis of the full table on the two-port RTL misses the 100 ps margin by 18.2 ps
        on the path from a wrapper's run control through the analyzer's search start into the
        enable of its candidate stage, and by 1.4 ps (another seed of the same logic) from a
