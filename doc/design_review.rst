@@ -694,9 +694,9 @@ reading took the wrapper's credit logic from the specification rather than from 
        keeps three cycles of slack at one stage.
      - medium
      - The verdict and the weight return reach the scheduler in the same cycle, and the
-       log's drained flag came one cycle later through a register of its own in the
-       scheduler. That register is removed. The flag is an AND of flops in the log and
-       sits beside the verdict reduction, so no path grows. ``ctrl_done`` now rises in
+       log's drained flag came two cycles later, one of them through a register of its own
+       in the scheduler. That register is removed. The flag is an AND of flops in the log
+       and sits beside the verdict reduction, so no path grows. ``ctrl_done`` now rises in
        cycle t + 6 + L after a last fail with Q = 0, and such a run takes 10N + 32 cycles
        (672 at N = 64) at three link stages.
      - suites ``cycles_l3``, ``cycles_end_l3`` and ``two_port_cycles_l3``
