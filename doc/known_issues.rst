@@ -9,28 +9,10 @@ register-file test and compressed fuse storage are later work and are not built.
 Missed targets
 --------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Target
-     - Reason and best figure
-   * - March C- at three link stages
-     - At ``LINK_STAGES`` 3 a March C- run at read latency 2 whose ``ctrl_done`` waits for
-       the analyzer's verdict of its last reads (two spare rows and two spare columns, last
-       reads failing) takes RELEASE-FIGURE(two_port_cycles_l3 worst end, N = 64) ``clk``
-       cycles at N = 64 and RELEASE-FIGURE(two_port_cycles_l3 worst end, N = 1,024) at
-       N = 1,024 against 672 and 10,272 (10N + 32). The test that measures it,
-       ``march_cm_2p_cycle_target_worst_end`` of suite ``two_port_cycles_l3``, is named as a
-       known issue of that suite in ``dv/tests/suites.yaml``. Every link stage adds two
-       cycles to the run (the start down the link and the done back up), and the verdict path
-       keeps three cycles of slack at one stage. The plain runs meet the target at three
-       stages, and every run meets it at zero and one stage. The single-port suites ``cycles``
-       and ``cycles_end`` run at one stage only, and by the same count their worst ends would
-       also miss by one cycle at three. The end of run has not been changed, because the
-       verdict stage that costs the cycle was added to meet 425 MHz in the analyzer.
-
-Every other target is met in the release runs (``README.rst``, Measured results).
+No target is missed in the release runs (``README.rst``, Measured results). March C- at
+read latency 2 meets 10N + 32 at link stages 0, 1 and 3, also in the worst ends of run
+(suites ``cycles``, ``cycles_end``, ``two_port_cycles`` and their ``_l0`` and ``_l3``
+configurations).
 
 Checks not run or waived
 ------------------------
