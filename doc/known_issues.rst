@@ -2,26 +2,27 @@ Known issues
 ============
 
 This list belongs to release 1.1. Each entry is a limit or a weakness that remains, with
-its reason. None of them is data corruption or a hang. Every feature of the requirements
-is built and wired into both shipped tops. ECC syndrome logging, shared-bus collars,
-register-file test and compressed fuse storage are later work and are not built.
+its reason. None of them is a hang. An interrupted fuse program (see Weaknesses) can leave
+a failing row or data bit unrepaired. Every feature of the requirements is built and wired
+into both shipped tops. ECC syndrome logging, shared-bus collars, register-file test and
+compressed fuse storage are later work and are not built.
 
 Missed targets
 --------------
 
-No target is missed in the release runs (``README.rst``, Measured results). March C- at
-read latency 2 meets 10N + 32 at link stages 0, 1 and 3, also in the worst ends of run
-(suites ``cycles``, ``cycles_end``, ``two_port_cycles`` and their ``_l0`` and ``_l3``
-configurations).
+No target is known to be missed. The release runs give the figure of every target
+(``README.rst``, Measured results). March C- at read latency 2 is checked against 10N + 32
+at link stages 0, 1 and 3, also in the worst ends of run (suites ``cycles``,
+``cycles_end``, ``two_port_cycles`` and their ``_l0`` and ``_l3`` configurations).
 
 Checks not run or waived
 ------------------------
 
-No mutant is waived. Every row of ``dv/mutants/mutants.tsv`` is killed by its named
-test or proved equivalent (rows 10, 15, 22, 24, 36, 40 and 42 by eqy, row 28 by the miter
-described below). The coverage points and cover bins that ``make coverage`` leaves out are
-listed with their reasons in ``dv/README.rst``. The checks below are not run, or are run on
-a part of the design only.
+No row of ``dv/mutants/mutants.tsv`` is waived. Rows 10, 15, 22, 24, 36, 40 and 42 are
+proved equivalent by eqy and row 28 by the miter described below, and ``make mutants`` runs
+every other row against its named test (``README.rst``, Measured results). The coverage
+points and cover bins that ``make coverage`` leaves out are listed with their reasons in
+``dv/README.rst``. The checks below are not run, or are run on a part of the design only.
 
 .. list-table::
    :header-rows: 1
@@ -35,7 +36,7 @@ a part of the design only.
        fan-out, 100 ps of the period kept for wires and the synthesis tool's estimate of the
        layout.
    * - Layout sign-off
-     - No DRC beyond the router's own check and no LVS have been run, and the IR drop is that
+     - No DRC beyond the router's check and no LVS have been run, and the IR drop is that
        of the flow's default activity. The timer drops the unconditional A-to-Y arc that only
        the fast-corner Liberty gives XOR2 and XNOR2. It is never faster than the faster
        conditional arc but up to 6.2 ps (x2 cells) and 32.3 ps (XOR2x1) faster than the slower
@@ -45,7 +46,7 @@ a part of the design only.
    * - Gate-level simulation
      - ``make gatesim`` runs suite ``gate`` on the synthesized netlist of the layout build.
        The routed netlist is not simulated. The four-state simulator runs the netlist at
-       about 3 to 12 ``clk`` cycles a second with the cocotb library loaded (about 100
+       about 3 to 18 ``clk`` cycles a second with the cocotb library loaded (about 100
        without it), so the test is limited to March C- over rows 0 to 15 of the four
        single-port macros and the two-port March C- over the same rows of the two-port entry
        (RELEASE-FIGURE(gatesim gate test clk cycles) ``clk`` cycles).
@@ -55,20 +56,22 @@ a part of the design only.
        register record of synthesis, and the synthesized against the routed netlist with
        registers paired. Only the paired jobs can show a difference. They find every
        deliberate bug of ``dv/gate/rtl_bugs.tsv`` and ``dv/gate/netlist_bugs.tsv`` with a
-       counterexample (``make equivalence-bugs``), while the job with registers free gave no
-       verdict on the one bug copy it was run on (``synth_inverted_gate``, at its 900 s
-       budget), so only its pass on the real netlist counts. The paired RTL job takes on the
-       word of synthesis the register bits that it removed as constant or unused and those
-       that it merged into an equal bit, which the free job covers. Glitches on clocks and
-       resets and the crossings between ``clk`` and ``tck`` are not checked, and the free
-       job says nothing about power-up values.
+       counterexample (``make equivalence-bugs``), while the job with registers free gave
+       no verdict on the bug copies it was run on (``synth_inverted_gate`` at its 900 s
+       budget, and a copy with an inverted ``PSLVERR`` on an earlier netlist in 12
+       minutes), so only its pass on the real netlist counts. The paired RTL job takes on
+       the word of synthesis the register bits that it removed as constant or unused and
+       those that it merged into an equal bit, which the free job covers. Glitches on
+       clocks and resets and the crossings between ``clk`` and ``tck`` are not checked, and
+       the free job says nothing about power-up values.
    * - Concurrent reads in proofs
      - The next position that the address generator announces is proved without a bound at
-       three small two-port geometries (``gmb_cread_next``), but the concurrent reads of the
-       whole issue stage with a free program are proved to depth 12 only
-       (``gmb_cread_order``), because the unbounded engines did not finish within five
-       minutes at any geometry. The address-order proof of the element walk runs
-       single-port geometries only.
+       three small two-port geometries (``gmb_cread_next``), but the concurrent reads of
+       the whole issue stage with a free program are proved to depth 12 only
+       (``gmb_cread_order``), because abc pdr did not finish within 300 s at 6 x 2 nor
+       within three minutes at 4 x 1 and 3 x 4. It was not tried with k-induction, which
+       would need helper assertions on the issue stage's internal registers. The
+       address-order proof of the element walk runs single-port geometries only.
    * - Other proofs
      - The address-order harness drives the address generator from a model of the
        sequencer's element control, not the RTL sequencer, because a proof over the whole
@@ -92,16 +95,17 @@ a part of the design only.
        minutes. Why the smaller counts carry over is argued in ``dv/protocol/README.rst``,
        not proved.
    * - Proofs of mutants
-     - ``make mutants`` runs the mutants that have a named test and checks that each proved
-       row's note records its command and result, but does not rerun the eqy proofs or the
-       miter (``python3 scripts/mutants.py prove``). Row 42 is proved on the ``twoport`` and
-       ``powerup32tp`` tables only, because its proof on the full table had done about 1,600
-       of 9,632 partitions after ten minutes and was stopped. Row 28 is proved by a miter of
-       ``gmb_apb`` and its mutated copy that assumes the register block answers exactly two
-       cycles after an accept. That rule is proved of ``gmb_regs`` with both requesters free
-       and of ``gmb_apb``'s ports inside ``gmb_access``, and that the mutated ``gmb_apb``
-       still keeps it inside ``gmb_access`` is argued by induction in
-       ``dv/mutants/README.rst``, not proved by a tool.
+     - ``make mutants`` runs the mutants that are not proved against their named tests and
+       checks that each proved row's note records its command and result, but does not
+       rerun the eqy proofs or the miter (``python3 scripts/mutants.py prove``). Row 42 is
+       proved on the ``twoport`` and ``powerup32tp`` tables only, because its proof on the
+       full table had done about 1,600 of 9,632 partitions after ten minutes and was
+       stopped. Row 28 is proved by a miter of ``gmb_apb`` and its mutated copy that
+       assumes the register block answers exactly two cycles after an accept. That rule is
+       proved of ``gmb_regs`` with both requesters free and of ``gmb_apb``'s ports inside
+       ``gmb_access``, and that the mutated ``gmb_apb`` still keeps it inside
+       ``gmb_access`` is argued by induction in ``dv/mutants/README.rst``, not proved by a
+       tool.
    * - Two-port tests
      - Suite ``two_port_stall`` resets the shorter last window (8 of 200 words at read
        latency 1, 32 of 96 words at read latency 2 on a macro with spares, W = 64) with
@@ -150,7 +154,11 @@ a part of the design only.
    * - Tests that need X
      - ``test_sram_model.read_latency_and_x``, ``test_sram_model.random_faults_repaired``
        and ``test_repair.access_after_func_rst`` are skipped, with the reason, on Verilator
-       and run on the four-state simulator in ``make test``.
+       and run on the four-state simulator in ``make test`` (suites ``sram_model`` and
+       ``repair``). Suite ``sram_model_2p`` runs the same module on the two-port models, and
+       its two tests that need X are skipped on Verilator and not run on the four-state
+       simulator, so the X of a two-port model's ``rdata`` outside its read cycle and of its
+       unwritten spare storage is not checked.
    * - Suites kept out of CI
      - ``make test-release`` runs ``full_release`` (the whole-table run over four rows with
        two faults on one macro of every controller) and ``fail_margin_l0`` to
@@ -159,10 +167,11 @@ a part of the design only.
    * - Coverage points not analysed
      - ``gmb_apb.sv`` is the one file under 90 % of its branches
        (RELEASE-FIGURE(coverage gmb_apb.sv branches)), from the listed ``APB_HELD`` points.
-       The lane unit bench does not clear a run during an online window, so the collar's wait
-       for the window's release is reached by the suites only. That bench runs in ``make test``
-       on Verilator only, although it also passes on the four-state simulator (54 of 54 runs
-       of its nine builds, two faults and three seeds, by hand).
+       The lane unit bench does not clear a run during an online window, so the collar's
+       wait for the window's release is reached by the suites only. That bench runs in
+       ``make test`` on Verilator only, although it also passes on the four-state simulator
+       (54 of 54 runs of its nine builds, two faults and three seeds, in a run that no make
+       target gives).
 
 Weaknesses
 ----------
@@ -206,17 +215,19 @@ Weaknesses
        every new suite configuration eats into a small margin.
    * - Layout build
      - The platform macros have no write mask, so the layout top has no ``func_mask`` port
-       and every functional write stores the whole word. The two-port entry's shell sets every
-       mask bit of the register file. With a spare column enabled, the layout macro models
-       differ from the SRAM model in three fault effects: an address decoder fault moves the
-       spare bits with the word, and a coupling fault or a port disturb driven from a replaced
-       bit still acts. The shell bench and the layout suite leave these cases out. The layout
-       bench matches each macro model to its table entry by ports and size, so a table with
-       two entries of the same ports on the same platform macro stops elaboration. The
-       two-port entry has one column select, so a column-fast order carries no concurrent
-       read on it, and the layout tests run the two-port March C- row-fast only. The macro
-       step of the layout leaves a macro in place where its neighbours are too close, and a
-       strap across its edge then stops the flow at the grid check.
+       and every functional write stores the whole word. The two-port entry's shell sets
+       every mask bit of the register file. With a spare column enabled, the layout macro
+       models differ from the SRAM model in three fault effects: an address decoder fault
+       moves the spare bits with the word, and a coupling fault or a port disturb driven
+       from a replaced bit still acts. The shell bench and the layout suite leave these
+       cases out. The layout bench matches each macro model to its table entry by ports and
+       size, so a table with two entries of the same ports on the same platform macro stops
+       elaboration. The two-port entry has one column select, so every step of a
+       column-fast order is a wrap to the next row. The layout tests place their port
+       disturbs between neighbours away from a wrap, so they run the two-port March C-
+       row-fast only. The macro step of the layout leaves a macro in place where its
+       neighbours are too close, and a strap across its edge then stops the flow at the
+       grid check.
    * - Deliberate netlist bugs
      - A bug job of ``make equivalence-bugs`` passes on any difference with a
        counterexample, wherever it lies, so a row counts only where the real netlist's
@@ -226,16 +237,17 @@ Weaknesses
        word left unknown by a bug is reported by the scoreboard with its controller and
        entry, and the entries not read are reported as missing.
    * - Proof harnesses
-     - The k-induction proofs of address order and both FIFOs read the units' own registers,
-       so a rename of those registers stops ``make formal`` until the harness follows it. Four
-       of the deliberate bugs of ``dv/formal/bugs.tsv`` fail first on a helper assertion. The
-       scramble map and the order step of the proofs and the bound checkers are one definition
-       (``rtl/gmb_chk_pkg.sv``), so an error in it would pass both, while the reference model
-       and the lane bench keep their own. ``gmb_apb_miter_fv`` keeps its own reset
-       assumptions, because the proof of mutant 28 names its files, and the proof files list
-       the register block's files by hand, so a new file of that block stops those tasks until
-       it is added. The lane and issue unit benches do not compile ``gmb_addr_gen_chk``, so its
-       assertions run in the suites only.
+     - The k-induction proofs of address order and both FIFOs read the units' internal
+       registers, so a rename of those registers stops ``make formal`` until the harness
+       follows it. Four of the deliberate bugs of ``dv/formal/bugs.tsv`` fail first on a
+       helper assertion. The scramble map and the order step of the proofs and the bound
+       checkers are one definition (``rtl/gmb_chk_pkg.sv``), so an error in it would pass
+       both, while the reference model and the lane bench keep separate definitions.
+       ``gmb_apb_miter_fv`` keeps separate reset assumptions, because the proof of mutant
+       28 names its files, and the proof files list the register block's files one by one,
+       so a new file of that block stops those tasks until it is added. The lane and issue
+       unit benches do not compile ``gmb_addr_gen_chk``, so its assertions run in the
+       suites only.
    * - Lane bench with the stand-in issue stage
      - The lane bench's stand-in issue stage (``ISSUE=standin``, not run in ``make test``)
        does not follow the two-port order, so on the two-port builds (for example
@@ -257,7 +269,7 @@ Weaknesses
        specification states.
    * - TAP master of the top-level suites
      - Suite ``jtag`` drives the TAP through cocotbext-jtag. The other suites keep a
-       bit-banging master, because cocotbext-jtag's ``tck`` runs only during its own scans at
+       bit-banging master, because cocotbext-jtag's ``tck`` runs only during its scans at
        one period, and those suites need the bridge's refresh between scans, pause states
        drawn from the suite's seed, ``trst_n`` between two edges of a scan and ``tck``
        stopped with a request pending.
