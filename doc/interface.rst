@@ -2063,7 +2063,7 @@ Memories of the hub
 Synthesis of the layout build defines ``GMB_RAM_MACROS``. Every array behind the RAM
 wrapper ``gmb_ram_2p`` of over 4,096 bits is then built from the platform's
 ``fakeregfile_64x64`` macros, and smaller ones from registers. The fail
-log of a controller (64 entries of 231 bits) takes four such macros, and the window
+log of a controller (64 entries of 232 bits) takes four such macros, and the window
 buffer of controller 0 (64 words of 62 bits) is built from registers. The hub builds
 controller 0 alone, so the build holds four of these macros beside the five macros of the
 table.
@@ -2079,13 +2079,13 @@ Targets
      - Measured by
    * - March C-, N words, RL 2
      - run start to ``ctrl_done`` at most 10N + 32 ``clk`` cycles, no bubble at element or direction boundaries
-     - ``make test`` (suites ``cycles``, ``cycles_end`` and ``cycles_long``)
+     - ``make test`` (suites ``cycles``, ``cycles_end``, ``cycles_long`` and ``two_port_cycles``, and the ``_l0`` and ``_l3`` configurations of all but ``cycles_long``)
    * - scheduled power-up run over the 32-macro mix of table ``powerup32``
      - at most 1.10 times the larger of the longest single macro test and the budget-weighted total
-     - ``make test`` (suite ``powerup``)
+     - ``make test`` (suite ``powerup``, and on table ``powerup32tp`` suites ``two_port_powerup``, ``two_port_powerup_l0`` and ``two_port_powerup_l3``)
    * - online transparent March C- window of W words
      - offline at most 16W + 32 cycles
-     - ``make test`` (suite ``online``)
+     - ``make test`` (suites ``online``, ``two_port_online`` and ``two_port_online_l0``)
    * - clocks
      - ``clk`` 425 MHz and ``tck`` 50 MHz at the ASAP7 slow and fast corners
      - ``make synth`` (both tops, slow corner) and ``make pnr`` (layout build, both corners)
