@@ -414,9 +414,8 @@ controllers built from the table was reviewed before its RTL was written, in the
        wrapper, so every field takes the same latency, and every figure derived from
        ``LINK_STAGES`` (fail FIFO margin, weight return, abort window, stall, fuse and
        power-up holds) counts that stage.
-     - suites ``log_stop`` and ``cover_stop`` (L = 0), ``run_control`` (L = 2), ``sched``,
-       ``fail_credit``, ``online`` and ``cover_online`` (L = 3), ``fail_margin_l0`` to
-       ``fail_margin_l3`` (``make test-release``) and every other suite at L = 1, the lane
+     - the suites at the link stages that ``doc/known_issues.rst`` lists (Link stages),
+       ``fail_margin_l0`` to ``fail_margin_l3`` (``make test-release``) among them, the lane
        unit bench, the fail FIFO proofs at L = 0, 1 and 3 (``make formal``) and
        ``dv/protocol/lane_pipe.m``. Not every suite was run at both L = 0 and L = 3.
    * - A fail credit pool shared by a controller's lanes deadlocks when one lane takes the
