@@ -95,7 +95,8 @@ elab: $(BUILDS:%=elab-%) elab-layout
 # that need X, side by side with the Verilator runs.
 TEST_DIR := $(BUILD_DIR)/test
 FOUR_STATE_SUITES := full layout gate
-FOUR_STATE_TESTS := sram_model:read_latency_and_x,random_faults_repaired repair:access_after_func_rst
+FOUR_STATE_TESTS := sram_model:read_latency_and_x,random_faults_repaired \
+  sram_model_2p:read_latency_and_x,random_faults_repaired repair:access_after_func_rst
 RELEASE_SUITES := full_release fail_margin_l0 fail_margin_l1 fail_margin_l2 fail_margin_l3
 VERILATOR_EXCLUDE := $(FOUR_STATE_SUITES) $(RELEASE_SUITES)
 

@@ -154,11 +154,8 @@ points and cover bins that ``make coverage`` leaves out are listed with their re
    * - Tests that need X
      - ``test_sram_model.read_latency_and_x``, ``test_sram_model.random_faults_repaired``
        and ``test_repair.access_after_func_rst`` are skipped, with the reason, on Verilator
-       and run on the four-state simulator in ``make test`` (suites ``sram_model`` and
-       ``repair``). Suite ``sram_model_2p`` runs the same module on the two-port models, and
-       its two tests that need X are skipped on Verilator and not run on the four-state
-       simulator, so the X of a two-port model's ``rdata`` outside its read cycle and of its
-       unwritten spare storage is not checked.
+       and run on the four-state simulator in ``make test`` (suites ``sram_model``,
+       ``sram_model_2p`` and ``repair``).
    * - Suites kept out of CI
      - ``make test-release`` runs ``full_release`` (the whole-table run over four rows with
        two faults on one macro of every controller) and ``fail_margin_l0`` to

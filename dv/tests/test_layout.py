@@ -160,8 +160,7 @@ async def two_port_march_with_faults(dut):
     new spares of every macro against the model's exhaustive search."""
     bench, repair = await bring_up(dut)
     rng = random.Random(bench.seed + 4)
-    # The entry has one column select, so every step of a column-fast order wraps and carries
-    # no concurrent read. Both runs are row-fast.
+    # one column select, so a column-fast order visits the words as a row-fast one does
     for bg, either_down in ((1, False), (2, True)):
         settings = RunSettings(algo=ALGO_TWO_PORT, bg=bg, either_down=either_down,
                                select=frozenset(range(len(bench.mtable))))
