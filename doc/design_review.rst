@@ -696,7 +696,8 @@ reading took the wrapper's credit logic from the specification rather than from 
        log's drained flag came two cycles later, one of them through a register of its own
        in the scheduler. That register is removed. The flag is an AND of flops in the log
        and sits beside the verdict reduction, so no path grows. ``ctrl_done`` now rises in
-       cycle t + 6 + L after a last fail with Q = 0, and such a run takes 10N + 32 cycles
+       cycle t + 6 + L after a last fail with Q = 0 (t taken from the fail's stamp, as suite
+       ``cycles_end`` takes it), and such a run takes 10N + 32 cycles
        (672 at N = 64) at three link stages.
      - suites ``cycles_l3``, ``cycles_end_l3`` and ``two_port_cycles_l3``
    * - Fuse records give both spare rows of a macro one row, or both spare columns one data

@@ -252,6 +252,12 @@ Weaknesses
        single-port builds. The four-state simulator in its strict mode refuses that bench,
        because two binds of ``gmb_mem_wrap_bind.sv`` name modules the bench does not compile
        (the analyzer and the repair segment), which it otherwise reports as a warning.
+   * - Log drained flag
+     - No bound checker states what the diagnosis log's drained flag means (no fail slot or
+       pool entry, no log write in flight, the end mark of every lane seen). The scheduler's
+       check restates its own enable, and the proofs take the flag as a free input. A
+       reading of its sources and two benches outside the repository found no cycle in
+       which it reads 1 with a fail still on its way.
    * - Register request cut by ``rst_n``
      - The top-level cases that cut a register request while it is itself high
        (``test_resets.rst_n_across_a_register_request``,
