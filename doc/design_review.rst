@@ -318,9 +318,9 @@ its RTL was written, by working its cases through the specification and the run 
        four reads failed back to back, one cycle past the target. With the credit pool the
        case meets it.
      - suite ``cycles_end``, tests ``march_cm_cycle_target_must_repair_at_end`` and
-       ``march_cm_cycle_target_last_16_reads_failing`` (RELEASE-FIGURE(cycles_end worst end
-       N = 64) of 672 ``clk`` cycles at N = 64), and unit bench ``dv/unit/bira``, tests
-       ``worst_end_of_run`` and ``last_reads_must_repair``
+       ``march_cm_cycle_target_last_16_reads_failing`` (668 of 672 ``clk`` cycles at
+       N = 64), and unit bench ``dv/unit/bira``, tests ``worst_end_of_run`` and
+       ``last_reads_must_repair``
    * - The loop formed its must-repair scan from the summary registers in the decision
        cycle: the fatal, must-repair row and must-repair column flags and their picks, then
        the action, then the table's next state. With the full table the analyzer missed
@@ -332,10 +332,9 @@ its RTL was written, by working its cases through the specification and the run 
        insert that writes nothing, so the action waits for no overflow count. The loop
        still takes one head per ``clk`` and makes the same decisions in the same cycles.
      - unit bench ``dv/unit/bira`` (the registered scan compared with the table in every
-       cycle, verdicts against the model), suite ``cycles_end`` (RELEASE-FIGURE(cycles_end
-       worst end N = 64) of 672 ``clk`` cycles at N = 64 and RELEASE-FIGURE(cycles_end worst
-       end N = 1,024) of 10,272 at N = 1,024) and ``make synth`` of the
-       production top. The analyzer group ends at 310, 379 and 257 ps on the ``bira`` table
+       cycle, verdicts against the model), suite ``cycles_end`` (668 of 672 ``clk`` cycles
+       at N = 64 and 10,268 of 10,272 at N = 1,024) and ``make synth`` of the production
+       top. The analyzer group ends at 310, 379 and 257 ps on the ``bira`` table
        and 416, 525 and 481 ps on the ``ctrl1`` table at seeds 0, 1 and 2, against 287,
        133 and 351 ps and 283, 212 and 323 ps before. Its worst path now runs from the
        lane's compare stage through the encoder into the next head's matches at five of the

@@ -137,11 +137,11 @@ points and cover bins that ``make coverage`` leaves out are listed with their re
    * - Link stages
      - The two-port suites run at link stages 0 and 3 (the suites and their ``_l0`` or
        ``_l3`` configurations), and ``two_port``, ``two_port_deep``, ``two_port_powerup``
-       and ``two_port_cycles`` also at 1, and ``two_port_meet`` runs at 3 only. Of the single-port suites, ``log_stop`` and
-       ``cover_stop`` run at 0, ``run_control`` at 2, ``sched``, ``fail_credit``, ``online``
-       and ``cover_online`` at 3, ``cycles`` and ``cycles_end`` at 0, 1 and 3 (their
-       ``_l0`` and ``_l3`` configurations), ``fail_margin_l0`` to ``fail_margin_l3`` at 0 to
-       3, and every other suite at 1.
+       and ``two_port_cycles`` also at 1, and ``two_port_meet`` runs at 3 only. Of the
+       single-port suites, ``log_stop`` and ``cover_stop`` run at 0, ``run_control`` at 2,
+       ``sched``, ``fail_credit``, ``online`` and ``cover_online`` at 3, ``cycles`` and
+       ``cycles_end`` at 0, 1 and 3 (their ``_l0`` and ``_l3`` configurations),
+       ``fail_margin_l0`` to ``fail_margin_l3`` at 0 to 3, and every other suite at 1.
    * - Fewer controllers in lint and elab
      - ``make lint`` and ``make elab`` take the full table (eight controllers) and the layout
        table (one). Tables of two to seven controllers are compiled only by the simulations
@@ -228,11 +228,11 @@ Weaknesses
    * - Deliberate netlist bugs
      - A bug job of ``make equivalence-bugs`` passes on any difference with a
        counterexample, wherever it lies, so a row counts only where the real netlist's
-       paired job is equal. Row ``concurrent_read_address_inverted`` is planted on the lane's
-       read address, which reaches its first register in the collar, so its difference shows
-       at the same register as that of ``collar_read_address_swapped``. In ``make gatesim`` a log head
-       word left unknown by a bug is reported by the scoreboard with its controller and
-       entry, and the entries not read are reported as missing.
+       paired job is equal. Row ``concurrent_read_address_inverted`` is planted on the
+       lane's read address, which reaches its first register in the collar, so its
+       difference shows at the same register as that of ``collar_read_address_swapped``. In
+       ``make gatesim`` a log head word left unknown by a bug is reported by the scoreboard
+       with its controller and entry, and the entries not read are reported as missing.
    * - Proof harnesses
      - The k-induction proofs of address order and both FIFOs read the units' internal
        registers, so a rename of those registers stops ``make formal`` until the harness
