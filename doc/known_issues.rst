@@ -205,10 +205,14 @@ Weaknesses
        60 run cycles, which the specification allows because the log takes one entry per
        cycle. The log and ``RUN_CYCLES`` are those of the model in every case.
    * - CI time on two cores
-     - One whole ``.ci/run`` held to two cores (``taskset -c 0,1``) took
-       RELEASE-FIGURE(two-core CI wall time) against about 90 minutes aimed at and the
-       two-hour limit. The Verilator builds, one per suite configuration, take most of it, so
-       every new suite configuration eats into a small margin.
+     - One whole ``.ci/run`` held to two cores (``taskset -c 0,1``) took 5,433 s (90.6
+       minutes) on commit ``427910a``, against about 90 minutes aimed at and the two-hour
+       limit, while the other six cores ran the release's synthesis, layout and equivalence
+       runs. The run of commit ``9e889f7`` took 83 minutes, and the suites added since
+       (``cycles_l0``, ``cycles_l3``, ``cycles_end_l0``, ``cycles_end_l3``,
+       ``two_port_system_safety``, ``two_port_system_safety_l0`` and ``two_port_meet``) took
+       the rest. The Verilator builds, one per suite configuration, take most of the time, so
+       every new suite configuration must share a build or be paid for elsewhere.
    * - Layout build
      - The platform macros have no write mask, so the layout top has no ``func_mask`` port
        and every functional write stores the whole word. The two-port entry's shell sets
