@@ -1,17 +1,18 @@
 Known issues
 ============
 
-This list belongs to release 1.1. Each entry is a limit or a weakness that remains, with
-its reason. None of them is a hang. An interrupted fuse program (see Weaknesses) can leave
-a failing row or data bit unrepaired. Every feature of the requirements is built and wired
-into both shipped tops. ECC syndrome logging, shared-bus collars, register-file test and
-compressed fuse storage are later work and are not built.
+This list belongs to release 1.1. Each entry is a limit or a weakness that remains, with its
+reason. None of them is a hang. A fuse program cut by a reset or a loss of power (see
+Weaknesses) can leave a record that loads a wrong repair, which VERIFY reports. Every
+feature of the requirements is built and wired into both shipped tops. ECC syndrome logging,
+shared-bus collars, register-file test and compressed fuse storage are later work and are
+not built.
 
 Missed targets
 --------------
 
-No target is known to be missed. The release runs give the figure of every target
-(``README.rst``, Measured results). March C- at read latency 2 is checked against 10N + 32
+No target is missed in the release runs on commit ``427910a`` (``README.rst``, Measured
+results). March C- at read latency 2 is checked against 10N + 32
 at link stages 0, 1 and 3, also in the worst ends of run (suites ``cycles``,
 ``cycles_end``, ``two_port_cycles`` and their ``_l0`` and ``_l3`` configurations).
 
