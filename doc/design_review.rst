@@ -656,15 +656,19 @@ Two-port closure review
 -----------------------
 
 The cases below were found while the two-port work was closed: by the synthesis tool's
-design checks on the reduced layout build with five entries, by running every two-port
-suite at zero and three link stages, and by synthesis of the full table. The RTL changes
-that followed (the fail pool's entry write, the analyzer's fail and candidate stages, the
+design checks on the reduced layout build with five entries, by running every two-port suite
+at zero and three link stages, and by synthesis of the full table. The RTL changes that
+followed (the fail pool's entry write, the analyzer's fail and candidate stages, the
 register stage's write data width, the online slot tables and the layout build's two-port
 repair shell) were then read and worked case by case, with benches that are not kept in the
-repository: a full pool, an empty pool, abort, clear and ``rst_n`` in mid-run, every value of
-the slot index at reset and after either reset in a window, and a read and a write in one
+repository: a full pool, an empty pool, abort, clear and ``rst_n`` in mid-run, every value
+of the slot index at reset and after either reset in a window, and a read and a write in one
 cycle of the two-port shell with one of them in the spare row. No case broke them. That
-reading took the wrapper's credit logic from the specification rather than from its RTL.
+reading took the wrapper's credit logic from the specification rather than from its RTL. The
+scheduler's read of the log's drained flag without a register, the last RTL change of the
+release, was worked the same way (a fail on the last read, two lanes finishing in one cycle,
+a full log at the end of a run, an abort, a power-up run and a held START, at link stages 0
+and 3), with two benches outside the repository, and no case broke it.
 
 .. list-table::
    :header-rows: 1
