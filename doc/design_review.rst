@@ -666,9 +666,9 @@ of the slot index at reset and after either reset in a window, and a read and a 
 cycle of the two-port shell with one of them in the spare row. No case broke them. That
 reading took the wrapper's credit logic from the specification rather than from its RTL. The
 scheduler's read of the log's drained flag without a register, the last RTL change of the
-release, was worked the same way (a fail on the last read, two lanes finishing in one cycle,
-a full log at the end of a run, an abort, a power-up run and a held START, at link stages 0
-and 3), with two benches outside the repository, and no case broke it.
+release, was worked the same way: a fail on the last read, two lanes finishing in one cycle,
+a full log at the end of a run and a power-up run at link stages 0 and 3 with two benches
+outside the repository, an abort and a held START by reading only. No case broke it.
 
 .. list-table::
    :header-rows: 1
