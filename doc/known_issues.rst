@@ -193,18 +193,18 @@ Weaknesses
        of the specification binds the macro, and it is checked on the testbench's SRAM models
        and the layout build's repair shells only.
    * - Fail credit pool
-     - Every lane keeps two own credits and each controller lends a pool of R - 2 credits
-       (R = 2L + 6) to one lane at a time, a lane that wants it first. One macro failing on
+     - Every lane keeps two own credits and each controller lends a pool of R - 2 credits (R
+       = 2L + 6) to one lane at a time, a lane that wants it first. One macro failing on
        every read loses no ``clk`` cycle at L = 0 to 3 (suites ``fail_margin_l0`` to
        ``fail_margin_l3``). Where the pool sits on an idle lane when another lane starts to
-       fail, the hand-over costs RELEASE-FIGURE(fail_margin pool hand-over clk cycles at
-       L = 0 to 3) ``clk`` cycles at L = 0 to 3, within the bound of 6L + 13, which is worked
-       out from the register chain and not proved. A holder that keeps failing keeps the
-       pool, so a second failing lane of the controller runs on its own two credits. Four
-       macros of one controller failing on every read lose RELEASE-FIGURE(fail_margin clk
-       cycles lost by four failing macros at L = 0 to 3) ``clk`` cycles over a run of about
-       60 run cycles, which the specification allows because the log takes one entry per
-       cycle. The log and ``RUN_CYCLES`` are those of the model in every case.
+       fail, the hand-over costs 3, 6, 13 and 18 ``clk`` cycles at L = 0 to 3, within the
+       bound of 6L + 13, which is worked out from the register chain and not proved. A
+       holder that keeps failing keeps the pool, so a second failing lane of the controller
+       runs on its own two credits. Four macros of one controller failing on every read lose
+       11, 20, 37 and 47 ``clk`` cycles over a run of about 60 run cycles, which the
+       specification allows because the log takes one entry per cycle. The log and
+       ``RUN_CYCLES`` are those of the model in every case (``make test-release`` on
+       commit ``427910a``).
    * - CI time on two cores
      - One whole ``.ci/run`` held to two cores (``taskset -c 0,1``) took 5,433 s (90.6
        minutes) on commit ``427910a``, against about 90 minutes aimed at and the two-hour
