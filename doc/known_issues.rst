@@ -213,7 +213,8 @@ Weaknesses
        (``cycles_l0``, ``cycles_l3``, ``cycles_end_l0``, ``cycles_end_l3``,
        ``two_port_system_safety``, ``two_port_system_safety_l0`` and ``two_port_meet``) took
        the rest. The Verilator builds, one per suite configuration, take most of the time, so
-       every new suite configuration must share a build or be paid for elsewhere.
+       every new suite configuration must share a build or be paid for elsewhere. On all eight cores
+       a whole run took 1,739 s (29 minutes).
    * - Layout build
      - The platform macros have no write mask, so the layout top has no ``func_mask`` port
        and every functional write stores the whole word. The two-port entry's shell sets
