@@ -354,6 +354,30 @@ async def request_held_through_a_window(dut):
     bench.finish()
 
 
+async def hold_through_func_rst(bench, ctrl, macro, write, read, lead):
+    """Present the owner's request, assert func_rst_n[ctrl] between edges lead cycles later for
+    four cycles, and return the monitor, the owner and the cycle of the assertion once the held
+    request has been performed and four more cycles have passed."""
+    dut = bench.dut
+    monitor = CollarMonitor(bench, (macro,))
+    owner = HeldOwner(bench, macro, write, read)
+    while owner.start is None:
+        await FallingEdge(dut.clk)
+    for _ in range(lead):
+        await FallingEdge(dut.clk)
+    # between edges: the reset is asynchronous
+    await Timer(700, unit="ps")
+    asserted = bench.cycle()
+    set_func_rst(dut, RELEASED & ~(1 << ctrl))
+    await bench.clk_cycles(4)
+    await Timer(700, unit="ps")
+    set_func_rst(dut, RELEASED)
+    await owner.done()
+    await bench.clk_cycles(4)
+    monitor.stop()
+    return monitor, owner, asserted
+
+
 @cocotb.test()
 async def request_held_through_a_repair_reload(dut):
     """The owner of the two-port macro with spares holds a read, a write, or a write beside a
@@ -372,22 +396,7 @@ async def request_held_through_a_repair_reload(dut):
             what = f"{variant} held through the reload of controller {ctrl}, reset {lead} cycles after the request"
             write_address, read_address = spread_addresses(bench, macro, 2)
             write, read = owner_request(bench, macro, variant, write_address, read_address)
-            monitor = CollarMonitor(bench, (macro,))
-            owner = HeldOwner(bench, macro, write, read)
-            while owner.start is None:
-                await FallingEdge(dut.clk)
-            for _ in range(lead):
-                await FallingEdge(dut.clk)
-            # between edges: the reset is asynchronous
-            await Timer(700, unit="ps")
-            asserted = bench.cycle()
-            set_func_rst(dut, RELEASED & ~(1 << ctrl))
-            await bench.clk_cycles(4)
-            await Timer(700, unit="ps")
-            set_func_rst(dut, RELEASED)
-            await owner.done()
-            await bench.clk_cycles(4)
-            monitor.stop()
+            monitor, owner, asserted = await hold_through_func_rst(bench, ctrl, macro, write, read, lead)
             before = None if read is None else words[read_address]
             rise, _ = check_held(bench, monitor, owner, what, "idle", before, before)
             bench.log.info("%s: func_rst_n asserted in cycle %d, func_stall high from cycle %s", what, asserted, rise)
@@ -718,22 +727,7 @@ async def request_held_through_a_reload_of_programmed_fuses(dut):
             write_address, read_address = rng.sample(targets, 2)
             write, read = owner_request(bench, macro, variant, write_address, read_address)
             reads = bench.fuse.reads()
-            monitor = CollarMonitor(bench, (macro,))
-            owner = HeldOwner(bench, macro, write, read)
-            while owner.start is None:
-                await FallingEdge(dut.clk)
-            for _ in range(lead):
-                await FallingEdge(dut.clk)
-            # between edges: the reset is asynchronous
-            await Timer(700, unit="ps")
-            asserted = bench.cycle()
-            set_func_rst(dut, RELEASED & ~(1 << ctrl))
-            await bench.clk_cycles(4)
-            await Timer(700, unit="ps")
-            set_func_rst(dut, RELEASED)
-            await owner.done()
-            await bench.clk_cycles(4)
-            monitor.stop()
+            monitor, owner, asserted = await hold_through_func_rst(bench, ctrl, macro, write, read, lead)
             before = None if read is None else words[read_address]
             rise, fall = check_held(bench, monitor, owner, what, "idle", before, before)
             bench.log.info("%s: func_rst_n asserted in cycle %d, func_stall high from cycle %s to %s, %d fuse words "
