@@ -464,6 +464,20 @@ REQUEST_WORDS = 16
 REQUEST_GRANT_OFFSETS = range(-3, 9)
 
 
+async def check_run_and_windows(bench, ctrl, settings, result, count, timeouts, what):
+    """Compare the run's results with the model and return the windows counted since count and
+    the counter read now, which may have moved by one window and no timeout."""
+    ctrls = sorted({ctrl_of(bench, m) for m in settings.select})
+    seen = await bench.read_results(ctrls, method="apb")
+    bench.scoreboard.compare_result(result, seen)
+    after, timeouts_after = await bench.online_count(ctrl)
+    opened = after - count
+    bench.scoreboard.check_equal(f"{what}: timeouts", timeouts_after, timeouts)
+    if opened not in (0, 1):
+        bench.scoreboard.error(f"{what}: {opened} windows counted")
+    return opened, after
+
+
 @cocotb.test()
 async def start_while_two_port_request_waits(dut):
     """START written over APB while a window request on a two-port macro waits for its
@@ -517,13 +531,7 @@ async def start_while_two_port_request_waits(dut):
             granter.cancel()
             dut.win_gnt.value = 0
 
-        seen = await bench.read_results([ctrl_of(bench, m) for m in sorted(settings.select)], method="apb")
-        bench.scoreboard.compare_result(result, seen)
-        after, timeouts_after = await bench.online_count(ctrl)
-        opened = after - count
-        bench.scoreboard.check_equal(f"{what}: timeouts", timeouts_after, timeouts)
-        if opened not in (0, 1):
-            bench.scoreboard.error(f"{what}: {opened} windows counted")
+        opened, after = await check_run_and_windows(bench, ctrl, settings, result, count, timeouts, what)
         # apb_write_when returns the cycle in which PREADY is high, that of the START's response
         rise, fall = check_held_start(bench, recorder, macro, (other,), outcome, result, opened == 1, ready, what)
         bench.scoreboard.check_equal(f"{what}: safety_error", int(dut.safety_error.value), 0)
@@ -693,13 +701,7 @@ async def window_request_meets_two_port_start(dut):
             bench.granter.set_delay(macro, None)
             dut.win_gnt.value = int(dut.win_gnt.value) & ~bit
 
-            seen = await bench.read_results(sorted({ctrl_of(bench, m) for m in settings.select}), method="apb")
-            bench.scoreboard.compare_result(result, seen)
-            after, timeouts_after = await bench.online_count(ctrl)
-            opened = after - count
-            bench.scoreboard.check_equal(f"{what}: timeouts", timeouts_after, timeouts)
-            if opened not in (0, 1):
-                bench.scoreboard.error(f"{what}: {opened} windows counted")
+            opened, after = await check_run_and_windows(bench, ctrl, settings, result, count, timeouts, what)
             rise, fall = check_held_start(bench, recorder, macro, others, outcome, result, opened == 1, accepted,
                                           what)
             if rise is None:
