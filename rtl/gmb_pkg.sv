@@ -22,6 +22,12 @@ package gmb_pkg;
   localparam int unsigned RL_W = 2;
   localparam int unsigned PORTS_W = 2;
 
+  // ecc entries: D data bits and C check bits in a raw word of W = D + C bits
+  localparam int unsigned ECC_DATA_MIN = 8;
+  localparam int unsigned ECC_DATA_MAX = 135;
+  localparam int unsigned ECC_CHECK_MAX = 9;
+  localparam int unsigned SYND_W = ECC_CHECK_MAX;
+
   // scrambling
   localparam int unsigned SCR_ROW_BITS_MAX = 8;
   localparam int unsigned SCR_ROW_SEL_W = 3;
@@ -99,6 +105,20 @@ package gmb_pkg;
     BG_WALK0      = 3'd5
   } gmb_bg_e;
 
+  // how a run tests an ecc entry; entries without ecc ignore it
+  typedef enum logic [1:0] {
+    ECC_RAW     = 2'd0,
+    ECC_THROUGH = 2'd1,
+    ECC_INJECT1 = 2'd2,
+    ECC_INJECT2 = 2'd3
+  } gmb_ecc_mode_e;
+
+  typedef enum logic [1:0] {
+    CLASS_NONE          = 2'd0,
+    CLASS_CORRECTED     = 2'd1,
+    CLASS_UNCORRECTABLE = 2'd2
+  } gmb_ecc_class_e;
+
   typedef enum logic [1:0] {
     ALGO_MARCH_CM    = 2'd0,
     ALGO_MARCH_X     = 2'd1,
@@ -133,6 +153,7 @@ package gmb_pkg;
   } gmb_prog_t;
 
   typedef struct packed {
+    gmb_ecc_mode_e ecc;
     logic [ROW_W-1:0] row_last;
     logic [ROW_W-1:0] row_first;
     logic [WALK_W-1:0] walk_passes;
@@ -153,6 +174,7 @@ package gmb_pkg;
     logic [CTRL_IDX_W-1:0] ctrl;
     logic [DEPTH_W-1:0] depth;
     logic [WIDTH_W-1:0] width;
+    logic [WIDTH_W-1:0] data_width;
     logic [COL_MUX_LOG2_W-1:0] col_mux_log2;
     logic [SPARE_CNT_W-1:0] spare_rows;
     logic [SPARE_CNT_W-1:0] spare_cols;
@@ -165,8 +187,12 @@ package gmb_pkg;
     gmb_scramble_t scramble;
   } gmb_macro_cfg_t;
 
-  // fail record as the lane pushes it
+  // fail record as the lane pushes it; info marks a through-mode read that the code
+  // corrected to the expected data, which is logged but is no fail
   typedef struct packed {
+    logic info;
+    gmb_ecc_class_e ecc_class;
+    logic [SYND_W-1:0] syndrome;
     logic concurrent;
     logic [STAMP_W-1:0] stamp;
     logic [ADDR_W-1:0] addr;
@@ -224,11 +250,34 @@ package gmb_pkg;
   // use at run start and the new ones
   typedef struct packed {
     logic done;
+    logic not_analysed;
     logic repairable;
     logic [SPARE_MAX-1:0] row_new;
     logic [SPARE_MAX-1:0] col_new;
     gmb_repair_t alloc;
   } gmb_bira_t;
+
+  // functional read of an ecc entry that the code found in error, as the collar reports it
+  typedef struct packed {
+    logic valid;
+    logic uncorrectable;
+    logic [ADDR_W-1:0] addr;
+    logic [SYND_W-1:0] syndrome;
+  } gmb_ecc_event_t;
+
+  // functional error record of one controller
+  localparam int unsigned ECC_COUNT_W = 16;
+
+  typedef struct packed {
+    logic [ECC_COUNT_W-1:0] corrected;
+    logic [ECC_COUNT_W-1:0] uncorrectable;
+    logic valid;
+    logic overflow;
+    gmb_ecc_class_e ecc_class;
+    logic [MACRO_IDX_W-1:0] macro;
+    logic [ADDR_W-1:0] addr;
+    logic [SYND_W-1:0] syndrome;
+  } gmb_ecc_record_t;
 
   // hub to wrapper link word
   typedef struct packed {
@@ -273,6 +322,7 @@ package gmb_pkg;
     logic repair_loaded;
     logic repair_so;
     logic func_hold;
+    gmb_ecc_event_t ecc_event;
     gmb_bira_t bira;
   } gmb_link_up_t;
 
@@ -329,7 +379,8 @@ package gmb_pkg;
   typedef enum logic [1:0] {
     CAUSE_NONE    = 2'd0,
     CAUSE_POWERUP = 2'd1,
-    CAUSE_ONLINE  = 2'd2
+    CAUSE_ONLINE  = 2'd2,
+    CAUSE_ECC     = 2'd3
   } gmb_fault_cause_e;
 
   // where is the logical address of the first failing read (power-up) or the first
@@ -438,6 +489,11 @@ package gmb_pkg;
   localparam logic [REG_ADDR_W-1:0] REG_FUSE_CMD = 12'h0E0;
   localparam logic [REG_ADDR_W-1:0] REG_FUSE_STATUS = 12'h0E4;
   localparam logic [REG_ADDR_W-1:0] REG_FUSE_COUNT = 12'h0E8;
+  localparam logic [REG_ADDR_W-1:0] REG_ECC_SEL = 12'h180;
+  localparam logic [REG_ADDR_W-1:0] REG_ECC_CLEAR = 12'h184;
+  localparam logic [REG_ADDR_W-1:0] REG_ECC_COUNT = 12'h188;
+  localparam logic [REG_ADDR_W-1:0] REG_ECC_EVENT = 12'h18C;
+  localparam logic [REG_ADDR_W-1:0] REG_ECC_ADDR = 12'h190;
 
   // safety build only
   localparam logic [REG_ADDR_W-1:0] REG_SAFETY_STATUS = 12'h100;
@@ -580,6 +636,50 @@ package gmb_pkg;
 
   function automatic bit cfg_two_port(gmb_macro_cfg_t cfg);
     return cfg.ports == PORTS_W'(2);
+  endfunction
+
+  // check bits of d data bits: the smallest c with 2^(c-1) - c >= d
+  function automatic int unsigned ecc_check_bits(int unsigned data_bits);
+    int unsigned check = 2;
+    while ((1 << (check - 1)) - check < data_bits) begin
+      check++;
+    end
+    return check;
+  endfunction
+
+  function automatic bit cfg_ecc(gmb_macro_cfg_t cfg);
+    return cfg.data_width != '0;
+  endfunction
+
+  // Check-matrix column of raw bit j of an entry with d data bits. Data bit j takes the
+  // j-th vector of odd weight 3 or more, by weight and then value; check bit k the unit
+  // vector k.
+  function automatic logic [SYND_W-1:0] ecc_column(int unsigned data_bits, int unsigned raw_bit);
+    int unsigned check;
+    int unsigned found;
+    logic [SYND_W-1:0] column;
+    check = ecc_check_bits(data_bits);
+    if (raw_bit >= data_bits) begin
+      return SYND_W'(1) << (raw_bit - data_bits);
+    end
+    found = 0;
+    column = '0;
+    for (int unsigned weight = 3; weight <= check; weight += 2) begin
+      for (int unsigned value = 0; value < (1 << check); value++) begin
+        if ($countones(value) == weight) begin
+          if (found == raw_bit) begin
+            column = SYND_W'(value);
+          end
+          found++;
+        end
+      end
+    end
+    return column;
+  endfunction
+
+  // read latency of the test path: the decode register of an ecc entry is one more cycle
+  function automatic int unsigned cfg_test_latency(gmb_macro_cfg_t cfg);
+    return ((cfg.read_latency == RL_W'(2)) ? 2 : 1) + (cfg_ecc(cfg) ? 1 : 0);
   endfunction
 
   function automatic int unsigned clog2_min1(int unsigned value);

@@ -217,6 +217,7 @@ module gmb_powerup
           run_abort: 1'b0,
           algo: ALGO_MARCH_CM,
           settings: '{
+              ecc: ECC_RAW,
               row_last: '1,
               row_first: '0,
               walk_passes: '0,

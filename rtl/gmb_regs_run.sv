@@ -436,6 +436,7 @@ module gmb_regs_run
           run_abort: abort_q,
           algo: run_cfg_q.algo,
           settings: '{
+              ecc: ECC_RAW,
               row_last: row_last_q,
               row_first: row_first_q,
               walk_passes: run_cfg_q.walk_passes,

@@ -34,6 +34,7 @@ FIELDS = (
     "ctrl",
     "depth",
     "width",
+    "data_width",
     "col_mux",
     "spare_rows",
     "spare_cols",
@@ -49,6 +50,14 @@ def fail(message):
     sys.exit(f"gmb_table: {message}")
 
 
+def check_bits(data_bits):
+    """Check bits of an ecc entry: the smallest c with 2^(c-1) - c >= d."""
+    check = 2
+    while (1 << (check - 1)) - check < data_bits:
+        check += 1
+    return check
+
+
 def check_perm(name, sel, bits):
     if len(sel) != bits or sorted(sel) != list(range(bits)):
         fail(f"{name}: select list {sel} is not a permutation of {bits} bits")
@@ -60,6 +69,7 @@ def normalise(index, entry):
         "ctrl": int(entry["ctrl"]),
         "depth": int(entry["depth"]),
         "width": int(entry["width"]),
+        "data_width": int(entry.get("data_width", 0)),
         "col_mux": int(entry.get("col_mux", 1)),
         "spare_rows": int(entry.get("spare_rows", 0)),
         "spare_cols": int(entry.get("spare_cols", 0)),
@@ -80,6 +90,11 @@ def normalise(index, entry):
         fail(f"{name}: depth must be 64 to 16384 and a whole number of rows")
     if not 8 <= macro["width"] <= 144:
         fail(f"{name}: width must be 8 to 144")
+    if macro["data_width"]:
+        if not 8 <= macro["data_width"] <= 135:
+            fail(f"{name}: data_width must be 0 or 8 to 135")
+        if macro["width"] != macro["data_width"] + check_bits(macro["data_width"]):
+            fail(f"{name}: an ecc entry's width is data_width plus its check bits")
     if not 0 <= macro["spare_rows"] <= 2 or not 0 <= macro["spare_cols"] <= 2:
         fail(f"{name}: spares must be 0 to 2")
     if macro["read_latency"] not in (1, 2):
@@ -126,6 +141,7 @@ def sv_entry(macro):
         f"ctrl: 3'd{macro['ctrl']}, "
         f"depth: 15'd{macro['depth']}, "
         f"width: 8'd{macro['width']}, "
+        f"data_width: 8'd{macro['data_width']}, "
         f"col_mux_log2: 2'd{macro['col_mux'].bit_length() - 1}, "
         f"spare_rows: 2'd{macro['spare_rows']}, "
         f"spare_cols: 2'd{macro['spare_cols']}, "
@@ -147,7 +163,9 @@ def sv_entry(macro):
 
 def lane_time(macro, link_stages):
     """Run cycles from a power-up lane's start to its weight return."""
-    return MARCH_CM_OPS * macro["depth"] + macro["read_latency"] + 2 * link_stages + LANE_FIXED
+    # the decode register of an ecc entry is one more cycle of read latency
+    latency = macro["read_latency"] + (1 if macro["data_width"] else 0)
+    return MARCH_CM_OPS * macro["depth"] + latency + 2 * link_stages + LANE_FIXED
 
 
 def effective_weight(macro, budget):

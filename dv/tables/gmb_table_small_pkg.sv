@@ -8,9 +8,9 @@ package gmb_table_small_pkg;
   localparam logic [BUDGET_W-1:0] BUDGET_RESET = 16'hFFFF;
 
   localparam gmb_macro_cfg_t [NUM_MACROS-1:0] MACRO_CFG = '{
-    '{ctrl: 3'd1, depth: 15'd1536, width: 8'd72, col_mux_log2: 2'd3, spare_rows: 2'd2, spare_cols: 2'd2, read_latency: 2'd2, ports: 2'd1, weight: 8'd8, weight_concurrent: 8'd8, powerup: 1'b1, rank: 7'd0, scramble: '{row_bits: 4'd6, row_sel: '{3'd7, 3'd6, 3'd2, 3'd3, 3'd1, 3'd4, 3'd0, 3'd5}, row_inv: 8'h21, col_sel: '{2'd1, 2'd0, 2'd2}, col_inv: 3'h5}},
-    '{ctrl: 3'd0, depth: 15'd64, width: 8'd8, col_mux_log2: 2'd0, spare_rows: 2'd0, spare_cols: 2'd0, read_latency: 2'd1, ports: 2'd1, weight: 8'd1, weight_concurrent: 8'd1, powerup: 1'b1, rank: 7'd2, scramble: '{row_bits: 4'd0, row_sel: '{3'd7, 3'd6, 3'd5, 3'd4, 3'd3, 3'd2, 3'd1, 3'd0}, row_inv: 8'h00, col_sel: '{2'd2, 2'd1, 2'd0}, col_inv: 3'h0}},
-    '{ctrl: 3'd0, depth: 15'd256, width: 8'd32, col_mux_log2: 2'd2, spare_rows: 2'd1, spare_cols: 2'd1, read_latency: 2'd2, ports: 2'd1, weight: 8'd4, weight_concurrent: 8'd4, powerup: 1'b1, rank: 7'd1, scramble: '{row_bits: 4'd3, row_sel: '{3'd7, 3'd6, 3'd5, 3'd4, 3'd3, 3'd0, 3'd2, 3'd1}, row_inv: 8'h05, col_sel: '{2'd2, 2'd0, 2'd1}, col_inv: 3'h2}}
+    '{ctrl: 3'd1, depth: 15'd1536, width: 8'd72, data_width: 8'd0, col_mux_log2: 2'd3, spare_rows: 2'd2, spare_cols: 2'd2, read_latency: 2'd2, ports: 2'd1, weight: 8'd8, weight_concurrent: 8'd8, powerup: 1'b1, rank: 7'd0, scramble: '{row_bits: 4'd6, row_sel: '{3'd7, 3'd6, 3'd2, 3'd3, 3'd1, 3'd4, 3'd0, 3'd5}, row_inv: 8'h21, col_sel: '{2'd1, 2'd0, 2'd2}, col_inv: 3'h5}},
+    '{ctrl: 3'd0, depth: 15'd64, width: 8'd8, data_width: 8'd0, col_mux_log2: 2'd0, spare_rows: 2'd0, spare_cols: 2'd0, read_latency: 2'd1, ports: 2'd1, weight: 8'd1, weight_concurrent: 8'd1, powerup: 1'b1, rank: 7'd2, scramble: '{row_bits: 4'd0, row_sel: '{3'd7, 3'd6, 3'd5, 3'd4, 3'd3, 3'd2, 3'd1, 3'd0}, row_inv: 8'h00, col_sel: '{2'd2, 2'd1, 2'd0}, col_inv: 3'h0}},
+    '{ctrl: 3'd0, depth: 15'd256, width: 8'd32, data_width: 8'd0, col_mux_log2: 2'd2, spare_rows: 2'd1, spare_cols: 2'd1, read_latency: 2'd2, ports: 2'd1, weight: 8'd4, weight_concurrent: 8'd4, powerup: 1'b1, rank: 7'd1, scramble: '{row_bits: 4'd3, row_sel: '{3'd7, 3'd6, 3'd5, 3'd4, 3'd3, 3'd0, 3'd2, 3'd1}, row_inv: 8'h05, col_sel: '{2'd2, 2'd0, 2'd1}, col_inv: 3'h2}}
   };
 
 endpackage
