@@ -71,7 +71,10 @@ Every entry holds the fields below.
      - words, a whole number of rows (need not be a power of two)
    * - ``width``
      - 8 to 144
-     - data bits
+     - data bits, or raw bits W of an ECC entry
+   * - ``data_width``
+     - 0, or 8 to 135
+     - 0 for a macro without ECC, else the data bits D of an ECC entry (see ECC-protected macros)
    * - ``col_mux_log2``
      - 0 to 3
      - column mux 1, 2, 4 or 8
@@ -175,7 +178,11 @@ on inputs and driven 0 on outputs.
    * - ``func_rdata``
      - out
      - N x 144
-     - read data to the owner, equal to ``mem_rdata``
+     - read data to the owner, equal to ``mem_rdata``, or the corrected data of an ECC entry
+   * - ``func_ecc_corrected``, ``func_ecc_uncorrectable``
+     - out
+     - N each
+     - class of a functional read of an ECC entry, with its ``func_rdata`` (see ECC-protected macros)
    * - ``func_stall``
      - out
      - N
@@ -240,7 +247,8 @@ Functional side and collar
 
 While ``func_stall`` is low, the functional pins drive the macro pins combinationally.
 While ``func_stall`` is high, a functional request is not performed and the owner must
-hold it until the stall falls. ``func_rdata`` always carries ``mem_rdata``.
+hold it until the stall falls. ``func_rdata`` carries ``mem_rdata``, except on an ECC entry
+(see ECC-protected macros).
 
 A functional request is performed on a rising edge of ``clk`` exactly when ``func_stall``
 is low just before that edge, and a request present while it is high reaches neither port.
@@ -426,9 +434,9 @@ for ``LINK_STAGES``.
    * - a pause element of length P
      - occupies P run cycles in the operation sequence
    * - a read issued in run cycle i miscompares, a concurrent read included
-     - its fail entry has stamp i + RL + 5
+     - its fail entry has stamp i + RL + 5 (i + RL + 6 on an ECC entry)
    * - the lane finishes
-     - F = e + RL + 6, where e is the run cycle of its last operation or last pause cycle, or s + 1 for a lane with nothing to issue
+     - F = e + RL + 6 (e + RL + 7 on an ECC entry), where e is the run cycle of its last operation or last pause cycle, or s + 1 for a lane with nothing to issue
    * - its weight returns to the free budget
      - F + 2L + 3
    * - the run ends
@@ -505,6 +513,15 @@ which fully defines the log. Nothing is lost or repeated.
    * - ``concurrent``
      - 1
      - the failing read was a concurrent read (see Two-port macros)
+   * - ``syndrome``
+     - 9
+     - syndrome of the read, 0 in raw mode and for an entry without ECC (see ECC-protected macros)
+   * - ``class``
+     - 2
+     - class of the read: 0 none, 1 corrected, 2 uncorrectable
+   * - ``info``
+     - 1
+     - the entry records a corrected read and is not a fail
 
 This is the bitmap form. A tester draws the physical fail map from ``row``, ``col`` and
 ``fail_bits`` with the bit line rule of Backgrounds, without the scrambling table.
@@ -552,7 +569,7 @@ selected macro of controller c has returned its weight, every fail entry of thos
 macros is in the log and the analyzer verdict of each is ready (see Redundancy
 analysis). A controller with no selected macro raises ``ctrl_done`` and ``ctrl_pass`` within a
 few cycles of START. ``ctrl_pass[c]`` rises with ``ctrl_done[c]`` when none of those macros
-logged a fail. ``RUN_STATUS.ACTIVE`` falls once every controller is done.
+logged a fail (an info entry of an ECC entry is no fail). ``RUN_STATUS.ACTIVE`` falls once every controller is done.
 ``MACRO_DONE`` and ``MACRO_FAIL`` give go/no-go per macro.
 
 ``RUN_CTRL.ABORT`` ends an active run. Lanes stop issuing within a few cycles, fail
@@ -650,6 +667,244 @@ The window bus of a two-port macro keeps one address. A window read is issued on
 read port and a window write on the write port, never both in one cycle, so the window
 runs as on a single-port macro with the same timing and offline bound.
 
+ECC-protected macros
+--------------------
+
+An entry with a nonzero ``data_width`` D is an ECC entry. Its macro stores raw words of
+W = ``width`` bits, D data bits in raw bits 0 to D - 1 and C check bits in raw bits D to
+W - 1, of a single-error-correcting, double-error-detecting code. C is the smallest
+count with 2^(C-1) - C >= D, so D = 8, 16, 32, 64, 128 and 135 take 5, 6, 7, 8, 9 and
+9 check bits. D runs from 8 to 135 and W = D + C is at most 144. The generator refuses
+an entry whose ``width`` is not D + C. Every rule of this specification holds for ECC
+entries, two-port ones included, except those listed in Exceptions below.
+
+Code
+~~~~
+
+The code is fixed by its check matrix of C rows and W columns. The column of data bit j
+is the j-th C-bit vector of odd weight 3 or more, counted from 0 in order of increasing
+weight and then increasing value. The column of check bit k (raw bit D + k) is the unit
+vector with bit k set. The encoder sets check bit k to the XOR of the data bits whose
+column has bit k set. The syndrome of a raw word is the XOR of the columns of its bits
+that are 1, so an encoded word has syndrome 0. The decoder classifies a read by its
+syndrome:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Syndrome
+     - Class
+     - Corrected data
+   * - 0
+     - none (0)
+     - the data bits as read
+   * - equal to the column of raw bit j
+     - corrected (1)
+     - the data bits as read with bit j inverted when j < D
+   * - any other value
+     - uncorrectable (2)
+     - the data bits as read
+
+Worked example, D = 8 and C = 5. Columns are written as syndrome bits 4 to 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Raw bit
+     - 0
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+     - 8
+     - 9
+     - 10
+     - 11
+     - 12
+   * - Column
+     - 00111
+     - 01011
+     - 01101
+     - 01110
+     - 10011
+     - 10101
+     - 10110
+     - 11001
+     - 00001
+     - 00010
+     - 00100
+     - 01000
+     - 10000
+
+Check bit 0 is the XOR of data bits 0, 1, 2, 4, 5 and 7, check bit 1 of 0, 1, 3, 4 and
+6, check bit 2 of 0, 2, 3, 5 and 6, check bit 3 of 1, 2, 3 and 7, and check bit 4 of 4,
+5, 6 and 7. Data 0xA5 encodes to the raw word 0x6A5. Read back unchanged it has
+syndrome 00000 (class none). With raw bit 3 inverted (0x6AD) the syndrome is 01110,
+the column of data bit 3, so the class is corrected and the corrected data is 0xA5. With
+raw bits 0 and 1 inverted (0x6A6) the syndrome is 01100, which is no column, so the
+class is uncorrectable and the data is 0xA6 as read.
+
+Functional side
+~~~~~~~~~~~~~~~
+
+The collar of an ECC entry holds one encoder and one decoder, which the owner's accesses
+and the test share. The owner writes D-bit words on ``func_wdata[D-1:0]``. The encoder
+forms the raw word on ``mem_wdata``, and ``mem_mask`` has every bit below W set, because
+``func_mask`` is not used: every functional write of an ECC entry writes a whole word.
+The decoder's outputs are registered. A functional read performed on edge k returns its
+corrected data on ``func_rdata[D-1:0]`` (higher bits 0) after edge k + RL, one cycle
+later than ``mem_rdata``, together with ``func_ecc_corrected`` (class corrected) or
+``func_ecc_uncorrectable`` (class uncorrectable), for one cycle. Both flags are 0 in
+every other cycle and for every entry without ECC. ``func_rdata`` is undefined outside
+that cycle.
+
+The flags follow a read-valid pipeline on the controller's ``func_rst_n``. A functional
+read in flight when ``func_rst_n`` is asserted raises no flag and reports nothing, and no
+flag rises while it is asserted. ``rst_n`` alone does not touch the owner's reads: their
+data and flags arrive as usual while ``rst_n`` is asserted (only the error record, which
+is on ``rst_n``, misses them). Test reads and window reads never raise a flag.
+
+On a two-port ECC entry the encoder sits on the write port and the decoder on the read
+port. A functional read that is performed on the same edge as a functional write to the
+same address returns whatever the macro gives, as for any two-port macro, and raises no
+flag and reports no event, because the collar compares the two addresses.
+
+An online window reads and writes raw words and bypasses the code, so the transparent
+test and its bound are unchanged, and window reads never reach the error record.
+
+Test modes
+~~~~~~~~~~
+
+``RUN_CFG.ECC`` chooses how a run tests ECC entries. Entries without ECC ignore it, and
+the power-up run always uses raw mode.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``ECC``
+     - Mode
+     - A write puts on the pins
+     - A read is compared by
+   * - 0
+     - raw
+     - the background over all W raw bits, codec bypassed
+     - all W raw bits, as for any entry
+   * - 1
+     - through
+     - the D-bit background through the encoder
+     - its corrected data, syndrome and class
+   * - 2
+     - single injection
+     - as through, then raw bit p inverted
+     - class corrected and its corrected data
+   * - 3
+     - double injection
+     - as through, then raw bits p and (p + 1) mod W inverted
+     - class uncorrectable
+
+p is the walking position of the pass (see Backgrounds), which is below W, so a run
+with walking backgrounds and W passes places the injected error on every raw bit. Other
+backgrounds run one pass with p = 0. In modes 1 to 3 the background is the pattern of
+Backgrounds over data bits 0 to D - 1 only (data bit i is raw bit i and keeps its bit
+line), so a walking background puts its walking bit on data bit p while p < D and has
+no walking bit in a pass with p >= D. The expected data of a read is that background
+XOR the operation's polarity. Raw mode is the production test and the mode for repair,
+since every data and check bit is a cell that a spare may need to replace.
+
+A read writes one log entry in these cases:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - Entry when
+     - Fail
+   * - raw
+     - a raw bit miscompares
+     - always
+   * - through
+     - the syndrome is not 0, or the corrected data differ from the expected data
+     - unless the class is corrected and the corrected data equal the expected data
+   * - single injection
+     - the class is not corrected, or the corrected data differ
+     - always
+   * - double injection
+     - the class is not uncorrectable
+     - always
+
+A through-mode entry of class corrected whose corrected data match is an info entry.
+It is logged with its syndrome and ``info`` = 1, but it is not a fail: it leaves the
+macro's ``MACRO_FAIL`` bit clear and its controller's pass set, and it does not count as
+a power-up fail. Every other entry is a fail. In modes 1 to 3 ``fail_bits`` holds the
+data bits whose corrected value differs from the expected data (so 0 for an info
+entry), and ``syndrome`` and ``class`` hold the read's. A raw-mode entry has syndrome
+0, class none and ``info`` = 0. At most one entry per read and one read per run cycle
+still hold, so the fail buffers, credits, log, stop and resume are as for any entry.
+
+Exceptions
+~~~~~~~~~~
+
+Every exception that ECC entries make to the rest of this specification is listed here.
+
+* The decode register is in the test path's read return in every mode, ahead of the
+  collar's read return buffer, and counts as one more cycle of read latency in the whole
+  test path. The buffer holds RL + 2 words. The fail entry of a read issued in run
+  cycle i has stamp i + RL + 6, and the lane finishes at F = e + RL + 7 (see Run
+  timing). Concurrent reads of a two-port ECC entry take the same path.
+* ``func_rdata`` is the decoder's corrected data, RL + 1 cycles after the read, and no
+  longer ``mem_rdata``, and ``func_mask`` is not used (see Functional side).
+* An info entry is logged but is not a fail (see Test modes), so ``ctrl_pass`` and
+  ``MACRO_FAIL`` follow fail entries only.
+* In a run with ``ECC`` 1 to 3 the analyzer of an ECC entry takes no fail, and the
+  entry's result is not analysed: ``REPAIR_STATUS`` reads ``DONE`` = 1,
+  ``NOT_ANALYSED`` = 1, ``REPAIRABLE`` = 0 and no new spare, and it is ready when the
+  lane finishes, so ``ctrl_done`` never waits for an analysis. The macro's bit of
+  ``UNREPAIRABLE`` stays 0. Soft repair and fuse programming take no allocation from a
+  macro whose result is not analysed, and leave its repair outputs as they are. This
+  holds for an entry without spares too.
+
+A spare column of an ECC entry replaces one raw bit, data or check, with all its column
+mux bit lines, and a spare row replaces the raw word as usual.
+
+Functional error record
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Each controller keeps a record of the functional reads of its ECC entries that raised a
+flag (events):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``CORRECTED``, ``UNCORRECTABLE``
+     - events of each class since the last clear, 16 bits each, saturating at 0xFFFF
+   * - ``VALID``
+     - the record holds a first event
+   * - ``CLASS``, ``MACRO``, ``ADDR``, ``SYNDROME``
+     - the first event since the last clear: its class, macro index, logical address and syndrome
+   * - ``OVERFLOW``
+     - an event was counted that the record did not take as its first event
+
+Every event counts in its class. The events whose flags rise in one ``clk`` cycle are
+taken together. When the record holds no first event, it takes one of them, an
+uncorrectable event before a corrected one and then the lowest macro index, and every
+other event of that cycle sets ``OVERFLOW``. When it already holds one, every event sets
+``OVERFLOW``, and the first event is never replaced before a clear. Events reach the
+record at most L + 4 ``clk`` cycles after their flags.
+
+A write of 1 to bit c of ``ECC_CLEAR`` clears controller c's counts, first event and
+``OVERFLOW``. Events that reach the record in the cycle of the clear are recorded in the
+cleared record (they are counted, and one of them becomes the first event), so a clear
+loses no event. The record is cleared by ``rst_n``, and ``func_rst_n`` does not touch
+it. It is read through ``ECC_SEL`` and the ``ECC_*`` registers in both builds.
+
+In the safety build an uncorrectable event raises ``safety_error[c]`` with cause 3 (see
+Fault report), at most L + 5 ``clk`` cycles after its flag.
+
 Registers
 ---------
 
@@ -689,7 +944,7 @@ whole register, and reserved bits read 0.
      - ``RUN_CFG``
      - RW
      - 0
-     - [1:0] ``ALGO``, [4:2] ``BG``, [12:5] ``WALK_PASSES``, [13] ``COL_FAST``, [14] ``EITHER_DOWN``
+     - [1:0] ``ALGO``, [4:2] ``BG``, [12:5] ``WALK_PASSES``, [13] ``COL_FAST``, [14] ``EITHER_DOWN``, [16:15] ``ECC`` (see ECC-protected macros)
    * - 0x018
      - ``RUN_RANGE``
      - RW
@@ -774,7 +1029,7 @@ whole register, and reserved bits read 0.
      - ``REPAIR_STATUS``
      - RO
      - live
-     - [0] ``DONE``, [1] ``REPAIRABLE``, [3:2] ``ROW_NEW``, [5:4] ``COL_NEW``, [7:6] ``ROW_EN``, [9:8] ``COL_EN``, [10] ``LOADED``, [13:12] spare rows of the macro, [15:14] spare columns
+     - [0] ``DONE``, [1] ``REPAIRABLE``, [3:2] ``ROW_NEW``, [5:4] ``COL_NEW``, [7:6] ``ROW_EN``, [9:8] ``COL_EN``, [10] ``LOADED``, [11] ``NOT_ANALYSED``, [13:12] spare rows of the macro, [15:14] spare columns
    * - 0x0C8
      - ``REPAIR_ROWS``
      - RO
@@ -789,7 +1044,7 @@ whole register, and reserved bits read 0.
      - ``UNREPAIRABLE0`` to ``3``
      - RO
      - 0
-     - macro m has a done analyzer result that is not repairable
+     - macro m has a done analyzer result that is not repairable and not ``NOT_ANALYSED``
    * - 0x0E0
      - ``FUSE_CMD``
      - WO
@@ -870,6 +1125,31 @@ whole register, and reserved bits read 0.
      - RO
      - 0
      - safety build: [0] ``REQ``, [1] ``OPEN``, [2] ``RESTORE`` (write-back after a reset until the release), [10:4] ``MACRO`` of the current or last window
+   * - 0x180
+     - ``ECC_SEL``
+     - RW
+     - 0
+     - [2:0] ``CTRL`` (below ``NUM_CTRLS``) whose functional error record the next three registers show
+   * - 0x184
+     - ``ECC_CLEAR``
+     - WO
+     - 0
+     - [7:0] a 1 clears controller c's functional error record, bits of absent controllers are ignored
+   * - 0x188
+     - ``ECC_COUNT``
+     - RO
+     - 0
+     - [15:0] ``CORRECTED``, [31:16] ``UNCORRECTABLE``
+   * - 0x18C
+     - ``ECC_EVENT``
+     - RO
+     - 0
+     - [0] ``VALID``, [1] ``OVERFLOW``, [3:2] ``CLASS``, [10:4] ``MACRO``, [24:16] ``SYNDROME`` of the first event
+   * - 0x190
+     - ``ECC_ADDR``
+     - RO
+     - 0
+     - [13:0] ``ADDR`` of the first event
 
 In the production build the safety build's addresses (0x100 to 0x14C) are unmapped. A
 reset value of "store" reads the selected program word, March C- after reset. "live"
@@ -882,8 +1162,8 @@ of an absent controller (at or above ``NUM_CTRLS``) read 0 in ``RUN_STATUS``
 (``CTRL_DONE``, ``CTRL_PASS`` and ``CTRL_BUSY``), the STATUS test data register,
 ``SAFETY_STATUS`` and ``ONLINE_CTRL``, and are ignored in writes of ``SAFETY_CLEAR`` and
 ``ONLINE_CTRL``. Its ``CTRL_STATUS`` register is unmapped, so an access to it fails with
-``UNMAPPED`` and a read returns 0. A write of ``PROG_SEL``, ``LOG_SEL``, ``FAULT_SEL`` or
-``ONLINE_SEL`` whose ``CTRL`` field names an absent controller fails with ``BAD_VALUE``
+``UNMAPPED`` and a read returns 0. A write of ``PROG_SEL``, ``LOG_SEL``, ``FAULT_SEL``,
+``ONLINE_SEL`` or ``ECC_SEL`` whose ``CTRL`` field names an absent controller fails with ``BAD_VALUE``
 and the register keeps its value (both fields of ``PROG_SEL``). These registers therefore
 always select a built controller, and their reset value 0 is one.
 
@@ -893,13 +1173,13 @@ always select a built controller, and their reset value 0 is one.
    * - Word
      - Fields
    * - ``LOG_HEAD0``
-     - [0] ``VALID``, [7:1] ``macro``, [10:8] ``elem``, [13:11] ``op``, [16:14] ``bg``, [17] ``concurrent``, [31:24] ``walk``
+     - [0] ``VALID``, [7:1] ``macro``, [10:8] ``elem``, [13:11] ``op``, [16:14] ``bg``, [17] ``concurrent``, [19:18] ``class``, [20] ``info``, [31:24] ``walk``
    * - ``LOG_HEAD1``
      - [13:0] ``row``, [16:14] ``col``, [31:18] ``addr``
    * - ``LOG_HEAD2``
      - ``stamp``
    * - ``LOG_HEAD3`` to ``LOG_HEAD7``
-     - ``fail_bits`` [31:0], [63:32], [95:64], [127:96], and [143:128] in [15:0]
+     - ``fail_bits`` [31:0], [63:32], [95:64], [127:96], and [143:128] in [15:0] with ``syndrome`` in [24:16] of ``LOG_HEAD7``
 
 The run settings (``RUN_CFG``, ``RUN_RANGE``, ``BUDGET``, ``RUN_SEL``) are captured at START.
 Writing them during a run is allowed and affects the next run only. A controller's
@@ -1135,13 +1415,13 @@ LOG
    * - 3
      - ``POP``
      - ``gmb_log_t`` bit 0
-   * - 234:4
+   * - 246:4
      - ignored
-     - ``gmb_log_t`` bits 231:1
+     - ``gmb_log_t`` bits 243:1
 
 The entry is the packed ``gmb_log_t`` of ``gmb_pkg``, ``fail_bits`` in its lowest bits,
 then ``walk``, ``bg``, ``op``, ``elem``, ``col``, ``row``, ``addr``, ``stamp``,
-``concurrent`` and ``macro`` in its highest. ``VALID`` is 1 when the log status is not BUSY, the held
+``concurrent``, ``syndrome``, ``class``, ``info`` and ``macro`` in its highest. ``VALID`` is 1 when the log status is not BUSY, the held
 head belongs to the selected controller and the log was not empty when the head was
 fetched. The entry reads all zeros when ``VALID`` is 0.
 
@@ -1655,8 +1935,8 @@ and cleared when a power-up run that includes controller c ends, finished or abo
 and a controller with at least one macro flagged ``powerup`` is due, out of functional
 reset and has every segment loaded, the block starts a power-up run. It selects every
 ``powerup`` macro of every such controller and runs March C- with a solid background,
-row-fast up order for the either elements, the full range, and the budget
-``BUDGET_RESET``. The run settings of the registers are not used. The loaded flags
+row-fast up order for the either elements, the full range, raw mode on ECC entries and
+the budget ``BUDGET_RESET``. The run settings of the registers are not used. The loaded flags
 reach the hub over the links, so a controller joins a run no earlier than 2 x
 ``LINK_STAGES`` + 4 ``clk`` cycles after its synchronized ``func_rst_n[c]`` has ended.
 A controller still held in functional reset stays due and is tested by a later
@@ -1700,8 +1980,9 @@ Fault report (safety build)
 ---------------------------
 
 ``safety_error[c]`` rises in the cycle after the first log entry of controller c in a
-power-up run is written, and after a signature mismatch of controller c's online
-engine. It stays high until software writes 1 to bit c of ``SAFETY_CLEAR`` or
+power-up run is written, after a signature mismatch of controller c's online
+engine, and after an uncorrectable functional read of one of its ECC entries (see
+Functional error record). It stays high until software writes 1 to bit c of ``SAFETY_CLEAR`` or
 ``rst_n`` is asserted. The fault record of controller c (``FAULT_INFO`` and
 ``FAULT_WHERE`` through ``FAULT_SEL``) holds the first fault since the last clear.
 
@@ -1720,8 +2001,15 @@ engine. It stays high until software writes 1 to bit c of ``SAFETY_CLEAR`` or
      - the window's macro
      - the first transparent element whose signature differs (0 to 4)
      - the window's first position
+   * - 3, uncorrectable functional read
+     - the event's macro
+     - 0
+     - its logical address
 
-A clear in the cycle in which a new fault arrives leaves that fault recorded.
+When faults of more than one cause arrive in one cycle, the record takes the lowest
+cause number (a power-up fail before an online mismatch before an uncorrectable read),
+and for cause 3 the uncorrectable event of the lowest macro index. A clear in the
+cycle in which a new fault arrives leaves that fault recorded.
 
 Online transparent test (safety build)
 --------------------------------------
