@@ -1,11 +1,13 @@
 -- one lane and the run clock, clk by clk: issue, the read in the macro, the compare
 -- pipeline, the fail FIFO with its stop margin, the credit link to the hub slots, and
--- fifo_low and run_en crossing the link pipes and the wrapper's down stage
+-- fifo_low and run_en crossing the link pipes and the wrapper's down stage; each run is
+-- on an entry without ecc or on an ecc entry, whose decode register adds a clk to the read
 
 const
   LINK_STAGES: 1;
   DOWN_STAGES: LINK_STAGES + 1;
   READ_LATENCY: 2;
+  LAT_MAX: READ_LATENCY + 1;
   COMPARE_LAT: 5;
   LANE_ISSUE_LAT: 2;
   FINISH_LAT: 6;
@@ -15,11 +17,11 @@ const
   STOP_MARGIN: 2 * LINK_STAGES + 1;
   FAIL_CREDITS: 2;
   STAMP_LOW: 16;
-  AGE_MAX: READ_LATENCY + COMPARE_LAT;
+  AGE_MAX: LAT_MAX + COMPARE_LAT;
   FIRST_ISSUE: LANE_START + LANE_ISSUE_LAT;
   LAST_ISSUE: FIRST_ISSUE + OPS - 1;
-  FINISH: LAST_ISSUE + READ_LATENCY + FINISH_LAT;
-  RUN_END: FINISH + 2 * LINK_STAGES + 3;
+  FINISH_MAX: LAST_ISSUE + LAT_MAX + FINISH_LAT;
+  RUN_END: FINISH_MAX + 2 * LINK_STAGES + 3;
   CYCLE_MAX: RUN_END + 1;
 
 type
@@ -54,6 +56,7 @@ type
   end;
 
 var
+  ecc: boolean;
   -- hub
   hub_cycle: cycle_t;
   hub_started: boolean;
@@ -70,13 +73,47 @@ var
   lane_finished: boolean;
   issue_count: op_count_t;
   stages: array [age_t] of op_t;
-  macro_pipe: array [1..READ_LATENCY] of op_t;
+  macro_pipe: array [1..LAT_MAX] of op_t;
   fifo: array [0..FIFO_DEPTH-1] of cycle_t;
   fifo_count: fifo_count_t;
   credits: credit_t;
   has_pushed: boolean;
   last_pushed: cycle_t;
   failed: op_count_t;
+
+-- read latency of the test path, the decode register of an ecc entry included
+function test_lat(): cycle_t;
+begin
+  return READ_LATENCY + (ecc ? 1 : 0);
+end;
+
+function finish(): cycle_t;
+begin
+  return LAST_ISSUE + test_lat() + FINISH_LAT;
+end;
+
+function push_age(): age_t;
+begin
+  return test_lat() + COMPARE_LAT;
+end;
+
+-- read words that have left the macro and wait in the return buffer for the run cycle
+-- of their compare, the one at the compare stage included
+function buffered(): cycle_t;
+var count: cycle_t;
+begin
+  count := 0;
+  for age: age_t do
+    if age <= test_lat() + 1 then
+      if stages[age].valid then
+        if stages[age].has_data then
+          count := count + 1;
+        endif;
+      endif;
+    endif;
+  endfor;
+  return count;
+end;
 
 procedure clear_op(var op: op_t);
 begin
@@ -115,7 +152,7 @@ begin
   for age: age_t do
     clear_op(stages[age]);
   endfor;
-  for delay: 1..READ_LATENCY do
+  for delay: 1..LAT_MAX do
     clear_op(macro_pipe[delay]);
   endfor;
   undefine fifo;
@@ -133,7 +170,7 @@ end;
 
 function compare_busy(): boolean;
 begin
-  return stages[READ_LATENCY + 1].valid;
+  return stages[test_lat() + 1].valid;
 end;
 
 function run_complete(): boolean;
@@ -141,9 +178,12 @@ begin
   return run_over() & hub_mark_inf & slot_count = 0;
 end;
 
-startstate "run cycles begin"
-  clear_run();
-endstartstate;
+ruleset entry_ecc: boolean do
+  startstate "run cycles begin"
+    ecc := entry_ecc;
+    clear_run();
+  endstartstate;
+endruleset;
 
 -- one clk; fail is the compare result of this run cycle, drain a merge that empties a
 -- hub slot, hold an extra clk with run_en low for a start decision
@@ -183,7 +223,7 @@ ruleset fail: boolean; drain: boolean; hold: boolean do
     else
       undefine wrap_out.stamp;
     endif;
-    wrap_out.lane_finish := wrap_in.run_en & lane_started & wrap_cycle = FINISH;
+    wrap_out.lane_finish := wrap_in.run_en & lane_started & wrap_cycle = finish();
     if wrap_out.lane_finish then
       wrap_out.finish_low := wrap_cycle % STAMP_LOW;
     else
@@ -197,11 +237,11 @@ ruleset fail: boolean; drain: boolean; hold: boolean do
     endif;
 
     -- read data comes back in clk time and is held until its op reaches the compare
-    if macro_pipe[READ_LATENCY].valid then
+    if macro_pipe[test_lat()].valid then
       found := false;
-      for age: 1..READ_LATENCY do
-        if stages[age].valid then
-          if stages[age].issued = macro_pipe[READ_LATENCY].issued then
+      for age: age_t do
+        if age <= test_lat() & stages[age].valid then
+          if stages[age].issued = macro_pipe[test_lat()].issued then
             assert !stages[age].has_data "read data returned twice";
             stages[age].has_data := true;
             found := true;
@@ -233,11 +273,11 @@ ruleset fail: boolean; drain: boolean; hold: boolean do
     clear_op(issue);
     if wrap_in.run_en then
       push := false;
-      if stages[AGE_MAX].valid then
-        if stages[AGE_MAX].fail then
+      if stages[push_age()].valid then
+        if stages[push_age()].fail then
           push := true;
           push_stamp := wrap_cycle;
-          assert push_stamp = stages[AGE_MAX].issued + READ_LATENCY + COMPARE_LAT "stamp is not i + RL + 5";
+          assert push_stamp = stages[push_age()].issued + test_lat() + COMPARE_LAT "stamp is not i + RL + 5, or i + RL + 6 on an ecc entry";
         endif;
       endif;
       if push then
@@ -250,8 +290,8 @@ ruleset fail: boolean; drain: boolean; hold: boolean do
       endif;
 
       if compare_busy() then
-        assert stages[READ_LATENCY + 1].has_data "compare without read data";
-        stages[READ_LATENCY + 1].fail := fail;
+        assert stages[test_lat() + 1].has_data "compare without read data";
+        stages[test_lat() + 1].fail := fail;
         if fail then
           failed := failed + 1;
         endif;
@@ -270,17 +310,26 @@ ruleset fail: boolean; drain: boolean; hold: boolean do
         issue_count := issue_count + 1;
       endif;
 
+      -- an op leaves the pipe after its push stage
       for age: 2..AGE_MAX do
-        stages[AGE_MAX + 2 - age] := stages[AGE_MAX + 1 - age];
+        if AGE_MAX + 2 - age <= push_age() then
+          stages[AGE_MAX + 2 - age] := stages[AGE_MAX + 1 - age];
+        else
+          clear_op(stages[AGE_MAX + 2 - age]);
+        endif;
       endfor;
       stages[1] := issue;
       wrap_cycle := wrap_cycle + 1;
     endif;
 
     -- the macro samples the read at the end of this clk
-    for delay: 1..READ_LATENCY do
-      if delay < READ_LATENCY then
-        macro_pipe[READ_LATENCY + 1 - delay] := macro_pipe[READ_LATENCY - delay];
+    for delay: 1..LAT_MAX do
+      if delay < LAT_MAX then
+        if LAT_MAX + 1 - delay <= test_lat() then
+          macro_pipe[LAT_MAX + 1 - delay] := macro_pipe[LAT_MAX - delay];
+        else
+          clear_op(macro_pipe[LAT_MAX + 1 - delay]);
+        endif;
       endif;
     endfor;
     macro_pipe[1] := issue;
@@ -299,10 +348,10 @@ ruleset fail: boolean; drain: boolean; hold: boolean do
     endif;
     hub_mark_inf := hub_in.mark_inf;
     if hub_in.lane_finish then
-      assert hub_cycle >= FINISH & hub_cycle - FINISH <= 2 * LINK_STAGES + 1 "lane_finish seen too late to rebuild F";
+      assert hub_cycle >= finish() & hub_cycle - finish() <= 2 * LINK_STAGES + 1 "lane_finish seen too late to rebuild F";
       low := (hub_cycle - hub_in.finish_low + STAMP_LOW) % STAMP_LOW;
       rebuilt := hub_cycle - low;
-      assert rebuilt = FINISH "F rebuilt wrongly";
+      assert rebuilt = finish() "F rebuilt wrongly";
       hub_finish_seen := true;
       hub_finish := rebuilt;
     endif;
@@ -337,7 +386,10 @@ begin
 end;
 
 invariant "the weight returns after the finish is seen"
-  hub_cycle > FINISH + 2 * LINK_STAGES + 2 -> hub_finish_seen;
+  hub_cycle > finish() + 2 * LINK_STAGES + 2 -> hub_finish_seen;
+
+invariant "the return buffer holds RL + 1 words, RL + 2 on an ecc entry"
+  buffered() <= test_lat() + 1;
 
 invariant "nothing lost at the end of the run"
   run_complete() -> received = failed & issue_count = OPS;
