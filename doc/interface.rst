@@ -751,29 +751,39 @@ Functional side
 ~~~~~~~~~~~~~~~
 
 The collar of an ECC entry holds one encoder and one decoder, which the owner's accesses
-and the test share. The owner writes D-bit words on ``func_wdata[D-1:0]``. The encoder
-forms the raw word on ``mem_wdata``, and ``mem_mask`` has every bit below W set, because
-``func_mask`` is not used: every functional write of an ECC entry writes a whole word.
-The decoder's outputs are registered. A functional read performed on edge k returns its
-corrected data on ``func_rdata[D-1:0]`` (higher bits 0) after edge k + RL, one cycle
-later than ``mem_rdata``, together with ``func_ecc_corrected`` (class corrected) or
-``func_ecc_uncorrectable`` (class uncorrectable), for one cycle. Both flags are 0 in
-every other cycle and for every entry without ECC. ``func_rdata`` is undefined outside
-that cycle.
+and the test share. The owner writes D-bit words on ``func_wdata[D-1:0]``, and higher bits
+are ignored. The encoder forms the raw word on ``mem_wdata``, and ``mem_mask`` has every
+bit below W set, because ``func_mask`` is not used: every functional write of an ECC entry
+writes a whole word. The decoder's outputs are registered. A functional read performed on
+edge k returns its corrected data on ``func_rdata[D-1:0]`` (higher bits 0) after edge
+k + RL, one cycle later than ``mem_rdata``, together with ``func_ecc_corrected`` (class
+corrected) or ``func_ecc_uncorrectable`` (class uncorrectable), for one cycle. Both flags
+are 0 in every other cycle and for every entry without ECC. ``func_rdata`` is undefined
+outside that cycle. A read performed on the last edge before ``func_stall`` rises returns
+its data and flags at this latency, although a run or a window may have begun by then.
+Test reads and window reads never raise a flag.
 
-The flags follow a read-valid pipeline on the controller's ``func_rst_n``. A functional
-read in flight when ``func_rst_n`` is asserted raises no flag and reports nothing, and no
-flag rises while it is asserted. ``rst_n`` alone does not touch the owner's reads: their
-data and flags arrive as usual while ``rst_n`` is asserted (only the error record, which
-is on ``rst_n``, misses them). Test reads and window reads never raise a flag.
+The flags follow a read-valid pipeline on the controller's ``func_rst_n``. A read raises
+its flags only when the synchronized ``func_rst_n[c]`` is released from the edge that
+performs it to the cycle of its data. A read in flight when ``func_rst_n[c]`` is asserted,
+or performed while it is asserted, returns undefined data and raises no flag. ``rst_n``
+does not touch the owner's reads, whose data and flags arrive as usual while it is
+asserted (see Functional error record for the events of that time).
 
 On a two-port ECC entry the encoder sits on the write port and the decoder on the read
-port. A functional read that is performed on the same edge as a functional write to the
-same address returns whatever the macro gives, as for any two-port macro, and raises no
-flag and reports no event, because the collar compares the two addresses.
+port. The collar compares the logical addresses of a functional read and a functional
+write performed on the same edge. When they are equal, the read returns undefined data
+and raises no flag, because what the macro returns is its own behaviour.
 
-An online window reads and writes raw words and bypasses the code, so the transparent
-test and its bound are unchanged, and window reads never reach the error record.
+An online window reads and writes raw words and bypasses the code and the decode
+register. The transparent test, its bound and the window length that Online transparent
+test gives for the entry's own RL are therefore unchanged, and window reads never reach
+the error record.
+
+A run leaves test data in the macro, and in raw and injection modes that data need not
+form code words. After a run the owner must write a word before it reads it, because a
+read of a word that is not a code word raises a flag, which reaches the error record and,
+in the safety build, the fault report.
 
 Test modes
 ~~~~~~~~~~
@@ -811,8 +821,9 @@ backgrounds run one pass with p = 0. In modes 1 to 3 the background is the patte
 Backgrounds over data bits 0 to D - 1 only (data bit i is raw bit i and keeps its bit
 line), so a walking background puts its walking bit on data bit p while p < D and has
 no walking bit in a pass with p >= D. The expected data of a read is that background
-XOR the operation's polarity. Raw mode is the production test and the mode for repair,
-since every data and check bit is a cell that a spare may need to replace.
+XOR the read's polarity, which for a concurrent read is its own (see Two-port macros).
+Raw mode is the production test and the mode for repair, since every data and check bit
+is a cell that a spare may need to replace.
 
 A read writes one log entry in these cases:
 
@@ -839,10 +850,16 @@ A through-mode entry of class corrected whose corrected data match is an info en
 It is logged with its syndrome and ``info`` = 1, but it is not a fail: it leaves the
 macro's ``MACRO_FAIL`` bit clear and its controller's pass set, and it does not count as
 a power-up fail. Every other entry is a fail. In modes 1 to 3 ``fail_bits`` holds the
-data bits whose corrected value differs from the expected data (so 0 for an info
-entry), and ``syndrome`` and ``class`` hold the read's. A raw-mode entry has syndrome
-0, class none and ``info`` = 0. At most one entry per read and one read per run cycle
-still hold, so the fail buffers, credits, log, stop and resume are as for any entry.
+data bits whose corrected value differs from the expected data (so 0 for an info entry,
+and bits D and above are 0), and ``syndrome`` and ``class`` hold the read's, with syndrome
+bits C and above 0. An entry of raw mode or of a macro without ECC has syndrome 0, class
+none and ``info`` = 0, and its ``fail_bits`` are raw bits. At most one entry per read and
+one read per run cycle still hold, so the fail buffers, credits, log, stop and resume are
+as for any entry.
+
+An entry does not record the mode of its run, so a fail of class none reads alike in raw
+mode and in modes 1 to 3. Software takes the meaning of ``fail_bits`` from the ``ECC``
+value that it wrote for the run, and a power-up run is always raw.
 
 Exceptions
 ~~~~~~~~~~
@@ -851,20 +868,28 @@ Every exception that ECC entries make to the rest of this specification is liste
 
 * The decode register is in the test path's read return in every mode, ahead of the
   collar's read return buffer, and counts as one more cycle of read latency in the whole
-  test path. The buffer holds RL + 2 words. The fail entry of a read issued in run
-  cycle i has stamp i + RL + 6, and the lane finishes at F = e + RL + 7 (see Run
-  timing). Concurrent reads of a two-port ECC entry take the same path.
-* ``func_rdata`` is the decoder's corrected data, RL + 1 cycles after the read, and no
-  longer ``mem_rdata``, and ``func_mask`` is not used (see Functional side).
-* An info entry is logged but is not a fail (see Test modes), so ``ctrl_pass`` and
+  test path, concurrent reads included. The buffer holds RL + 2 words. Stamps and the
+  lane's finish are one run cycle later than on an entry without ECC (see Run timing),
+  and the table generator counts that cycle in the entry's March C- time (see Power-up
+  run).
+* ``func_rdata`` is the decoder's corrected data, one cycle later than ``mem_rdata``,
+  and ``func_mask`` and the bits of ``func_wdata`` from D up are not used (see Functional
+  side).
+* In modes 1 to 3 writes and reads take their data and compare from Test modes instead of
+  Backgrounds, and ``fail_bits`` holds data bits after correction. Such an entry is not
+  the bitmap form of Fail log, because a cell error that the code corrects does not show
+  in it and check bits have no place in it.
+* A read that does not fail can write an info entry (see Test modes). The entry takes its
+  place in the log and the fail path like a fail entry, but ``ctrl_pass`` and
   ``MACRO_FAIL`` follow fail entries only.
 * In a run with ``ECC`` 1 to 3 the analyzer of an ECC entry takes no fail, and the
   entry's result is not analysed: ``REPAIR_STATUS`` reads ``DONE`` = 1,
-  ``NOT_ANALYSED`` = 1, ``REPAIRABLE`` = 0 and no new spare, and it is ready when the
-  lane finishes, so ``ctrl_done`` never waits for an analysis. The macro's bit of
-  ``UNREPAIRABLE`` stays 0. Soft repair and fuse programming take no allocation from a
-  macro whose result is not analysed, and leave its repair outputs as they are. This
-  holds for an entry without spares too.
+  ``NOT_ANALYSED`` = 1, ``REPAIRABLE`` = 0 and no new spare, and ``ROW_EN``, ``COL_EN``,
+  ``REPAIR_ROWS`` and ``REPAIR_COLS`` show the spares in use at START. The result is
+  ready when the lane finishes, so ``ctrl_done`` never waits for an analysis. The macro's
+  bit of ``UNREPAIRABLE`` stays 0. Soft repair and fuse programming take no allocation
+  from a macro whose result is not analysed, and leave its repair outputs as they are.
+  This holds for an entry without spares too.
 
 A spare column of an ECC entry replaces one raw bit, data or check, with all its column
 mux bit lines, and a spare row replaces the raw word as usual.
@@ -889,21 +914,32 @@ flag (events):
    * - ``OVERFLOW``
      - an event was counted that the record did not take as its first event
 
-Every event counts in its class. The events whose flags rise in one ``clk`` cycle are
-taken together. When the record holds no first event, it takes one of them, an
+Every event counts in its class. The record takes events in the order of their flags,
+and those whose flags rise in one ``clk`` cycle together. When the record holds no first event, it takes one of them, an
 uncorrectable event before a corrected one and then the lowest macro index, and every
 other event of that cycle sets ``OVERFLOW``. When it already holds one, every event sets
 ``OVERFLOW``, and the first event is never replaced before a clear. Events reach the
-record at most L + 4 ``clk`` cycles after their flags.
+record at most L + 4 ``clk`` cycles after their flags. An event whose flag has risen is
+recorded whatever ``func_rst_n`` does afterwards.
 
 A write of 1 to bit c of ``ECC_CLEAR`` clears controller c's counts, first event and
-``OVERFLOW``. Events that reach the record in the cycle of the clear are recorded in the
-cleared record (they are counted, and one of them becomes the first event), so a clear
-loses no event. The record is cleared by ``rst_n``, and ``func_rst_n`` does not touch
-it. It is read through ``ECC_SEL`` and the ``ECC_*`` registers in both builds.
+``OVERFLOW`` to 0 in the cycle in which the register block executes the write. Events
+that reach the record in that cycle are recorded in
+the cleared record (they are counted, and one of them becomes the first event), so a
+clear loses no event. An event whose flag rises in that cycle or later is therefore kept,
+and one whose flag rose L + 5 or more cycles earlier is cleared. An event in between can
+be either, so a test that checks the record exactly keeps its events out of those
+cycles.
+
+The record is cleared by ``rst_n``. After ``rst_n`` it holds no event whose flag rose
+before the synchronized ``rst_n`` ended, and takes every event whose flag rises after
+that. ``func_rst_n`` does not touch it. ``ECC_CLEAR`` leaves ``safety_error`` and the
+fault record as they are, and ``SAFETY_CLEAR`` leaves the error record as it is. The
+record is read through ``ECC_SEL`` and the ``ECC_*`` registers in both builds.
 
 In the safety build an uncorrectable event raises ``safety_error[c]`` with cause 3 (see
-Fault report), at most L + 5 ``clk`` cycles after its flag.
+Fault report), at most L + 5 ``clk`` cycles after its flag, under the same rule for
+``rst_n`` as the record.
 
 Registers
 ---------
