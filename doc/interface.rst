@@ -1246,7 +1246,7 @@ the safety build), sets its ``ERR`` bit and changes nothing else.
      - ``RUN_ACTIVE``
    * - a ``FUSE_CMD`` value other than 1 to 4, an ``ONLINE_WORDS`` value of 0 or above 64, an APB write with ``PSTRB`` other than 4'b1111
      - ``BAD_VALUE``
-   * - a ``PROG_SEL``, ``LOG_SEL``, ``FAULT_SEL`` or ``ONLINE_SEL`` write whose ``CTRL`` is ``NUM_CTRLS`` or above
+   * - a ``PROG_SEL``, ``LOG_SEL``, ``FAULT_SEL``, ``ONLINE_SEL`` or ``ECC_SEL`` write whose ``CTRL`` is ``NUM_CTRLS`` or above
      - ``BAD_VALUE``
    * - a ``RUN_CFG`` write with ``BG`` 6 or 7, a ``PROG_DATA`` element with ``op_count`` 0 or 7 in a non-pause element, an element count of 0 or over 8, ``START`` with ``ROW_FIRST`` above ``ROW_LAST``
      - ``BAD_VALUE``
@@ -1296,7 +1296,8 @@ Requests that meet
      - performed exactly when ``func_stall`` is low just before the edge, on both ports of a
        two-port macro alike, see Functional side and collar
    * - both functional ports of a two-port macro on one address in one cycle
-     - passed to the macro unchanged, the result is the macro's own
+     - passed to the macro unchanged, the result is the macro's own, and on an ECC entry
+       the read raises no flag (see ECC-protected macros)
    * - a test write and a concurrent read in one cycle
      - never on one address, see Two-port macros
    * - a window read and a window write of a two-port macro
@@ -1367,7 +1368,7 @@ Shift-IR and Shift-DR. TDR bits are shifted LSB first.
      - 32
    * - 0x4
      - ``LOG``
-     - 235
+     - 247
    * - 0xF and every other code
      - ``BYPASS``
      - 1, captures 0
@@ -2387,7 +2388,7 @@ Memories of the hub
 Synthesis of the layout build defines ``GMB_RAM_MACROS``. Every array behind the RAM
 wrapper ``gmb_ram_2p`` of over 4,096 bits is then built from the platform's
 ``fakeregfile_64x64`` macros, and smaller ones from registers. The fail
-log of a controller (64 entries of 232 bits) takes four such macros, and the window
+log of a controller (64 entries of 244 bits) takes four such macros, and the window
 buffer of controller 0 (64 words of 62 bits) is built from registers. The hub builds
 controller 0 alone, so the build holds four of these macros beside the five macros of the
 table.
