@@ -657,24 +657,32 @@ package gmb_pkg;
   function automatic logic [SYND_W-1:0] ecc_column(int unsigned data_bits, int unsigned raw_bit);
     int unsigned check;
     int unsigned found;
-    logic [SYND_W-1:0] column;
+    int unsigned count;
     check = ecc_check_bits(data_bits);
     if (raw_bit >= data_bits) begin
       return SYND_W'(1) << (raw_bit - data_bits);
     end
     found = 0;
-    column = '0;
     for (int unsigned weight = 3; weight <= check; weight += 2) begin
-      for (int unsigned value = 0; value < (1 << check); value++) begin
-        if ($countones(value) == weight) begin
-          if (found == raw_bit) begin
-            column = SYND_W'(value);
+      // skip a whole weight by its binomial count, to keep elaboration short at 135 bits
+      count = 1;
+      for (int unsigned step = 0; step < weight; step++) begin
+        count = count * (check - step) / (step + 1);
+      end
+      if (raw_bit >= found + count) begin
+        found += count;
+      end else begin
+        for (int unsigned value = 0; value < (1 << check); value++) begin
+          if ($countones(value) == weight) begin
+            if (found == raw_bit) begin
+              return SYND_W'(value);
+            end
+            found++;
           end
-          found++;
         end
       end
     end
-    return column;
+    return '0;
   endfunction
 
   // read latency of the test path: the decode register of an ecc entry is one more cycle

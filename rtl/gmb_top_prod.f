@@ -40,6 +40,8 @@ rtl/gmb_sequencer.sv
 rtl/gmb_issue.sv
 rtl/gmb_fail_fifo.sv
 rtl/gmb_compare.sv
+rtl/gmb_ecc_enc.sv
+rtl/gmb_ecc_dec.sv
 rtl/gmb_collar.sv
 rtl/gmb_lane.sv
 rtl/gmb_bira_encode.sv
