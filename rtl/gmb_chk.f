@@ -13,6 +13,8 @@ rtl/gmb_addr_gen_chk.sv
 rtl/gmb_fail_fifo_chk.sv
 rtl/gmb_lane_chk.sv
 rtl/gmb_collar_chk.sv
+rtl/gmb_ecc_dec_chk.sv
+rtl/gmb_ecc_enc_chk.sv
 rtl/gmb_mem_wrap_chk.sv
 rtl/gmb_bira_chk.sv
 rtl/gmb_repair_seg_chk.sv
