@@ -149,6 +149,7 @@ module gmb_controller
       ctrl_load_send_data[6:4] = sched_ctrl_settings.bg;
       ctrl_load_send_data[7] = sched_ctrl_settings.col_fast;
       ctrl_load_send_data[8] = sched_ctrl_settings.either_down;
+      ctrl_load_send_data[15:14] = sched_ctrl_settings.ecc;
       ctrl_load_send_data[23:16] = sched_ctrl_settings.walk_passes;
     end else if (ctrl_load_send_index == LOAD_IDX_RANGE) begin
       ctrl_load_send_data[13:0]  = sched_ctrl_settings.row_first;

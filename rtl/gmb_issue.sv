@@ -42,6 +42,7 @@ module gmb_issue
   logic [ADDR_W-1:0] addr_issue_next_addr;
 
   gmb_bg_e bg_q;
+  logic settings_unused;
 
   assign issue_seq_clear = run_clear || lane_abort;
 
@@ -123,6 +124,9 @@ module gmb_issue
     issue_lane_op.next_col = addr_issue_next_col;
     issue_lane_op.next_addr = addr_issue_next_addr;
   end
+
+  // the ecc mode acts on the data and the compare only
+  assign settings_unused = ^settings.ecc;
 
   assign issue_lane_busy = seq_issue_busy;
   assign issue_lane_last = seq_issue_last;

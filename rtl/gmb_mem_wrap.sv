@@ -47,6 +47,7 @@ module gmb_mem_wrap
   localparam int unsigned POOL_CREDITS = fail_pool_credits(LINK_STAGES);
   localparam int unsigned CREDIT_W = $clog2(ROUND_TRIP + 1);
   localparam bit HAS_SPARES = (CFG.spare_rows != '0) || (CFG.spare_cols != '0);
+  localparam bit ECC = cfg_ecc(CFG);
   localparam bit POWERUP_HOLD = SAFETY && CFG.powerup;
 
   // units with their own copy of the run controls
@@ -63,7 +64,8 @@ module gmb_mem_wrap
   typedef struct packed {
     logic [7:0] reserved_hi;
     logic [WALK_W-1:0] walk_passes;
-    logic [6:0] reserved_lo;
+    gmb_ecc_mode_e ecc;
+    logic [4:0] reserved_lo;
     logic either_down;
     logic col_fast;
     gmb_bg_e bg;
@@ -214,6 +216,9 @@ module gmb_mem_wrap
         settings_q.col_fast <= load_settings.col_fast;
         settings_q.either_down <= load_settings.either_down;
         settings_q.walk_passes <= load_settings.walk_passes;
+        if (ECC) begin
+          settings_q.ecc <= load_settings.ecc;
+        end
       end
       if (hub_wrap_link.load_index == LOAD_IDX_RANGE) begin
         settings_q.row_first <= load_range.row_first;
@@ -548,6 +553,7 @@ module gmb_mem_wrap
       hub_wrap_link.powerup_release,
       load_settings.reserved_hi,
       load_settings.reserved_lo,
+      load_settings.ecc,
       load_range.reserved_hi,
       load_range.reserved_lo,
       MACRO_INDEX[0]

@@ -244,6 +244,7 @@ module tb_lane;
       word[6:4] = settings.bg;
       word[7] = settings.col_fast;
       word[8] = settings.either_down;
+      word[15:14] = settings.ecc;
       word[23:16] = settings.walk_passes;
     end else begin
       word[13:0]  = settings.row_first;
