@@ -124,6 +124,7 @@ module gmb_compare
       .data_bg(tag_c1_q.bg),
       .data_walk(tag_c1_q.walk),
       .data_invert(tag_c1_q.invert),
+      .data_coded(1'b0),
       .data_word(expect_c1)
   );
 

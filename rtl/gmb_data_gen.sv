@@ -11,17 +11,21 @@ module gmb_data_gen
     input gmb_bg_e data_bg,
     input logic [WALK_W-1:0] data_walk,
     input logic data_invert,
+    input logic data_coded,
     output logic [DATA_W-1:0] data_word
 );
 
   localparam logic [DATA_W:0] WIDTH_ONE = 1;
   localparam logic [DATA_W-1:0] WIDTH_MASK = DATA_W'((WIDTH_ONE << CFG.width) - 1'b1);
+  // the data bits of an ecc entry, whose encoder adds the check bits
+  localparam logic [DATA_W-1:0] CODED_MASK = DATA_W'((WIDTH_ONE << CFG.data_width) - 1'b1);
   // bits whose bit line i x M is odd at column select 0
   localparam logic [DATA_W-1:0] LINE_ODD = CFG.col_mux_log2 == '0 ? {(DATA_W / 2) {2'b10}} : '0;
 
   logic [DATA_W-1:0] line_parity;
   logic [DATA_W-1:0] walk_onehot;
   logic [DATA_W-1:0] background;
+  logic [DATA_W-1:0] word_mask;
 
   assign line_parity = LINE_ODD ^ {DATA_W{data_col[0]}};
 
@@ -40,6 +44,7 @@ module gmb_data_gen
     endcase
   end
 
-  assign data_word = (background ^ {DATA_W{data_invert}}) & WIDTH_MASK;
+  assign word_mask = (cfg_ecc(CFG) && data_coded) ? CODED_MASK : WIDTH_MASK;
+  assign data_word = (background ^ {DATA_W{data_invert}}) & word_mask;
 
 endmodule

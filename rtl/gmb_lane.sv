@@ -20,6 +20,7 @@ module gmb_lane
     output logic lane_collar_we,
     output logic [ADDR_W-1:0] lane_collar_addr,
     output logic [DATA_W-1:0] lane_collar_wdata,
+    output logic [DATA_W-1:0] lane_collar_inject,
     output logic lane_collar_re,
     output logic [ADDR_W-1:0] lane_collar_raddr,
     output logic lane_collar_pop,
@@ -38,11 +39,15 @@ module gmb_lane
   // wait for its credit without stopping the run.
   localparam int unsigned FIFO_MARGIN = fail_stop_latency(LINK_STAGES) + 1;
   localparam int unsigned FIFO_DEPTH = FIFO_MARGIN + 2;
+  localparam bit ECC = cfg_ecc(CFG);
+  localparam int unsigned WIDTH = (CFG.width == '0) ? 1 : int'(CFG.width);
 
   gmb_issue_t issue_lane_op;
   logic issue_lane_busy;
   logic issue_lane_last;
   logic [DATA_W-1:0] write_data;
+  gmb_ecc_mode_e ecc_mode;
+  logic ecc_coded;
   logic wrap_lane_run_en;
   logic lane_flush;
   logic compare_flush;
@@ -74,6 +79,10 @@ module gmb_lane
   assign lane_wrap_last = issue_lane_last;
   assign busy_unused = issue_lane_busy;
 
+  // ecc mode of the run, raw for an entry without ecc
+  assign ecc_mode  = ECC ? wrap_lane_settings.ecc : ECC_RAW;
+  assign ecc_coded = ecc_mode != ECC_RAW;
+
   // write data
   gmb_data_gen #(
       .CFG(CFG)
@@ -83,8 +92,36 @@ module gmb_lane
       .data_bg(issue_lane_op.bg),
       .data_walk(issue_lane_op.walk),
       .data_invert(issue_lane_op.invert),
+      .data_coded(ecc_coded),
       .data_word(write_data)
   );
+
+  // Injected raw bits: p and, in double injection, (p + 1) mod W, where p is the walking
+  // position of the pass. The second bit is the first one rotated within W bits.
+  if (ECC) begin : g_inject
+    logic [WIDTH-1:0] inject_first;
+    logic [WIDTH-1:0] inject_second;
+
+    for (genvar bit_index = 0; bit_index < WIDTH; bit_index++) begin : g_first
+      assign inject_first[bit_index] = issue_lane_op.walk == WALK_W'(bit_index);
+    end
+
+    if (WIDTH > 1) begin : g_rotate
+      assign inject_second = {inject_first[WIDTH-2:0], inject_first[WIDTH-1]};
+    end else begin : g_single
+      assign inject_second = inject_first;
+    end
+
+    always_comb begin
+      case (ecc_mode)
+        ECC_INJECT1: lane_collar_inject = DATA_W'(inject_first);
+        ECC_INJECT2: lane_collar_inject = DATA_W'(inject_first | inject_second);
+        default: lane_collar_inject = '0;
+      endcase
+    end
+  end else begin : g_no_inject
+    assign lane_collar_inject = '0;
+  end
 
   assign lane_collar_ce = wrap_lane_issue_run.run_en & issue_lane_op.valid &
       !wrap_lane_issue_run.run_abort;

@@ -109,6 +109,7 @@ module gmb_mem_wrap
   logic lane_collar_we;
   logic [ADDR_W-1:0] lane_collar_addr;
   logic [DATA_W-1:0] lane_collar_wdata;
+  logic [DATA_W-1:0] lane_collar_inject;
   logic lane_collar_re;
   logic [ADDR_W-1:0] lane_collar_raddr;
   logic lane_collar_pop;
@@ -246,6 +247,7 @@ module gmb_mem_wrap
       .lane_collar_we(lane_collar_we),
       .lane_collar_addr(lane_collar_addr),
       .lane_collar_wdata(lane_collar_wdata),
+      .lane_collar_inject(lane_collar_inject),
       .lane_collar_re(lane_collar_re),
       .lane_collar_raddr(lane_collar_raddr),
       .lane_collar_pop(lane_collar_pop),

@@ -50,6 +50,7 @@ module tb_gmb_issue;
         .data_bg(issue_op[macro].bg),
         .data_walk(issue_op[macro].walk),
         .data_invert(issue_op[macro].invert),
+        .data_coded(1'b0),
         .data_word(data_word[macro])
     );
 
@@ -61,6 +62,7 @@ module tb_gmb_issue;
         .data_bg(issue_op[macro].bg),
         .data_walk(issue_op[macro].walk),
         .data_invert(issue_op[macro].cread_invert),
+        .data_coded(1'b0),
         .data_word(cread_word[macro])
     );
   end

@@ -9,11 +9,12 @@ module gmb_data_gen
     input gmb_bg_e data_bg,
     input logic [WALK_W-1:0] data_walk,
     input logic data_invert,
+    input logic data_coded,
     output logic [DATA_W-1:0] data_word
 );
 
   assign data_word = tb_lane_pkg::tb_background(
-      CFG, int'(data_row), int'(data_col), data_bg, int'(data_walk), data_invert
+      CFG, int'(data_row), int'(data_col), data_bg, int'(data_walk), data_invert, data_coded
   );
 
 endmodule

@@ -81,14 +81,18 @@ package tb_lane_pkg;
     return logical_row * cfg_col_mux(cfg) + logical_col;
   endfunction
 
-  // background word of the specification, bits at and above the width are 0
+  // Background word of the specification, bits at and above the width are 0. A coded word
+  // of an ecc entry holds its data bits only.
   function automatic logic [DATA_W-1:0] tb_background(gmb_macro_cfg_t cfg, int unsigned row,
                                                       int unsigned col, gmb_bg_e bg,
-                                                      int unsigned walk, logic invert);
+                                                      int unsigned walk, logic invert,
+                                                      logic coded = 1'b0);
     logic [DATA_W-1:0] word;
     int unsigned line;
+    int unsigned bits;
     word = '0;
-    for (int unsigned bit_idx = 0; bit_idx < int'(cfg.width); bit_idx++) begin
+    bits = (coded && cfg.data_width != '0) ? int'(cfg.data_width) : int'(cfg.width);
+    for (int unsigned bit_idx = 0; bit_idx < bits; bit_idx++) begin
       line = bit_idx * cfg_col_mux(cfg) + col;
       case (bg)
         BG_SOLID: word[bit_idx] = 1'b0;
