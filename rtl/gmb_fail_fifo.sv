@@ -28,8 +28,13 @@ module gmb_fail_fifo
   localparam int unsigned PTR_W = clog2_min1(DEPTH);
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
   localparam bit TWO_PORT = cfg_two_port(CFG);
+  // info, class and syndrome, kept for an ecc entry only
+  localparam bit ECC = cfg_ecc(CFG);
+  localparam int unsigned CODE_FULL = 1 + $bits(gmb_ecc_class_e) + SYND_W;
+  localparam int unsigned CODE_BITS = ECC ? CODE_FULL : 1;
 
   typedef struct packed {
+    logic [CODE_BITS-1:0] code;
     logic concurrent;
     logic [STAMP_W-1:0] stamp;
     logic [ADDR_BITS-1:0] addr;
@@ -58,6 +63,12 @@ module gmb_fail_fifo
 
   // narrow on push
   always_comb begin
+    push_entry.code = '0;
+    if (ECC) begin
+      push_entry.code = CODE_BITS'({
+          compare_fifo_entry.info, compare_fifo_entry.ecc_class, compare_fifo_entry.syndrome
+      });
+    end
     push_entry.concurrent = TWO_PORT && compare_fifo_entry.concurrent;
     push_entry.stamp = compare_fifo_entry.stamp;
     push_entry.addr = compare_fifo_entry.addr[ADDR_BITS-1:0];
@@ -114,6 +125,10 @@ module gmb_fail_fifo
 
   always_comb begin
     fifo_wrap_head = '0;
+    if (ECC) begin
+      {fifo_wrap_head.info, fifo_wrap_head.ecc_class, fifo_wrap_head.syndrome} =
+          CODE_FULL'(head_entry.code);
+    end
     fifo_wrap_head.concurrent = TWO_PORT && head_entry.concurrent;
     fifo_wrap_head.stamp = head_entry.stamp;
     fifo_wrap_head.addr = ADDR_W'(head_entry.addr);

@@ -25,6 +25,8 @@ module gmb_lane
     output logic [ADDR_W-1:0] lane_collar_raddr,
     output logic lane_collar_pop,
     input logic [DATA_W-1:0] collar_lane_rdata,
+    input logic [SYND_W-1:0] collar_lane_syndrome,
+    input gmb_ecc_class_e collar_lane_class,
 
     output logic lane_wrap_push,
     output gmb_fail_t lane_wrap_push_entry,
@@ -142,8 +144,11 @@ module gmb_lane
       .wrap_compare_flush(compare_flush),
       .wrap_compare_run_count(wrap_lane_run_count),
       .issue_compare_op(issue_lane_op),
+      .wrap_compare_ecc_mode(ecc_mode),
       .compare_collar_pop(lane_collar_pop),
       .collar_compare_rdata(collar_lane_rdata),
+      .collar_compare_syndrome(collar_lane_syndrome),
+      .collar_compare_class(collar_lane_class),
       .compare_fifo_push(compare_fifo_push),
       .compare_fifo_entry(compare_fifo_entry)
   );

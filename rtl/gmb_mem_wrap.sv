@@ -114,6 +114,8 @@ module gmb_mem_wrap
   logic [ADDR_W-1:0] lane_collar_raddr;
   logic lane_collar_pop;
   logic [DATA_W-1:0] collar_lane_rdata;
+  logic [SYND_W-1:0] collar_lane_syndrome;
+  gmb_ecc_class_e collar_lane_class;
   logic collar_wrap_test_mode;
 
   logic [FINISH_WAIT_W-1:0] finish_wait_q;
@@ -252,6 +254,8 @@ module gmb_mem_wrap
       .lane_collar_raddr(lane_collar_raddr),
       .lane_collar_pop(lane_collar_pop),
       .collar_lane_rdata(collar_lane_rdata),
+      .collar_lane_syndrome(collar_lane_syndrome),
+      .collar_lane_class(collar_lane_class),
       .lane_wrap_push(lane_wrap_push),
       .lane_wrap_push_entry(lane_wrap_push_entry),
       .wrap_lane_fail_pop(fail_send),
@@ -259,6 +263,9 @@ module gmb_mem_wrap
       .lane_wrap_fifo_empty(lane_wrap_fifo_empty),
       .lane_wrap_fifo_low(lane_wrap_fifo_low)
   );
+
+  assign collar_lane_syndrome = '0;
+  assign collar_lane_class = CLASS_NONE;
 
   // finish countdown from the last issue cycle
   assign finish_now = run_en && (finish_wait_q == FINISH_WAIT_W'(1)) && !run_clear && !run_abort;
