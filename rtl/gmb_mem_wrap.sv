@@ -24,6 +24,8 @@ module gmb_mem_wrap
     input logic func_re,
     input logic [ADDR_W-1:0] func_raddr,
     output logic [DATA_W-1:0] func_rdata,
+    output logic func_ecc_corrected,
+    output logic func_ecc_uncorrectable,
     output logic func_stall,
     input logic win_req,
     input logic win_gnt,
@@ -39,9 +41,8 @@ module gmb_mem_wrap
     output gmb_repair_t mem_repair
 );
 
-  localparam int unsigned READ_LAT = (CFG.read_latency == 2'd2) ? 2 : 1;
-  // the finish pulse leaves when W reaches e + RL + 6
-  localparam int unsigned FINISH_WAIT = READ_LAT + 5;
+  // the finish pulse leaves when W reaches e + T + 6 for test latency T
+  localparam int unsigned FINISH_WAIT = cfg_test_latency(CFG) + 5;
   localparam int unsigned FINISH_WAIT_W = $clog2(FINISH_WAIT + 1);
   localparam int unsigned ROUND_TRIP = fail_round_trip(LINK_STAGES);
   localparam int unsigned POOL_CREDITS = fail_pool_credits(LINK_STAGES);
@@ -98,6 +99,7 @@ module gmb_mem_wrap
   load_range_t load_range;
   gmb_prog_t prog_q;
   gmb_settings_t settings_q;
+  logic run_not_analysed;
 
   logic lane_wrap_last;
   logic lane_wrap_push;
@@ -117,6 +119,8 @@ module gmb_mem_wrap
   logic [SYND_W-1:0] collar_lane_syndrome;
   gmb_ecc_class_e collar_lane_class;
   logic collar_wrap_test_mode;
+  gmb_ecc_event_t collar_wrap_ecc_event;
+  gmb_ecc_event_t ecc_event_q;
 
   logic [FINISH_WAIT_W-1:0] finish_wait_q;
   logic finish_now;
@@ -264,9 +268,6 @@ module gmb_mem_wrap
       .lane_wrap_fifo_low(lane_wrap_fifo_low)
   );
 
-  assign collar_lane_syndrome = '0;
-  assign collar_lane_class = CLASS_NONE;
-
   // finish countdown from the last issue cycle
   assign finish_now = run_en && (finish_wait_q == FINISH_WAIT_W'(1)) && !run_clear && !run_abort;
 
@@ -298,7 +299,7 @@ module gmb_mem_wrap
       end
       if (run_clear) begin
         lane_fail_q <= 1'b0;
-      end else if (lane_wrap_push) begin
+      end else if (lane_wrap_push && !lane_wrap_push_entry.info) begin
         lane_fail_q <= 1'b1;
       end
     end
@@ -390,6 +391,10 @@ module gmb_mem_wrap
     end
   end
 
+  // A run in a coded mode leaves the analysis out, since its fails are not the cells'. The
+  // mode is loaded before the lane starts and holds until the next run's load.
+  assign run_not_analysed = ECC && (settings_q.ecc != ECC_RAW);
+
   // redundancy analysis and the repair segment
   if (HAS_SPARES) begin : g_repair
     gmb_bira #(
@@ -401,6 +406,7 @@ module gmb_mem_wrap
         .wrap_bira_run_clear(run_q[UNIT_ANALYZER].run_clear),
         .wrap_bira_abort(run_q[UNIT_ANALYZER].run_abort),
         .wrap_bira_finish(finish_now),
+        .wrap_bira_not_analysed(run_not_analysed),
         .lane_bira_fail_valid(lane_wrap_push),
         .lane_bira_fail(lane_wrap_push_entry),
         .seg_bira_in_use(mem_repair),
@@ -425,23 +431,28 @@ module gmb_mem_wrap
     );
   end else begin : g_no_repair
     logic bira_done_q;
+    logic bira_not_analysed_q;
     logic repair_unused;
 
-    // without spares the verdict is the lane's go/no-go
+    // without spares the verdict is the lane's go/no-go, or not analysed in a coded mode
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         bira_done_q <= 1'b0;
+        bira_not_analysed_q <= 1'b0;
       end else if (run_q[UNIT_ANALYZER].run_clear || run_q[UNIT_ANALYZER].run_abort) begin
         bira_done_q <= 1'b0;
+        bira_not_analysed_q <= 1'b0;
       end else if (finish_now) begin
         bira_done_q <= 1'b1;
+        bira_not_analysed_q <= run_not_analysed;
       end
     end
 
     always_comb begin
       bira_result = '0;
       bira_result.done = bira_done_q;
-      bira_result.repairable = bira_done_q && !lane_fail_q;
+      bira_result.not_analysed = bira_not_analysed_q;
+      bira_result.repairable = bira_done_q && !bira_not_analysed_q && !lane_fail_q;
     end
 
     assign seg_wrap_so = 1'b0;
@@ -495,6 +506,7 @@ module gmb_mem_wrap
   ) u_collar (
       .clk(clk),
       .rst_n(rst_n),
+      .func_rst_n(func_rst_n),
       .win_rst_n(win_rst_n),
       .wrap_collar_hold(wrap_collar_hold),
       .win_req(win_req),
@@ -506,14 +518,18 @@ module gmb_mem_wrap
       .wrap_collar_abort(run_q[UNIT_COLLAR].run_abort),
       .wrap_collar_finish(finish_now),
       .collar_wrap_test_mode(collar_wrap_test_mode),
+      .wrap_collar_ecc_mode(settings_q.ecc),
       .lane_collar_ce(lane_collar_ce),
       .lane_collar_we(lane_collar_we),
       .lane_collar_addr(lane_collar_addr),
       .lane_collar_wdata(lane_collar_wdata),
+      .lane_collar_inject(lane_collar_inject),
       .lane_collar_re(lane_collar_re),
       .lane_collar_raddr(lane_collar_raddr),
       .lane_collar_pop(lane_collar_pop),
       .collar_lane_rdata(collar_lane_rdata),
+      .collar_lane_syndrome(collar_lane_syndrome),
+      .collar_lane_class(collar_lane_class),
       .func_ce(func_ce),
       .func_we(func_we),
       .func_addr(func_addr),
@@ -522,6 +538,9 @@ module gmb_mem_wrap
       .func_re(func_re),
       .func_raddr(func_raddr),
       .func_rdata(func_rdata),
+      .func_ecc_corrected(func_ecc_corrected),
+      .func_ecc_uncorrectable(func_ecc_uncorrectable),
+      .collar_wrap_ecc_event(collar_wrap_ecc_event),
       .func_stall(func_stall),
       .mem_ce(mem_ce),
       .mem_we(mem_we),
@@ -532,6 +551,28 @@ module gmb_mem_wrap
       .mem_raddr(mem_raddr),
       .mem_rdata(mem_rdata)
   );
+
+  // Functional ecc events, registered once on their way to the link. The error record is on
+  // rst_n, so these flops are too, and the link word is known from reset.
+  if (ECC) begin : g_ecc_event
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        ecc_event_q <= '0;
+      end else begin
+        ecc_event_q.valid <= collar_wrap_ecc_event.valid;
+        if (collar_wrap_ecc_event.valid) begin
+          ecc_event_q.uncorrectable <= collar_wrap_ecc_event.uncorrectable;
+          ecc_event_q.addr <= collar_wrap_ecc_event.addr;
+          ecc_event_q.syndrome <= collar_wrap_ecc_event.syndrome;
+        end
+      end
+    end
+  end else begin : g_no_ecc_event
+    logic ecc_event_unused;
+
+    assign ecc_event_q = '0;
+    assign ecc_event_unused = ^collar_wrap_ecc_event;
+  end
 
   // up word
   always_comb begin
@@ -550,11 +591,11 @@ module gmb_mem_wrap
     wrap_hub_link.repair_loaded = seg_wrap_loaded;
     wrap_hub_link.repair_so = seg_wrap_so;
     wrap_hub_link.func_hold = wrap_collar_hold;
+    wrap_hub_link.ecc_event = ecc_event_q;
     wrap_hub_link.bira = bira_result;
   end
 
   assign link_unused = ^{
-      func_rst_n,
       hub_wrap_link.run_en,
       hub_wrap_link.run_clear,
       hub_wrap_link.run_abort,
