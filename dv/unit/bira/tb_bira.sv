@@ -47,6 +47,7 @@ module tb_bira
       ctrl: '0,
       depth: DEPTH_W'(DEPTH),
       width: WIDTH_W'(WIDTH),
+      data_width: '0,
       col_mux_log2: COL_MUX_LOG2_W'(COL_MUX_LOG2),
       spare_rows: SPARE_CNT_W'(SPARE_ROWS),
       spare_cols: SPARE_CNT_W'(SPARE_COLS),
