@@ -10,6 +10,7 @@ module gmb_bira
     input logic wrap_bira_run_clear,
     input logic wrap_bira_abort,
     input logic wrap_bira_finish,
+    input logic wrap_bira_not_analysed,
 
     input logic lane_bira_fail_valid,
     input gmb_fail_t lane_bira_fail,
@@ -52,7 +53,9 @@ module gmb_bira
   logic push;
   logic finish_seen_q;
   logic finish_any;
+  logic verdict_start;
   logic search_start;
+  logic not_analysed_s1_q;
 
   logic [SPARE_MAX-1:0] used_row_en_q;
   logic [SPARE_MAX-1:0][ROW_W-1:0] used_row_addr_q;
@@ -157,8 +160,8 @@ module gmb_bira
     end
   end
 
-  // fail input, one per run cycle at most
-  assign flush = clear || loop_unrep;
+  // fail input, one per run cycle at most, and none in a run that is not analysed
+  assign flush = clear || loop_unrep || wrap_bira_not_analysed;
   assign fail_accept = lane_bira_fail_valid && wrap_bira_run_en && !flush;
 
   gmb_bira_encode #(
@@ -263,8 +266,21 @@ module gmb_bira
   end
 
   assign finish_any = finish_seen_q || wrap_bira_finish;
-  assign search_start = finish_any && !clear && !result_q.done &&
+  assign verdict_start = finish_any && !clear && !result_q.done &&
       (loop_unrep || (!head_valid && !fail_valid_s1_q && !fail_accept));
+  assign search_start = verdict_start && !wrap_bira_not_analysed;
+
+  // A run that is not analysed skips the search, and its verdict is registered in step with
+  // the search's first stage, so done comes as for a run without a fail.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      not_analysed_s1_q <= 1'b0;
+    end else if (clear) begin
+      not_analysed_s1_q <= 1'b0;
+    end else begin
+      not_analysed_s1_q <= verdict_start && wrap_bira_not_analysed;
+    end
+  end
 
   gmb_bira_search #(
       .SPARE_ROWS(SPARE_ROWS),
@@ -299,8 +315,9 @@ module gmb_bira
   always_comb begin
     result_next = '0;
     result_next.done = 1'b1;
+    result_next.not_analysed = not_analysed_s1_q;
     result_next.alloc = used;
-    if (search_repairable) begin
+    if (search_valid && search_repairable) begin
       result_next.repairable = 1'b1;
       result_next.row_new = loop_row_en | search_row_en;
       result_next.col_new = loop_col_en | search_col_en;
@@ -326,7 +343,7 @@ module gmb_bira
       result_q <= '0;
     end else if (clear) begin
       result_q <= '0;
-    end else if (search_valid && !result_q.done) begin
+    end else if ((search_valid || not_analysed_s1_q) && !result_q.done) begin
       result_q <= result_next;
     end
   end
@@ -334,6 +351,9 @@ module gmb_bira
   assign bira_wrap_result = result_q;
 
   assign fail_unused = ^{
+      lane_bira_fail.info,
+      lane_bira_fail.ecc_class,
+      lane_bira_fail.syndrome,
       lane_bira_fail.concurrent,
       lane_bira_fail.stamp,
       lane_bira_fail.addr,

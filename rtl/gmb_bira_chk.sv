@@ -9,6 +9,7 @@ module gmb_bira_chk
     input logic rst_n,
     // verilator lint_on SYNCASYNCNET
     input logic wrap_bira_run_en,
+    input logic wrap_bira_not_analysed,
     input logic clear,
     input logic flush,
     input logic accept,
@@ -26,6 +27,7 @@ module gmb_bira_chk
     input logic [SPARE_MAX-1:0] used_col_en_q,
     input logic [SPARE_MAX-1:0] loop_row_en,
     input logic [SPARE_MAX-1:0] loop_col_en,
+    input gmb_repair_t used,
     input gmb_bira_t bira_wrap_result
     // verilator lint_on UNUSEDSIGNAL
 );
@@ -119,6 +121,18 @@ module gmb_bira_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       result.done && !result.repairable |-> (result.row_new == '0) && (result.col_new == '0))
   else $error("unrepairable macro has a new spare");
+
+  // a run that is not analysed
+  assert property (@(posedge clk) disable iff (!rst_n) wrap_bira_not_analysed |-> !accept)
+  else $error("analyzer takes a fail in a run that is not analysed");
+
+  assert property (@(posedge clk) disable iff (!rst_n) wrap_bira_not_analysed |-> !search_start)
+  else $error("analyzer searches in a run that is not analysed");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      result.not_analysed |-> result.done && !result.repairable &&
+      (result.row_new == '0) && (result.col_new == '0) && (result.alloc == used))
+  else $error("result not analysed is not done with the spares in use and no new spare");
 
   // A new spare never names the row or data bit of another spare of its kind. Two spares in
   // use at START can share one when the fuse image gives them the same address.

@@ -115,6 +115,7 @@ bind gmb_bira gmb_bira_chk #(
     .clk(clk),
     .rst_n(rst_n),
     .wrap_bira_run_en(wrap_bira_run_en),
+    .wrap_bira_not_analysed(wrap_bira_not_analysed),
     .clear(clear),
     .flush(flush),
     .accept(fail_accept),
@@ -132,5 +133,6 @@ bind gmb_bira gmb_bira_chk #(
     .used_col_en_q(used_col_en_q),
     .loop_row_en(loop_row_en),
     .loop_col_en(loop_col_en),
+    .used(used),
     .bira_wrap_result(bira_wrap_result)
 );
