@@ -3,6 +3,7 @@ rtl/gmb_sync_chk.sv
 rtl/gmb_reset_sync_chk.sv
 rtl/gmb_tck_bridge_chk.sv
 rtl/gmb_regs_chk.sv
+rtl/gmb_ecc_record_chk.sv
 rtl/gmb_fail_slots_chk.sv
 rtl/gmb_fail_pool_chk.sv
 rtl/gmb_log_fifo_chk.sv

@@ -34,6 +34,7 @@ rtl/gmb_online_pkg.sv
 rtl/gmb_online_seq.sv
 rtl/gmb_online_sig.sv
 rtl/gmb_online.sv
+rtl/gmb_ecc_record.sv
 rtl/gmb_hub.sv
 rtl/gmb_data_gen.sv
 rtl/gmb_addr_gen.sv
