@@ -49,6 +49,9 @@ module gmb_access
     input gmb_safety_status_t hub_access_safety,
     output logic [CTRL_IDX_W-1:0] access_hub_online_sel,
     input gmb_online_status_t hub_access_online,
+    output logic [CTRL_IDX_W-1:0] access_hub_ecc_sel,
+    output logic [CTRL_MAX-1:0] access_hub_ecc_clear,
+    input gmb_ecc_record_t hub_access_ecc,
     input logic hub_access_powerup_due
 );
 
@@ -418,6 +421,9 @@ module gmb_access
       .hub_regs_safety(hub_access_safety),
       .regs_hub_online_sel(access_hub_online_sel),
       .hub_regs_online(hub_access_online),
+      .regs_hub_ecc_sel(access_hub_ecc_sel),
+      .regs_hub_ecc_clear(access_hub_ecc_clear),
+      .hub_regs_ecc(hub_access_ecc),
       .hub_regs_powerup_due(hub_access_powerup_due)
   );
 

@@ -118,6 +118,9 @@ module gmb_hub
   gmb_safety_status_t hub_access_safety;
   logic [CTRL_IDX_W-1:0] access_hub_online_sel;
   gmb_online_status_t hub_access_online;
+  logic [CTRL_IDX_W-1:0] access_hub_ecc_sel;
+  logic [CTRL_MAX-1:0] access_hub_ecc_clear;
+  gmb_ecc_record_t hub_access_ecc;
   logic powerup_access_due;
   // read by the power-up checker only
   /* verilator lint_off UNUSEDSIGNAL */
@@ -171,6 +174,9 @@ module gmb_hub
       .hub_access_safety(hub_access_safety),
       .access_hub_online_sel(access_hub_online_sel),
       .hub_access_online(hub_access_online),
+      .access_hub_ecc_sel(access_hub_ecc_sel),
+      .access_hub_ecc_clear(access_hub_ecc_clear),
+      .hub_access_ecc(hub_access_ecc),
       .hub_access_powerup_due(powerup_access_due)
   );
 
@@ -187,17 +193,18 @@ module gmb_hub
 
     assign unused_absent = ^{
         access_ctrl_log_pop[CTRL_MAX-1:NUM_CTRLS],
-        access_safety_clear[CTRL_MAX-1:NUM_CTRLS]
+        access_safety_clear[CTRL_MAX-1:NUM_CTRLS],
+        access_hub_ecc_clear[CTRL_MAX-1:NUM_CTRLS]
     };
   end
 
-  // repair results for the registers
+  // repair results for the registers; a result that was not analysed is not unrepairable
   always_comb begin
     hub_access_repair_view  = '0;
     hub_access_unrepairable = '0;
     for (int unsigned macro = 0; macro < NUM_MACROS; macro++) begin
       hub_access_unrepairable[macro] = wrap_hub_link[macro].bira.done &&
-          !wrap_hub_link[macro].bira.repairable;
+          !wrap_hub_link[macro].bira.repairable && !wrap_hub_link[macro].bira.not_analysed;
       if (access_hub_repair_sel == MACRO_IDX_W'(macro)) begin
         hub_access_repair_view.loaded = wrap_hub_link[macro].repair_loaded;
         hub_access_repair_view.spare_rows = MACRO_CFG[macro].spare_rows;
@@ -298,6 +305,39 @@ module gmb_hub
         .ctrl_hub_log_entry(ctrl_hub_log_entry[ctrl])
     );
   end
+
+  // functional error records
+  gmb_ecc_event_t [NUM_MACROS-1:0] wrap_record_event;
+  gmb_ecc_record_t [NUM_CTRLS-1:0] record_access_rec;
+  logic [NUM_CTRLS-1:0] record_fault_valid;
+  logic [NUM_CTRLS-1:0][MACRO_IDX_W-1:0] record_fault_macro;
+  logic [NUM_CTRLS-1:0][ADDR_W-1:0] record_fault_addr;
+
+  always_comb begin
+    for (int unsigned macro = 0; macro < NUM_MACROS; macro++) begin
+      wrap_record_event[macro] = wrap_hub_link[macro].ecc_event;
+    end
+  end
+
+  for (genvar ctrl = 0; ctrl < NUM_CTRLS; ctrl++) begin : g_record
+    gmb_ecc_record #(
+        .CTRL_INDEX(ctrl),
+        .NUM_MACROS(NUM_MACROS),
+        .MACRO_CFG (MACRO_CFG)
+    ) u_ecc_record (
+        .clk(clk),
+        .rst_n(hub_rst_n),
+        .wrap_record_event(wrap_record_event),
+        .access_record_clear(access_hub_ecc_clear[ctrl]),
+        .record_access_rec(record_access_rec[ctrl]),
+        .record_fault_valid(record_fault_valid[ctrl]),
+        .record_fault_macro(record_fault_macro[ctrl]),
+        .record_fault_addr(record_fault_addr[ctrl])
+    );
+  end
+
+  assign hub_access_ecc = (int'(access_hub_ecc_sel) < NUM_CTRLS) ?
+      record_access_rec[access_hub_ecc_sel] : '0;
 
   // repair chain and fuses
   logic [NUM_MACROS-1:0] fuse_wrap_shift;

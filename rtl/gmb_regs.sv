@@ -50,7 +50,12 @@ module gmb_regs
     input gmb_safety_status_t hub_regs_safety,
     output logic [CTRL_IDX_W-1:0] regs_hub_online_sel,
     input gmb_online_status_t hub_regs_online,
-    input logic hub_regs_powerup_due
+    input logic hub_regs_powerup_due,
+
+    // functional error records, both builds
+    output logic [CTRL_IDX_W-1:0] regs_hub_ecc_sel,
+    output logic [CTRL_MAX-1:0] regs_hub_ecc_clear,
+    input gmb_ecc_record_t hub_regs_ecc
 );
 
   localparam int unsigned HOST_IDX_W = clog2_min1(HOSTS);
@@ -200,7 +205,10 @@ module gmb_regs
       .hub_regs_repair_view(hub_regs_repair_view),
       .hub_regs_unrepairable(hub_regs_unrepairable),
       .regs_fuse_cmd(regs_fuse_cmd),
-      .fuse_regs_status(fuse_regs_status)
+      .fuse_regs_status(fuse_regs_status),
+      .regs_hub_ecc_sel(regs_hub_ecc_sel),
+      .regs_hub_ecc_clear(regs_hub_ecc_clear),
+      .hub_regs_ecc(hub_regs_ecc)
   );
 
   gmb_regs_safety #(

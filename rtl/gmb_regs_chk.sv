@@ -27,7 +27,9 @@ module gmb_regs_chk
     input logic [CTRL_IDX_W-1:0] log_sel_q,
     input logic [CTRL_IDX_W-1:0] fault_sel_q,
     input logic [CTRL_IDX_W-1:0] online_sel_q,
+    input logic [CTRL_IDX_W-1:0] ecc_sel_q,
     input logic [CTRL_MAX-1:0] safety_clear_q,
+    input logic [CTRL_MAX-1:0] ecc_clear_q,
     input logic [CTRL_MAX-1:0] online_enable_q,
     input gmb_run_status_t sched_regs_status,
     input gmb_safety_status_t hub_regs_safety
@@ -70,9 +72,11 @@ module gmb_regs_chk
   assert property (@(posedge clk) disable iff (!rst_n) int'(log_sel_q) < NUM_CTRLS);
   assert property (@(posedge clk) disable iff (!rst_n) int'(fault_sel_q) < NUM_CTRLS);
   assert property (@(posedge clk) disable iff (!rst_n) int'(online_sel_q) < NUM_CTRLS);
+  assert property (@(posedge clk) disable iff (!rst_n) int'(ecc_sel_q) < NUM_CTRLS);
   if (NUM_CTRLS < CTRL_MAX) begin : g_absent
     assert property (@(posedge clk) disable iff (!rst_n) log_pop_q[CTRL_MAX-1:NUM_CTRLS] == '0);
     assert property (@(posedge clk) disable iff (!rst_n) safety_clear_q[CTRL_MAX-1:NUM_CTRLS] == '0);
+    assert property (@(posedge clk) disable iff (!rst_n) ecc_clear_q[CTRL_MAX-1:NUM_CTRLS] == '0);
     assert property (@(posedge clk) disable iff (!rst_n) online_enable_q[CTRL_MAX-1:NUM_CTRLS] == '0);
     assert property (@(posedge clk) disable iff (!rst_n) ({
         sched_regs_status.ctrl_busy[CTRL_MAX-1:NUM_CTRLS],
@@ -124,7 +128,9 @@ bind gmb_regs gmb_regs_chk #(
     .log_sel_q(u_log_regs.log_sel_q),
     .fault_sel_q(regs_hub_fault_sel),
     .online_sel_q(regs_hub_online_sel),
+    .ecc_sel_q(regs_hub_ecc_sel),
     .safety_clear_q(regs_safety_clear),
+    .ecc_clear_q(regs_hub_ecc_clear),
     .online_enable_q(regs_online_cfg.enable),
     .sched_regs_status(sched_regs_status),
     .hub_regs_safety(hub_regs_safety)

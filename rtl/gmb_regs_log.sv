@@ -32,12 +32,19 @@ module gmb_regs_log
     input gmb_repair_view_t hub_regs_repair_view,
     input logic [MACRO_MAX-1:0] hub_regs_unrepairable,
     output gmb_fuse_cmd_e regs_fuse_cmd,
-    input gmb_fuse_status_t fuse_regs_status
+    input gmb_fuse_status_t fuse_regs_status,
+
+    // functional error records
+    output logic [CTRL_IDX_W-1:0] regs_hub_ecc_sel,
+    output logic [CTRL_MAX-1:0] regs_hub_ecc_clear,
+    input gmb_ecc_record_t hub_regs_ecc
 );
 
   localparam int unsigned HEAD_WORDS = 8;
   localparam int unsigned FAIL_WORDS = HEAD_WORDS - 3;
-  localparam int unsigned WDATA_W = MACRO_IDX_W;
+  localparam int unsigned WDATA_W = CTRL_MAX;
+  localparam int unsigned FAIL_HIGH_W = DATA_W - (FAIL_WORDS - 1) * REG_DATA_W;
+  localparam logic [CTRL_MAX-1:0] CTRL_MASK = CTRL_MAX'((CTRL_MAX + 1)'(1) << NUM_CTRLS) - 1'b1;
 
   // one bit per register, or per word of a register array
   typedef struct packed {
@@ -55,6 +62,11 @@ module gmb_regs_log
     logic fuse_cmd;
     logic fuse_status;
     logic fuse_count;
+    logic ecc_sel;
+    logic ecc_clear;
+    logic ecc_count;
+    logic ecc_event;
+    logic ecc_addr;
   } gmb_log_decode_t;
 
   typedef logic [FAIL_WORDS-1:0][REG_DATA_W-1:0] fail_words_t;
@@ -76,6 +88,8 @@ module gmb_regs_log
   logic [MACRO_IDX_W-1:0] repair_sel_d;
   gmb_repair_view_t repair_view_q;
   gmb_fuse_cmd_e fuse_cmd_q;
+  logic [CTRL_IDX_W-1:0] ecc_sel_q;
+  logic [CTRL_MAX-1:0] ecc_clear_q;
   logic [REG_DATA_W-1:0] rdata_q;
 
   // execute results
@@ -83,7 +97,9 @@ module gmb_regs_log
   logic [ERR_W-1:0] fail;
   logic do_log_pop;
   logic do_fuse_cmd;
+  logic do_ecc_clear;
   logic write_log_sel;
+  logic write_ecc_sel;
   logic write_repair_sel;
   logic [CTRL_IDX_W-1:0] pop_ctrl;
   gmb_log_head_t sel_head;
@@ -123,6 +139,11 @@ module gmb_regs_log
         REG_FUSE_CMD: decode_d.fuse_cmd = 1'b1;
         REG_FUSE_STATUS: decode_d.fuse_status = 1'b1;
         REG_FUSE_COUNT: decode_d.fuse_count = 1'b1;
+        REG_ECC_SEL: decode_d.ecc_sel = 1'b1;
+        REG_ECC_CLEAR: decode_d.ecc_clear = 1'b1;
+        REG_ECC_COUNT: decode_d.ecc_count = 1'b1;
+        REG_ECC_EVENT: decode_d.ecc_event = 1'b1;
+        REG_ECC_ADDR: decode_d.ecc_addr = 1'b1;
         default: decode_d = '0;
       endcase
     end
@@ -153,7 +174,7 @@ module gmb_regs_log
     end
   end
 
-  // write data above a macro index unused
+  // write data above a controller mask unused
   assign unused_wdata = ^regs_log_req.wdata[REG_DATA_W-1:WDATA_W];
 
   // execute
@@ -165,7 +186,9 @@ module gmb_regs_log
     head_words = '0;
     head_words[0] = {
       sel_entry.fail.walk,
-      6'd0,
+      3'd0,
+      sel_entry.fail.info,
+      sel_entry.fail.ecc_class,
       sel_entry.fail.concurrent,
       sel_entry.fail.bg,
       sel_entry.fail.op,
@@ -178,6 +201,7 @@ module gmb_regs_log
     for (int unsigned word = 0; word < FAIL_WORDS; word++) begin
       head_words[word+3] = fail_words[word];
     end
+    head_words[HEAD_WORDS-1][FAIL_HIGH_W+:SYND_W] = sel_entry.fail.syndrome;
   end
 
   always_comb begin
@@ -185,13 +209,15 @@ module gmb_regs_log
     do_log_pop = 1'b0;
     do_fuse_cmd = 1'b0;
     write_log_sel = 1'b0;
+    write_ecc_sel = 1'b0;
     pop_ctrl = log_sel_q;
 
     if (exec_decode_q.log_status || (exec_decode_q.log_head != '0) ||
         (exec_decode_q.ctrl_status != '0) || exec_decode_q.repair_status ||
         exec_decode_q.repair_rows || exec_decode_q.repair_cols ||
         (exec_decode_q.unrepairable != '0) || exec_decode_q.fuse_status ||
-        exec_decode_q.fuse_count) begin
+        exec_decode_q.fuse_count || exec_decode_q.ecc_count || exec_decode_q.ecc_event ||
+        exec_decode_q.ecc_addr) begin
       fail[ERR_READ_ONLY] = exec_write_q;
     end
 
@@ -233,7 +259,17 @@ module gmb_regs_log
       end
     end
 
+    if (exec_decode_q.ecc_sel && exec_write_q) begin
+      if (ctrl_absent(exec_wdata_q[CTRL_IDX_W-1:0], NUM_CTRLS)) begin
+        fail[ERR_BAD_VALUE] = 1'b1;
+      end else begin
+        write_ecc_sel = 1'b1;
+      end
+    end
+
     write_repair_sel = exec_decode_q.repair_sel && exec_write_q;
+    do_ecc_clear = exec_decode_q.ecc_clear && exec_write_q &&
+        ((exec_wdata_q[CTRL_MAX-1:0] & CTRL_MASK) != '0);
 
     // a partial write changes nothing, the register block answers it with BAD_VALUE
     if (exec_partial_q) begin
@@ -241,6 +277,8 @@ module gmb_regs_log
       do_fuse_cmd = 1'b0;
       write_log_sel = 1'b0;
       write_repair_sel = 1'b0;
+      write_ecc_sel = 1'b0;
+      do_ecc_clear = 1'b0;
     end
   end
 
@@ -278,7 +316,7 @@ module gmb_regs_log
         16'd0,
         repair_view_q.spare_cols,
         repair_view_q.spare_rows,
-        1'b0,
+        repair_view_q.bira.not_analysed,
         repair_view_q.loaded,
         repair_view_q.bira.alloc.col_en,
         repair_view_q.bira.alloc.row_en,
@@ -322,6 +360,26 @@ module gmb_regs_log
         fuse_regs_status.programmed
       };
     end
+    if (exec_decode_q.ecc_sel) begin
+      read_data = read_data | REG_DATA_W'(ecc_sel_q);
+    end
+    if (exec_decode_q.ecc_count) begin
+      read_data = read_data | {hub_regs_ecc.uncorrectable, hub_regs_ecc.corrected};
+    end
+    if (exec_decode_q.ecc_event) begin
+      read_data = read_data | {
+        7'd0,
+        hub_regs_ecc.syndrome,
+        5'd0,
+        hub_regs_ecc.macro,
+        hub_regs_ecc.ecc_class,
+        hub_regs_ecc.overflow,
+        hub_regs_ecc.valid
+      };
+    end
+    if (exec_decode_q.ecc_addr) begin
+      read_data = read_data | REG_DATA_W'(hub_regs_ecc.addr);
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -338,6 +396,14 @@ module gmb_regs_log
       log_sel_q <= '0;
     end else if (exec_valid_q && write_log_sel) begin
       log_sel_q <= exec_wdata_q[CTRL_IDX_W-1:0];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ecc_sel_q <= '0;
+    end else if (exec_valid_q && write_ecc_sel) begin
+      ecc_sel_q <= exec_wdata_q[CTRL_IDX_W-1:0];
     end
   end
 
@@ -360,23 +426,27 @@ module gmb_regs_log
   // side effects, one cycle each
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      log_pop_q  <= '0;
-      fuse_cmd_q <= FUSE_CMD_NONE;
+      log_pop_q   <= '0;
+      fuse_cmd_q  <= FUSE_CMD_NONE;
+      ecc_clear_q <= '0;
     end else begin
       log_pop_q <= (exec_valid_q && do_log_pop) ? (CTRL_MAX'(1) << pop_ctrl) : '0;
       fuse_cmd_q <= (exec_valid_q && do_fuse_cmd) ? gmb_fuse_cmd_e'(exec_wdata_q[2:0]) : FUSE_CMD_NONE;
+      ecc_clear_q <= (exec_valid_q && do_ecc_clear) ? (exec_wdata_q[CTRL_MAX-1:0] & CTRL_MASK) : '0;
     end
   end
 
   // outputs
   assign log_regs_hit = (exec_decode_q != '0);
   assign log_regs_fail = fail;
-  assign log_regs_effect = exec_valid_q && (do_log_pop || do_fuse_cmd);
-  assign log_regs_pending = (log_pop_q != '0) || (fuse_cmd_q != FUSE_CMD_NONE);
+  assign log_regs_effect = exec_valid_q && (do_log_pop || do_fuse_cmd || do_ecc_clear);
+  assign log_regs_pending = (log_pop_q != '0) || (fuse_cmd_q != FUSE_CMD_NONE) || (ecc_clear_q != '0);
   assign log_regs_rdata = rdata_q;
 
   assign regs_ctrl_log_pop = log_pop_q;
   assign regs_hub_repair_sel = repair_sel_d;
   assign regs_fuse_cmd = fuse_cmd_q;
+  assign regs_hub_ecc_sel = ecc_sel_q;
+  assign regs_hub_ecc_clear = ecc_clear_q;
 
 endmodule

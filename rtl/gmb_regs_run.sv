@@ -36,7 +36,7 @@ module gmb_regs_run
     input logic hub_regs_powerup_due
 );
 
-  localparam int unsigned RUN_CFG_W = 15;
+  localparam int unsigned RUN_CFG_W = 17;
   localparam int unsigned ELEM_OP_COUNT_LSB = 5;
   localparam int unsigned START_GUARD = 3;
   localparam int unsigned GUARD_W = 2;
@@ -49,6 +49,7 @@ module gmb_regs_run
   localparam logic [REG_DATA_W-1:0] VERSION_VALUE = {16'(VERSION_MAJOR), 16'(VERSION_MINOR)};
 
   typedef struct packed {
+    gmb_ecc_mode_e ecc;
     logic either_down;
     logic col_fast;
     logic [WALK_W-1:0] walk_passes;
@@ -436,7 +437,7 @@ module gmb_regs_run
           run_abort: abort_q,
           algo: run_cfg_q.algo,
           settings: '{
-              ecc: ECC_RAW,
+              ecc: run_cfg_q.ecc,
               row_last: row_last_q,
               row_first: row_first_q,
               walk_passes: run_cfg_q.walk_passes,

@@ -23,7 +23,6 @@ module gmb_tdr_log
     output logic [CTRL_IDX_W-1:0] tdr_bridge_log_sel
 );
 
-  localparam int unsigned LOG_TDR_W = 235;
   localparam int unsigned LOG_IN_W = CTRL_IDX_W + 1;
 
   typedef struct packed {
@@ -31,6 +30,8 @@ module gmb_tdr_log
     logic valid;
     gmb_acc_status_e status;
   } gmb_tdr_log_capture_t;
+
+  localparam int unsigned LOG_TDR_W = $bits(gmb_tdr_log_capture_t);
 
   typedef struct packed {
     logic pop;
