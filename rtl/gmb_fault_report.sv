@@ -13,6 +13,9 @@ module gmb_fault_report
     input gmb_log_t [NUM_CTRLS-1:0] ctrl_fault_log_entry,
     input logic [NUM_CTRLS-1:0] online_fault_valid,
     input gmb_fault_rec_t [NUM_CTRLS-1:0] online_fault_rec,
+    input logic [NUM_CTRLS-1:0] record_fault_valid,
+    input logic [NUM_CTRLS-1:0][MACRO_IDX_W-1:0] record_fault_macro,
+    input logic [NUM_CTRLS-1:0][ADDR_W-1:0] record_fault_addr,
 
     input logic [NUM_CTRLS-1:0] access_fault_clear,
     input logic [CTRL_IDX_W-1:0] access_fault_sel,
@@ -29,11 +32,12 @@ module gmb_fault_report
 
   assign unused_cfg = ^{NUM_MACROS, MACRO_CFG};
 
-  // a power-up fail is the controller's log write during a power-up run
+  // A power-up fail is the controller's log write during a power-up run. Faults of one cycle
+  // are taken in cause order: power-up, online, then an uncorrectable functional read.
   always_comb begin
     for (int unsigned ctrl = 0; ctrl < NUM_CTRLS; ctrl++) begin
       fault_valid[ctrl] = (sched_fault_powerup_run && ctrl_fault_log_write[ctrl]) ||
-          online_fault_valid[ctrl];
+          online_fault_valid[ctrl] || record_fault_valid[ctrl];
       if (sched_fault_powerup_run && ctrl_fault_log_write[ctrl]) begin
         fault[ctrl] = '{
             valid: 1'b1,
@@ -42,10 +46,18 @@ module gmb_fault_report
             elem: ctrl_fault_log_entry[ctrl].fail.elem,
             where: WIN_POS_W'(ctrl_fault_log_entry[ctrl].fail.addr)
         };
-      end else begin
+      end else if (online_fault_valid[ctrl]) begin
         fault[ctrl] = online_fault_rec[ctrl];
         fault[ctrl].valid = 1'b1;
         fault[ctrl].cause = CAUSE_ONLINE;
+      end else begin
+        fault[ctrl] = '{
+            valid: 1'b1,
+            cause: CAUSE_ECC,
+            macro: record_fault_macro[ctrl],
+            elem: '0,
+            where: WIN_POS_W'(record_fault_addr[ctrl])
+        };
       end
     end
   end

@@ -432,6 +432,9 @@ module gmb_hub
         .ctrl_fault_log_entry(ctrl_hub_log_entry),
         .online_fault_valid(online_fault_valid),
         .online_fault_rec(online_fault),
+        .record_fault_valid(record_fault_valid),
+        .record_fault_macro(record_fault_macro),
+        .record_fault_addr(record_fault_addr),
         .access_fault_clear(access_safety_clear[NUM_CTRLS-1:0]),
         .access_fault_sel(access_hub_fault_sel),
         .fault_access_rec(hub_access_fault),
@@ -500,7 +503,10 @@ module gmb_hub
         access_hub_online_sel,
         ctrl_hub_log_write,
         ctrl_hub_log_entry,
-        sched_powerup_run
+        sched_powerup_run,
+        record_fault_valid,
+        record_fault_macro,
+        record_fault_addr
     };
     assign powerup_sched_cmd = '0;
     assign powerup_wrap_release = '0;
