@@ -54,6 +54,8 @@ module gmb_core
     input logic [NUM_MACROS-1:0][ADDR_W-1:0] func_raddr,
     output logic [NUM_MACROS-1:0][DATA_W-1:0] func_rdata,
     output logic [NUM_MACROS-1:0] func_stall,
+    output logic [NUM_MACROS-1:0] func_ecc_corrected,
+    output logic [NUM_MACROS-1:0] func_ecc_uncorrectable,
     output logic [NUM_MACROS-1:0] win_req,
     input logic [NUM_MACROS-1:0] win_gnt,
 
@@ -203,6 +205,8 @@ module gmb_core
         .func_raddr(func_raddr[macro]),
         .func_rdata(func_rdata[macro]),
         .func_stall(func_stall[macro]),
+        .func_ecc_corrected(func_ecc_corrected[macro]),
+        .func_ecc_uncorrectable(func_ecc_uncorrectable[macro]),
         .win_req(win_req[macro]),
         .win_gnt(win_gnt[macro]),
         .mem_ce(mem_ce[macro]),

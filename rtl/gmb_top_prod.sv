@@ -41,6 +41,8 @@ module gmb_top_prod
     input logic [NUM_MACROS-1:0][ADDR_W-1:0] func_raddr,
     output logic [NUM_MACROS-1:0][DATA_W-1:0] func_rdata,
     output logic [NUM_MACROS-1:0] func_stall,
+    output logic [NUM_MACROS-1:0] func_ecc_corrected,
+    output logic [NUM_MACROS-1:0] func_ecc_uncorrectable,
 
     output logic [NUM_MACROS-1:0] mem_ce,
     output logic [NUM_MACROS-1:0] mem_we,
@@ -111,6 +113,8 @@ module gmb_top_prod
       .func_raddr(func_raddr),
       .func_rdata(func_rdata),
       .func_stall(func_stall),
+      .func_ecc_corrected(func_ecc_corrected),
+      .func_ecc_uncorrectable(func_ecc_uncorrectable),
       .win_req(unused_win_req),
       .win_gnt('0),
       .mem_ce(mem_ce),

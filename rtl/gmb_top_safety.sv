@@ -53,6 +53,8 @@ module gmb_top_safety
     input logic [NUM_MACROS-1:0][ADDR_W-1:0] func_raddr,
     output logic [NUM_MACROS-1:0][DATA_W-1:0] func_rdata,
     output logic [NUM_MACROS-1:0] func_stall,
+    output logic [NUM_MACROS-1:0] func_ecc_corrected,
+    output logic [NUM_MACROS-1:0] func_ecc_uncorrectable,
     output logic [NUM_MACROS-1:0] win_req,
     input logic [NUM_MACROS-1:0] win_gnt,
 
@@ -119,6 +121,8 @@ module gmb_top_safety
       .func_raddr(func_raddr),
       .func_rdata(func_rdata),
       .func_stall(func_stall),
+      .func_ecc_corrected(func_ecc_corrected),
+      .func_ecc_uncorrectable(func_ecc_uncorrectable),
       .win_req(win_req),
       .win_gnt(win_gnt),
       .mem_ce(mem_ce),

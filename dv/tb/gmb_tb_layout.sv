@@ -48,6 +48,8 @@ module gmb_tb_layout
     input logic [NUM_MACROS-1:0][ADDR_W-1:0] func_raddr,
     output logic [NUM_MACROS-1:0][DATA_W-1:0] func_rdata,
     output logic [NUM_MACROS-1:0] func_stall,
+    output logic [NUM_MACROS-1:0] func_ecc_corrected,
+    output logic [NUM_MACROS-1:0] func_ecc_uncorrectable,
     output logic [NUM_MACROS-1:0] win_req,
     input logic [NUM_MACROS-1:0] win_gnt,
 
@@ -121,6 +123,8 @@ gmb_top_layout u_dut (
       .func_raddr(layout_func_raddr),
       .func_rdata(layout_func_rdata),
       .func_stall(func_stall),
+      .func_ecc_corrected(func_ecc_corrected),
+      .func_ecc_uncorrectable(func_ecc_uncorrectable),
       .win_req(win_req),
       .win_gnt(win_gnt)
   );

@@ -42,6 +42,8 @@ module gmb_tb_prod
     input logic [NUM_MACROS-1:0][ADDR_W-1:0] func_raddr,
     output logic [NUM_MACROS-1:0][DATA_W-1:0] func_rdata,
     output logic [NUM_MACROS-1:0] func_stall,
+    output logic [NUM_MACROS-1:0] func_ecc_corrected,
+    output logic [NUM_MACROS-1:0] func_ecc_uncorrectable,
 
     `GMB_TB_PORTS
 );
@@ -104,6 +106,8 @@ gmb_top_prod #(
       .func_raddr(func_raddr),
       .func_rdata(func_rdata),
       .func_stall(func_stall),
+      .func_ecc_corrected(func_ecc_corrected),
+      .func_ecc_uncorrectable(func_ecc_uncorrectable),
       .mem_ce(mem_ce),
       .mem_we(mem_we),
       .mem_addr(mem_addr),

@@ -52,6 +52,8 @@ module gmb_top_layout
     input logic [NUM_MACROS-1:0][FUNC_ADDR_W-1:0] func_raddr,
     output logic [NUM_MACROS-1:0][FUNC_DATA_W-1:0] func_rdata,
     output logic [NUM_MACROS-1:0] func_stall,
+    output logic [NUM_MACROS-1:0] func_ecc_corrected,
+    output logic [NUM_MACROS-1:0] func_ecc_uncorrectable,
     output logic [NUM_MACROS-1:0] win_req,
     input logic [NUM_MACROS-1:0] win_gnt
 );
@@ -145,6 +147,8 @@ module gmb_top_layout
       .func_raddr(core_raddr),
       .func_rdata(core_rdata),
       .func_stall(func_stall),
+      .func_ecc_corrected(func_ecc_corrected),
+      .func_ecc_uncorrectable(func_ecc_uncorrectable),
       .win_req(win_req),
       .win_gnt(win_gnt),
       .mem_ce(mem_ce),
