@@ -37,6 +37,11 @@ PAIRS = {
     "REG_FUSE_CMD": "GMB_FUSE_CMD_OFFSET",
     "REG_FUSE_STATUS": "GMB_FUSE_STATUS_OFFSET",
     "REG_FUSE_COUNT": "GMB_FUSE_COUNT_OFFSET",
+    "REG_ECC_SEL": "GMB_ECC_SEL_OFFSET",
+    "REG_ECC_CLEAR": "GMB_ECC_CLEAR_OFFSET",
+    "REG_ECC_COUNT": "GMB_ECC_COUNT_OFFSET",
+    "REG_ECC_EVENT": "GMB_ECC_EVENT_OFFSET",
+    "REG_ECC_ADDR": "GMB_ECC_ADDR_OFFSET",
     "REG_SAFETY_STATUS": "GMB_SAFETY_STATUS_OFFSET",
     "REG_SAFETY_CLEAR": "GMB_SAFETY_CLEAR_OFFSET",
     "REG_FAULT_SEL": "GMB_FAULT_SEL_OFFSET",
@@ -227,3 +232,18 @@ def test_two_port_element_words(tmp_path):
         "down_r0_w1": 0x00800C41,
         "down_r1_w0": 0x00C00941,
     }
+
+
+def test_ecc_codes_match_package(tmp_path):
+    text = PKG.read_text()
+    modes = dict(re.findall(r"\bECC_(RAW|THROUGH|INJECT1|INJECT2)\s*=\s*2'd(\d)", text))
+    classes = dict(re.findall(r"\bCLASS_(NONE|CORRECTED|UNCORRECTABLE)\s*=\s*2'd(\d)", text))
+    causes = dict(re.findall(r"\bCAUSE_(POWERUP|ONLINE|ECC)\s*=\s*2'd(\d)", text))
+    assert len(modes) == 4 and len(classes) == 3 and len(causes) == 3
+    names = {f"mode_{name}": f"GMB_ECC_MODE_{name}" for name in modes}
+    names.update({f"class_{name}": f"GMB_ECC_CLASS_{name}" for name in classes})
+    names.update({f"cause_{name}": f"GMB_FAULT_CAUSE_{name}" for name in causes})
+    expected = {f"mode_{name}": int(code) for name, code in modes.items()}
+    expected.update({f"class_{name}": int(code) for name, code in classes.items()})
+    expected.update({f"cause_{name}": int(code) for name, code in causes.items()})
+    assert header_values(tmp_path, names) == expected
