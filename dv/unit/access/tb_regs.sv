@@ -15,7 +15,12 @@ module tb_regs
     output logic rsp_error,
     output logic [REG_DATA_W-1:0] rsp_rdata,
     output logic start,
-    input logic active
+    input logic active,
+    output gmb_ecc_mode_e run_ecc,
+    output logic [CTRL_IDX_W-1:0] ecc_sel,
+    output logic [CTRL_MAX-1:0] ecc_clear,
+    input gmb_ecc_record_t ecc_record,
+    input gmb_repair_view_t repair_view
 );
 
   gmb_run_cmd_t regs_sched_cmd;
@@ -55,9 +60,14 @@ module tb_regs
       .regs_ctrl_prog_sel_index(regs_ctrl_prog_sel_index),
       .ctrl_regs_prog_rdata('0),
       .regs_ctrl_log_pop(regs_ctrl_log_pop),
-      .ctrl_regs_log_head('0)
+      .ctrl_regs_log_head('0),
+      .hub_regs_repair_view(repair_view),
+      .regs_hub_ecc_sel(ecc_sel),
+      .regs_hub_ecc_clear(ecc_clear),
+      .hub_regs_ecc(ecc_record)
   );
 
-  assign start = regs_sched_cmd.start;
+  assign start   = regs_sched_cmd.start;
+  assign run_ecc = regs_sched_cmd.settings.ecc;
 
 endmodule
