@@ -12,6 +12,7 @@ module gmb_ecc_dec_chk
   localparam int unsigned CHECK_BITS = ecc_check_bits(DATA_BITS);
   localparam int unsigned RAW_BITS = DATA_BITS + CHECK_BITS;
   localparam logic [DATA_W-1:0] DATA_MASK = {DATA_W{1'b1}} >> (DATA_W - DATA_BITS);
+  localparam logic [DATA_W-1:0] RAW_MASK = {DATA_W{1'b1}} >> (DATA_W - RAW_BITS);
   localparam logic [SYND_W-1:0] SYND_MASK = {SYND_W{1'b1}} >> (SYND_W - CHECK_BITS);
 
   typedef logic [DATA_W-1:0][SYND_W-1:0] column_t;
@@ -45,9 +46,9 @@ module gmb_ecc_dec_chk
   end
 
   // The codec has no clock, so the checks are final deferred assertions on the values that
-  // settle in each time step. An unknown raw word is not checked.
+  // settle in each time step. A raw word with an unknown bit is not checked.
   always_comb begin
-    if (!$isunknown(raw)) begin
+    if (!$isunknown(raw & RAW_MASK)) begin
       dec_unused_zero :
       assert final ((dec_data & ~DATA_MASK) == '0 && (dec_syndrome & ~SYND_MASK) == '0)
       else $error("ecc decoder drove bits above its data or syndrome");

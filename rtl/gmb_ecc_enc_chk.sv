@@ -133,9 +133,9 @@ module gmb_ecc_enc_chk
   );
 
   // The codec has no clock, so the checks are final deferred assertions on the values that
-  // settle in each time step. An unknown data word, as before reset, is not checked.
+  // settle in each time step. A data word with an unknown bit, as before reset, is not checked.
   always_comb begin
-    if (!$isunknown(data)) begin
+    if (!$isunknown(data & DATA_MASK)) begin
       enc_layout :
       assert final ((enc_raw & DATA_MASK) == (data & DATA_MASK) && (enc_raw & ~RAW_MASK) == '0)
       else $error("ecc encoder changed the data bits or drove bits above the raw word");
