@@ -7,6 +7,7 @@ module gmb_collar
     input logic clk,
     input logic rst_n,
     input logic win_rst_n,
+    input logic func_rst_n,
 
     input logic wrap_collar_hold,
     input logic win_req,
@@ -14,20 +15,25 @@ module gmb_collar
     input gmb_win_down_t win_collar,
     output gmb_win_up_t collar_win,
 
-    input  logic wrap_collar_run_en,
-    input  logic wrap_collar_run_clear,
-    input  logic wrap_collar_abort,
-    input  logic wrap_collar_finish,
+    input logic wrap_collar_run_en,
+    input logic wrap_collar_run_clear,
+    input logic wrap_collar_abort,
+    input logic wrap_collar_finish,
     output logic collar_wrap_test_mode,
+    input gmb_ecc_mode_e wrap_collar_ecc_mode,
+    output gmb_ecc_event_t collar_wrap_ecc_event,
 
     input logic lane_collar_ce,
     input logic lane_collar_we,
     input logic [ADDR_W-1:0] lane_collar_addr,
     input logic [DATA_W-1:0] lane_collar_wdata,
+    input logic [DATA_W-1:0] lane_collar_inject,
     input logic lane_collar_re,
     input logic [ADDR_W-1:0] lane_collar_raddr,
     input logic lane_collar_pop,
     output logic [DATA_W-1:0] collar_lane_rdata,
+    output logic [SYND_W-1:0] collar_lane_syndrome,
+    output gmb_ecc_class_e collar_lane_class,
 
     input logic func_ce,
     input logic func_we,
@@ -37,6 +43,8 @@ module gmb_collar
     input logic func_re,
     input logic [ADDR_W-1:0] func_raddr,
     output logic [DATA_W-1:0] func_rdata,
+    output logic func_ecc_corrected,
+    output logic func_ecc_uncorrectable,
     output logic func_stall,
 
     output logic mem_ce,
@@ -55,8 +63,15 @@ module gmb_collar
   localparam logic [DATA_W-1:0] WIDTH_MASK = DATA_W'({WIDTH{1'b1}});
   localparam logic [ADDR_W-1:0] ADDR_MASK = ADDR_W'({ADDR_BITS{1'b1}});
   localparam bit TWO_PORT = cfg_two_port(CFG);
+  localparam bit ECC = cfg_ecc(CFG);
+  localparam int unsigned DATA_BITS = int'(CFG.data_width);
+  localparam int unsigned CHECK_BITS = ecc_check_bits(DATA_BITS);
+  localparam int unsigned CLASS_W = $bits(gmb_ecc_class_e);
+  // the decode register of an ecc entry is one more stage of the test path's read latency
+  localparam int unsigned TEST_LAT = cfg_test_latency(CFG);
   // one word per read that can be in the macro or waiting for its run cycle, with one spare
-  localparam int unsigned RETURN_DEPTH = READ_LAT + 1;
+  localparam int unsigned RETURN_DEPTH = TEST_LAT + 1;
+  localparam int unsigned RETURN_W = ECC ? WIDTH + CHECK_BITS + CLASS_W : WIDTH;
   localparam int unsigned RETURN_PTR_W = clog2_min1(RETURN_DEPTH);
   localparam int unsigned RETURN_COUNT_W = $clog2(RETURN_DEPTH + 1);
 
@@ -74,22 +89,28 @@ module gmb_collar
   logic test_we_q;
   logic [ADDR_W-1:0] test_addr_q;
   logic [DATA_W-1:0] test_wdata_q;
+  logic [DATA_W-1:0] test_inject_q;
   logic test_write_ce;
   logic test_read_valid_q;
   logic [ADDR_W-1:0] test_raddr_q;
   logic test_re;
   logic win_write_ce;
 
-  logic [READ_LAT-1:0] read_pend_q;
+  logic [DATA_W-1:0] test_write_word;
+  logic [DATA_W-1:0] func_write_word;
+  logic [DATA_W-1:0] func_write_mask;
+
+  logic [TEST_LAT-1:0] read_pend_q;
+  logic [RETURN_W-1:0] return_in;
   logic return_valid;
   logic return_bypass;
   logic return_push;
   logic return_pop;
-  logic [(2**RETURN_PTR_W)-1:0][WIDTH-1:0] return_q;
+  logic [(2**RETURN_PTR_W)-1:0][RETURN_W-1:0] return_q;
   logic [RETURN_PTR_W-1:0] return_wr_ptr_q;
   logic [RETURN_PTR_W-1:0] return_rd_ptr_q;
   logic [RETURN_COUNT_W-1:0] return_count_q;
-  logic [WIDTH-1:0] return_word;
+  logic [RETURN_W-1:0] return_word;
 
   assign flush = wrap_collar_run_clear | wrap_collar_abort;
 
@@ -251,17 +272,162 @@ module gmb_collar
       mem_ce = test_write_ce;
       mem_we = test_we_q;
       mem_addr = test_addr_q;
-      mem_wdata = test_wdata_q;
+      mem_wdata = test_write_word;
       mem_mask = WIDTH_MASK;
     end else begin
       mem_ce = func_ce;
       mem_we = func_we;
       mem_addr = func_addr & ADDR_MASK;
-      mem_wdata = func_wdata & WIDTH_MASK;
-      mem_mask = func_mask & WIDTH_MASK;
+      mem_wdata = func_write_word;
+      mem_mask = func_write_mask;
     end
   end
-  assign func_rdata = mem_rdata & WIDTH_MASK;
+
+  // Code of an ECC entry. One encoder and one decoder serve the owner and the test, while the
+  // window bus keeps raw words.
+  if (ECC) begin : g_code
+    logic test_raw;
+    logic [DATA_W-1:0] encode_data;
+    logic [DATA_W-1:0] encode_word;
+    logic return_raw;
+    logic [DATA_W-1:0] decode_data;
+    logic [SYND_W-1:0] decode_syndrome;
+    gmb_ecc_class_e decode_class;
+    logic [WIDTH-1:0] decode_data_q;
+    logic [CHECK_BITS-1:0] decode_syndrome_q;
+    gmb_ecc_class_e decode_class_q;
+    logic func_read;
+    logic func_collision;
+    logic func_read_now;
+    logic [ADDR_BITS-1:0] func_read_addr;
+    logic [TEST_LAT-1:0] func_read_q;
+    logic [TEST_LAT-1:0][ADDR_BITS-1:0] func_read_addr_q;
+    logic unused_code;
+
+    if (WIDTH != DATA_BITS + CHECK_BITS) begin : g_bad_width
+      $error(
+          "ecc entry of %0d data bits needs a width of %0d, not %0d",
+          DATA_BITS,
+          DATA_BITS + CHECK_BITS,
+          WIDTH
+      );
+    end
+
+    assign test_raw = wrap_collar_ecc_mode == ECC_RAW;
+
+    always_ff @(posedge clk) begin
+      if (lane_collar_ce && lane_collar_we) begin
+        test_inject_q <= lane_collar_inject & WIDTH_MASK;
+      end
+    end
+
+    // write data
+    assign encode_data = func_stall ? test_wdata_q : func_wdata;
+
+    gmb_ecc_enc #(
+        .DATA_BITS(DATA_BITS)
+    ) u_enc (
+        .enc_data(encode_data),
+        .enc_word(encode_word)
+    );
+
+    assign test_write_word = test_raw ? test_wdata_q : encode_word ^ test_inject_q;
+    assign func_write_word = encode_word;
+    assign func_write_mask = WIDTH_MASK;
+
+    // decode register
+    gmb_ecc_dec #(
+        .DATA_BITS(DATA_BITS)
+    ) u_dec (
+        .dec_word(mem_rdata),
+        .dec_data(decode_data),
+        .dec_syndrome(decode_syndrome),
+        .dec_class(decode_class)
+    );
+
+    // Raw mode bypasses the correction for test reads only, because an owner's read that
+    // returns at the start of a run must still be corrected.
+    assign return_raw = test_raw & read_pend_q[READ_LAT-1];
+
+    always_ff @(posedge clk) begin
+      decode_data_q <= return_raw ? mem_rdata[WIDTH-1:0] : decode_data[WIDTH-1:0];
+      decode_syndrome_q <= return_raw ? '0 : decode_syndrome[CHECK_BITS-1:0];
+      decode_class_q <= return_raw ? CLASS_NONE : decode_class;
+    end
+
+    assign return_in = {decode_class_q, decode_syndrome_q, decode_data_q};
+    assign collar_lane_syndrome = SYND_W'(return_word[WIDTH+:CHECK_BITS]);
+    assign collar_lane_class = gmb_ecc_class_e'(return_word[WIDTH+CHECK_BITS+:CLASS_W]);
+    assign func_rdata = DATA_W'(decode_data_q);
+
+    // owner's reads
+    if (TWO_PORT) begin : g_read_port
+      assign func_read = func_re;
+      assign func_read_addr = func_raddr[ADDR_BITS-1:0];
+      assign func_collision = func_ce & func_we &
+          ((func_raddr & ADDR_MASK) == (func_addr & ADDR_MASK));
+    end else begin : g_shared_port
+      assign func_read = func_ce & ~func_we;
+      assign func_read_addr = func_addr[ADDR_BITS-1:0];
+      assign func_collision = 1'b0;
+    end
+
+    assign func_read_now = ~func_stall & func_read & ~func_collision;
+
+    // The flags follow the functional reset alone, so a run's rst_n loses no owner's read.
+    always_ff @(posedge clk or negedge func_rst_n) begin
+      if (!func_rst_n) begin
+        func_read_q <= '0;
+      end else begin
+        func_read_q[0] <= func_read_now;
+        for (int unsigned stage = 1; stage < TEST_LAT; stage++) begin
+          func_read_q[stage] <= func_read_q[stage-1];
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (func_read_now) begin
+        func_read_addr_q[0] <= func_read_addr;
+      end
+      for (int unsigned stage = 1; stage < TEST_LAT; stage++) begin
+        if (func_read_q[stage-1]) begin
+          func_read_addr_q[stage] <= func_read_addr_q[stage-1];
+        end
+      end
+    end
+
+    assign func_ecc_corrected = func_read_q[TEST_LAT-1] & (decode_class_q == CLASS_CORRECTED);
+    assign func_ecc_uncorrectable = func_read_q[TEST_LAT-1] &
+        (decode_class_q == CLASS_UNCORRECTABLE);
+
+    always_comb begin
+      collar_wrap_ecc_event = '0;
+      if (func_ecc_corrected || func_ecc_uncorrectable) begin
+        collar_wrap_ecc_event.valid = 1'b1;
+        collar_wrap_ecc_event.uncorrectable = func_ecc_uncorrectable;
+        collar_wrap_ecc_event.addr = ADDR_W'(func_read_addr_q[TEST_LAT-1]);
+        collar_wrap_ecc_event.syndrome = SYND_W'(decode_syndrome_q);
+      end
+    end
+
+    assign unused_code = ^{func_mask, decode_data, decode_syndrome};
+  end else begin : g_no_code
+    logic unused_code;
+
+    assign unused_code = ^{func_rst_n, wrap_collar_ecc_mode, lane_collar_inject, test_inject_q};
+    assign test_inject_q = '0;
+    assign test_write_word = test_wdata_q;
+    assign func_write_word = func_wdata & WIDTH_MASK;
+    assign func_write_mask = func_mask & WIDTH_MASK;
+    assign func_rdata = mem_rdata & WIDTH_MASK;
+    assign return_in = mem_rdata[WIDTH-1:0];
+    assign collar_lane_syndrome = '0;
+    assign collar_lane_class = CLASS_NONE;
+    assign func_ecc_corrected = 1'b0;
+    assign func_ecc_uncorrectable = 1'b0;
+    assign collar_wrap_ecc_event = '0;
+  end
 
   // read return, clk time
   always_ff @(posedge clk or negedge rst_n) begin
@@ -271,13 +437,13 @@ module gmb_collar
       read_pend_q <= '0;
     end else begin
       read_pend_q[0] <= test_mode_q & test_re;
-      for (int unsigned stage = 1; stage < READ_LAT; stage++) begin
+      for (int unsigned stage = 1; stage < TEST_LAT; stage++) begin
         read_pend_q[stage] <= read_pend_q[stage-1];
       end
     end
   end
 
-  assign return_valid = read_pend_q[READ_LAT-1];
+  assign return_valid = read_pend_q[TEST_LAT-1];
   assign return_pop = lane_collar_pop & ~flush;
   // a word that arrives in the run cycle that takes it goes straight to the lane
   assign return_bypass = return_pop & (return_count_q == '0);
@@ -285,7 +451,7 @@ module gmb_collar
 
   always_ff @(posedge clk) begin
     if (return_push) begin
-      return_q[return_wr_ptr_q] <= mem_rdata[WIDTH-1:0];
+      return_q[return_wr_ptr_q] <= return_in;
     end
   end
 
@@ -315,7 +481,7 @@ module gmb_collar
     end
   end
 
-  assign return_word = (return_count_q == '0) ? mem_rdata[WIDTH-1:0] : return_q[return_rd_ptr_q];
-  assign collar_lane_rdata = DATA_W'(return_word);
+  assign return_word = (return_count_q == '0) ? return_in : return_q[return_rd_ptr_q];
+  assign collar_lane_rdata = DATA_W'(return_word[WIDTH-1:0]);
 
 endmodule
