@@ -327,8 +327,8 @@ module gmb_collar
     gmb_ecc_enc #(
         .DATA_BITS(DATA_BITS)
     ) u_enc (
-        .enc_data(encode_data),
-        .enc_word(encode_word)
+        .data(encode_data),
+        .enc_raw(encode_word)
     );
 
     assign test_write_word = test_raw ? test_wdata_q : encode_word ^ test_inject_q;
@@ -339,7 +339,7 @@ module gmb_collar
     gmb_ecc_dec #(
         .DATA_BITS(DATA_BITS)
     ) u_dec (
-        .dec_word(mem_rdata),
+        .raw(mem_rdata),
         .dec_data(decode_data),
         .dec_syndrome(decode_syndrome),
         .dec_class(decode_class)
