@@ -66,7 +66,7 @@ module gmb_fail_fifo
     push_entry.code = '0;
     if (ECC) begin
       push_entry.code = CODE_BITS'({
-          compare_fifo_entry.info, compare_fifo_entry.ecc_class, compare_fifo_entry.syndrome
+        compare_fifo_entry.info, compare_fifo_entry.ecc_class, compare_fifo_entry.syndrome
       });
     end
     push_entry.concurrent = TWO_PORT && compare_fifo_entry.concurrent;

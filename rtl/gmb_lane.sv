@@ -82,7 +82,7 @@ module gmb_lane
   assign busy_unused = issue_lane_busy;
 
   // ecc mode of the run, raw for an entry without ecc
-  assign ecc_mode  = ECC ? wrap_lane_settings.ecc : ECC_RAW;
+  assign ecc_mode = ECC ? wrap_lane_settings.ecc : ECC_RAW;
   assign ecc_coded = ecc_mode != ECC_RAW;
 
   // write data
