@@ -15,16 +15,24 @@ module gmb_lane_chk
     input gmb_issue_t issue_lane_op,
     input logic issue_lane_busy,
     input logic lane_collar_ce,
+    input logic lane_collar_we,
+    input logic [DATA_W-1:0] lane_collar_inject,
+    input gmb_ecc_mode_e ecc_mode,
     input logic compare_fifo_push,
     input gmb_fail_t compare_fifo_entry,
     input logic lane_wrap_fifo_low
     // verilator lint_on UNUSEDSIGNAL
 );
 
-  localparam int unsigned READ_LAT = (CFG.read_latency == 2'd2) ? 2 : 1;
-  // a read issued in run cycle i pushes in run cycle i + RL + 4
-  localparam int unsigned PUSH_LAT = READ_LAT + COMPARE_LAT - 1;
+  // a read issued in run cycle i pushes in run cycle i + T + 4, T = RL + 1 on an ecc entry
+  localparam int unsigned TEST_LAT = cfg_test_latency(CFG);
+  localparam int unsigned PUSH_LAT = TEST_LAT + COMPARE_LAT - 1;
   localparam bit TWO_PORT = cfg_two_port(CFG);
+  localparam bit ECC = cfg_ecc(CFG);
+  localparam int unsigned WIDTH = (CFG.width == '0) ? 1 : int'(CFG.width);
+  localparam logic [DATA_W:0] DATA_ONE = 1;
+  localparam logic [DATA_W-1:0] RAW_MASK = DATA_W'((DATA_ONE << WIDTH) - 1'b1);
+  localparam logic [DATA_W-1:0] CODED_MASK = DATA_W'((DATA_ONE << CFG.data_width) - 1'b1);
 
   logic op_read;
 
@@ -110,8 +118,8 @@ module gmb_lane_chk
 
   assert property (@(posedge clk) disable iff (!rst_n)
       compare_fifo_push |-> read_valid_q[PUSH_LAT-1] &&
-      compare_fifo_entry.stamp == read_count_q[PUSH_LAT-1] + STAMP_W'(READ_LAT + COMPARE_LAT))
-  else $error("fail entry stamp is not its issue run cycle + RL + 5");
+      compare_fifo_entry.stamp == read_count_q[PUSH_LAT-1] + STAMP_W'(TEST_LAT + COMPARE_LAT))
+  else $error("fail entry stamp is not its issue run cycle + T + 5");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       compare_fifo_push |-> compare_fifo_entry.stamp == wrap_lane_run_count + 1'b1)
@@ -120,5 +128,53 @@ module gmb_lane_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       compare_fifo_push && pushed_q |-> compare_fifo_entry.stamp > last_stamp_q)
   else $error("fail entries pushed out of stamp order");
+
+  // ecc entries: the entry rule of each mode
+  assert property (@(posedge clk) disable iff (!rst_n) !ECC |-> ecc_mode == ECC_RAW)
+  else $error("ecc mode %0d on an entry without ecc", ecc_mode);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      compare_fifo_push && ecc_mode == ECC_RAW |->
+      !compare_fifo_entry.info && compare_fifo_entry.ecc_class == CLASS_NONE &&
+      compare_fifo_entry.syndrome == '0 && compare_fifo_entry.fail_bits != '0)
+  else $error("raw-mode entry with a code field or no failing bit");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      compare_fifo_push && compare_fifo_entry.info |->
+      ecc_mode == ECC_THROUGH && compare_fifo_entry.ecc_class == CLASS_CORRECTED &&
+      compare_fifo_entry.fail_bits == '0)
+  else $error("info entry outside a corrected read of through mode");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      compare_fifo_push && ecc_mode == ECC_THROUGH |->
+      compare_fifo_entry.syndrome != '0 || compare_fifo_entry.fail_bits != '0)
+  else $error("through-mode entry of a clean read");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      compare_fifo_push && ecc_mode == ECC_INJECT1 |->
+      compare_fifo_entry.ecc_class != CLASS_CORRECTED || compare_fifo_entry.fail_bits != '0)
+  else $error("single-injection entry of a read corrected to its data");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      compare_fifo_push && ecc_mode == ECC_INJECT2 |->
+      compare_fifo_entry.ecc_class != CLASS_UNCORRECTABLE)
+  else $error("double-injection entry of an uncorrectable read");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      compare_fifo_push && ecc_mode != ECC_RAW |-> (compare_fifo_entry.fail_bits & ~CODED_MASK) == '0)
+  else $error("coded entry with failing bits above the data bits");
+
+  // injected bits: none outside the injection modes, p and (p + 1) mod W within W bits
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(ecc_mode inside {ECC_INJECT1, ECC_INJECT2}) |-> lane_collar_inject == '0)
+  else $error("injected bits %h outside the injection modes", lane_collar_inject);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lane_collar_ce && lane_collar_we && ecc_mode inside {ECC_INJECT1, ECC_INJECT2} |->
+      (lane_collar_inject & ~RAW_MASK) == '0 && lane_collar_inject[issue_lane_op.walk] &&
+      $countones(
+      lane_collar_inject
+  ) == ((ecc_mode == ECC_INJECT1) ? 1 : 2))
+  else $error("injected bits %h for walking position %0d", lane_collar_inject, issue_lane_op.walk);
 
 endmodule

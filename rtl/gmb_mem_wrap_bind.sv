@@ -1,4 +1,5 @@
 bind gmb_mem_wrap gmb_mem_wrap_chk #(
+    .CFG(CFG),
     .LINK_STAGES(LINK_STAGES)
 ) u_mem_wrap_chk (
     .clk(clk),
@@ -6,7 +7,11 @@ bind gmb_mem_wrap gmb_mem_wrap_chk #(
     .hub_wrap_link(hub_wrap_link),
     .wrap_hub_link(wrap_hub_link),
     .credit_q(8'(credit_q)),
-    .pool_held_q(pool_held_q)
+    .pool_held_q(pool_held_q),
+    .lane_wrap_push(lane_wrap_push),
+    .lane_wrap_push_entry(lane_wrap_push_entry),
+    .run_not_analysed(run_not_analysed),
+    .collar_wrap_ecc_event(collar_wrap_ecc_event)
 );
 
 bind gmb_lane gmb_lane_chk #(
@@ -21,6 +26,9 @@ bind gmb_lane gmb_lane_chk #(
     .issue_lane_op(issue_lane_op),
     .issue_lane_busy(issue_lane_busy),
     .lane_collar_ce(lane_collar_ce),
+    .lane_collar_we(lane_collar_we),
+    .lane_collar_inject(lane_collar_inject),
+    .ecc_mode(ecc_mode),
     .compare_fifo_push(lane_wrap_push),
     .compare_fifo_entry(compare_fifo_entry),
     .lane_wrap_fifo_low(lane_wrap_fifo_low)

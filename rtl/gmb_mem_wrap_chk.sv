@@ -1,6 +1,7 @@
 module gmb_mem_wrap_chk
   import gmb_pkg::*;
 #(
+    parameter gmb_macro_cfg_t CFG = '0,
     parameter int unsigned LINK_STAGES = 3
 ) (
     // verilator lint_off UNUSEDSIGNAL
@@ -11,7 +12,11 @@ module gmb_mem_wrap_chk
     input gmb_link_down_t hub_wrap_link,
     input gmb_link_up_t wrap_hub_link,
     input logic [7:0] credit_q,
-    input logic pool_held_q
+    input logic pool_held_q,
+    input logic lane_wrap_push,
+    input gmb_fail_t lane_wrap_push_entry,
+    input logic run_not_analysed,
+    input gmb_ecc_event_t collar_wrap_ecc_event
     // verilator lint_on UNUSEDSIGNAL
 );
 
@@ -90,5 +95,37 @@ module gmb_mem_wrap_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       wrap_hub_link.lane_finish |=> !wrap_hub_link.lane_finish && !wrap_hub_link.lane_busy)
   else $error("lane finish is not a single pulse");
+
+  // ecc entries
+  assert property (@(posedge clk) disable iff (!rst_n) wrap_hub_link.lane_fail && !$past(
+      wrap_hub_link.lane_fail
+  ) && !$past(
+      hub_wrap_link.run_clear
+  ) |-> $past(
+      lane_wrap_push && !lane_wrap_push_entry.info
+  ))
+  else $error("lane_fail raised without a fail entry");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wrap_hub_link.bira.not_analysed |->
+      wrap_hub_link.bira.done && !wrap_hub_link.bira.repairable &&
+      wrap_hub_link.bira.row_new == '0 && wrap_hub_link.bira.col_new == '0)
+  else $error("not-analysed verdict that is not done, is repairable or has a new spare");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wrap_hub_link.bira.not_analysed |-> run_not_analysed)
+  else $error("not-analysed verdict of a run in raw mode");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !cfg_ecc(
+      CFG
+  ) |-> !run_not_analysed && wrap_hub_link.ecc_event == '0 && collar_wrap_ecc_event == '0)
+  else $error("ecc level or event on an entry without ecc");
+
+  assert property (@(posedge clk) disable iff (!rst_n) wrap_hub_link.ecc_event.valid |-> $past(
+      collar_wrap_ecc_event.valid
+  ) && wrap_hub_link.ecc_event == $past(
+      collar_wrap_ecc_event
+  ))
+  else $error("ecc event on the link is not the collar's of the cycle before");
 
 endmodule
