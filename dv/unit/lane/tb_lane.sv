@@ -15,6 +15,10 @@ module tb_lane;
   localparam logic [ADDR_W-1:0] ADDR_MASK = ADDR_W'({clog2_min1(DEPTH) {1'b1}});
   localparam int unsigned TIMEOUT = 200000;
   localparam bit TWO_PORT = cfg_two_port(CFG);
+  localparam bit ECC = cfg_ecc(CFG);
+  // read latency of the test path, the decode register of an ecc entry included
+  localparam int unsigned TEST_LAT = cfg_test_latency(CFG);
+  localparam tb_columns_t COLUMNS = tb_columns(CFG);
 
   typedef enum int unsigned {
     PHASE_IDLE,
@@ -47,6 +51,8 @@ module tb_lane;
   logic func_re;
   logic [ADDR_W-1:0] func_raddr;
   logic [DATA_W-1:0] func_rdata;
+  logic func_ecc_corrected;
+  logic func_ecc_uncorrectable;
   logic func_stall;
   logic mem_ce;
   logic mem_we;
@@ -103,6 +109,8 @@ module tb_lane;
       .func_re(func_re),
       .func_raddr(func_raddr),
       .func_rdata(func_rdata),
+      .func_ecc_corrected(func_ecc_corrected),
+      .func_ecc_uncorrectable(func_ecc_uncorrectable),
       .func_stall(func_stall),
       .win_req(win_req),
       .win_gnt(win_gnt),
@@ -129,16 +137,33 @@ module tb_lane;
   logic [1:0] read_valid_q;
   logic [1:0][DATA_W-1:0] read_data_q;
 
+  // Faults 0 and 1 are stuck-at cells, 2 is none, and 3 and 4 invert one or two raw bits
+  // of every third word as it is read.
   function automatic logic [DATA_W-1:0] faulty(logic [DATA_W-1:0] word, int unsigned addr);
     logic [DATA_W-1:0] result;
+    int unsigned first;
     result = word;
-    if (fault_mode == 0) begin
-      if (addr == 5) result[WIDTH-1] = 1'b1;
-      if (addr == DEPTH - 3) result[0] = 1'b0;
-    end else begin
-      result[0] = 1'b0;
-      if (addr % 2 == 1) result[WIDTH-1] = 1'b1;
-    end
+    first  = addr % WIDTH;
+    case (fault_mode)
+      0: begin
+        if (addr == 5) result[WIDTH-1] = 1'b1;
+        if (addr == DEPTH - 3) result[0] = 1'b0;
+      end
+      1: begin
+        result[0] = 1'b0;
+        if (addr % 2 == 1) result[WIDTH-1] = 1'b1;
+      end
+      3: begin
+        if (addr % 3 == 1) result[first] = ~result[first];
+      end
+      4: begin
+        if (addr % 3 == 1) begin
+          result[first] = ~result[first];
+          result[(first+1+addr%(WIDTH-1))%WIDTH] = ~result[(first+1+addr%(WIDTH-1))%WIDTH];
+        end
+      end
+      default: ;
+    endcase
     return result & WIDTH_MASK;
   endfunction
 
@@ -361,6 +386,10 @@ module tb_lane;
   int unsigned reads;
   int unsigned creads;
   int unsigned entries;
+  int unsigned fail_entries;
+  int unsigned inflight;
+  int unsigned stop_inflight_max;
+  int unsigned stop_inflight_peak = 0;
   logic [STAMP_W-1:0] prev_mark;
   logic prev_mark_inf;
   int unsigned fifo_level_max = 0;
@@ -412,6 +441,48 @@ module tb_lane;
 
   function automatic logic [1:0] cread_field(int unsigned elem, int unsigned op_index);
     return prog.elems[elem].arg[CREAD_LSB+2*op_index+:2];
+  endfunction
+
+  function automatic gmb_ecc_mode_e run_mode();
+    return ECC ? settings.ecc : ECC_RAW;
+  endfunction
+
+  // raw word that a test write of the background leaves in the macro
+  function automatic logic [DATA_W-1:0] written_word(logic [DATA_W-1:0] background,
+                                                     int unsigned walk);
+    logic [DATA_W-1:0] inject;
+    inject = '0;
+    if (run_mode() == ECC_INJECT1 || run_mode() == ECC_INJECT2) inject[walk] = 1'b1;
+    if (run_mode() == ECC_INJECT2) inject[(walk+1)%WIDTH] = 1'b1;
+    if (run_mode() == ECC_RAW) return background;
+    return tb_encode(CFG, COLUMNS, background) ^ inject;
+  endfunction
+
+  // whether a read of raw word raw writes an entry, and the entry's data and code fields
+  function automatic bit read_entry(logic [DATA_W-1:0] raw, logic [DATA_W-1:0] background,
+                                    inout gmb_fail_t fail);
+    logic [DATA_W-1:0] data;
+    logic [SYND_W-1:0] syndrome;
+    gmb_ecc_class_e ecc_class;
+    logic data_fail;
+    if (run_mode() == ECC_RAW) begin
+      fail.fail_bits = raw ^ background;
+      return raw != background;
+    end
+    tb_decode(CFG, COLUMNS, raw, data, syndrome, ecc_class);
+    data_fail = data != background;
+    fail.fail_bits = data ^ background;
+    fail.syndrome = syndrome;
+    fail.ecc_class = ecc_class;
+    fail.info = 1'b0;
+    case (run_mode())
+      ECC_THROUGH: begin
+        fail.info = ecc_class == CLASS_CORRECTED && !data_fail;
+        return syndrome != '0 || data_fail;
+      end
+      ECC_INJECT1: return ecc_class != CLASS_CORRECTED || data_fail;
+      default: return ecc_class != CLASS_UNCORRECTABLE;
+    endcase
   endfunction
 
   always_ff @(posedge clk) begin
@@ -473,8 +544,8 @@ module tb_lane;
         order_row = order_row_next;
         order_col = order_col_next;
 
-        expect_word =
-            tb_background(CFG, int'(op.row), int'(op.col), op.bg, int'(op.walk), op.invert);
+        expect_word = tb_background(CFG, int'(op.row), int'(op.col), op.bg, int'(op.walk),
+                                    op.invert, run_mode() != ECC_RAW);
         if (op.write) begin
           // the concurrent read sees the macro before this write
           cread_due = TWO_PORT && cread_field(op.elem, op.op) == 2'b10 ||
@@ -485,8 +556,17 @@ module tb_lane;
           if (cread_due) begin
             creads++;
             next_addr = tb_logical_addr(CFG, next_row, next_col);
-            cread_word = tb_background(CFG, next_row, next_col, op.bg, int'(op.walk),
-                                       cread_field(op.elem, op.op) == 2'b11);
+            cread_word = tb_background(
+              CFG,
+              next_row,
+              next_col,
+              op.bg,
+              int'(op.walk),
+              cread_field(
+                op.elem, op.op
+              ) == 2'b11,
+              run_mode() != ECC_RAW
+            );
             if (!u_dut.hub_wrap_link.run_abort &&
                 (!u_dut.u_lane.lane_collar_re || u_dut.u_lane.lane_collar_raddr != next_addr)) begin
               $error("concurrent read of %0d,%0d (address %0d) not issued", next_row, next_col,
@@ -494,10 +574,10 @@ module tb_lane;
               errors++;
             end
             read_word = faulty(shadow[next_addr], next_addr);
-            if (read_word != cread_word) begin
-              item.fail = '0;
+            item.fail = '0;
+            if (read_entry(read_word, cread_word, item.fail)) begin
               item.fail.concurrent = 1'b1;
-              item.fail.stamp = STAMP_W'(wrap_count + READ_LAT + COMPARE_LAT);
+              item.fail.stamp = STAMP_W'(wrap_count + TEST_LAT + COMPARE_LAT);
               item.fail.addr = ADDR_W'(next_addr);
               item.fail.row = ROW_W'(next_row);
               item.fail.col = COL_W'(next_col);
@@ -505,18 +585,17 @@ module tb_lane;
               item.fail.op = op.op;
               item.fail.bg = op.bg;
               item.fail.walk = op.walk;
-              item.fail.fail_bits = read_word ^ cread_word;
               item.issue = wrap_count;
               expect_q.push_back(item);
             end
           end
-          shadow[op.addr] = expect_word;
+          shadow[op.addr] = written_word(expect_word, int'(op.walk));
         end else begin
           reads++;
           read_word = faulty(shadow[op.addr], int'(op.addr));
-          if (read_word != expect_word) begin
-            item.fail = '0;
-            item.fail.stamp = STAMP_W'(wrap_count + READ_LAT + COMPARE_LAT);
+          item.fail = '0;
+          if (read_entry(read_word, expect_word, item.fail)) begin
+            item.fail.stamp = STAMP_W'(wrap_count + TEST_LAT + COMPARE_LAT);
             item.fail.addr = op.addr;
             item.fail.row = op.row;
             item.fail.col = op.col;
@@ -524,7 +603,6 @@ module tb_lane;
             item.fail.op = op.op;
             item.fail.bg = op.bg;
             item.fail.walk = op.walk;
-            item.fail.fail_bits = read_word ^ expect_word;
             item.issue = wrap_count;
             expect_q.push_back(item);
           end
@@ -540,7 +618,7 @@ module tb_lane;
           errors++;
         end
         last_seen <= 1'b1;
-        finish_expect <= wrap_count + READ_LAT + 6;
+        finish_expect <= wrap_count + TEST_LAT + 6;
       end
     end
 
@@ -559,6 +637,7 @@ module tb_lane;
     end
     if (wrap_up.fail_valid && !aborted) begin
       entries++;
+      if (!wrap_up.fail.info) fail_entries++;
       if (expect_q.size() == 0) begin
         $error("unexpected fail entry stamp %0d addr %0d", wrap_up.fail.stamp, wrap_up.fail.addr);
         errors++;
@@ -624,12 +703,13 @@ module tb_lane;
       end
     end
 
-    // functional side in and out of test mode
-    if (func_rdata != (mem_rdata & WIDTH_MASK)) begin
+    // functional side in and out of test mode, left to the collar's own bench on ecc entries
+    if (!ECC && (func_rdata != (mem_rdata & WIDTH_MASK) || func_ecc_corrected ||
+                 func_ecc_uncorrectable)) begin
       $error("func_rdata differs from mem_rdata");
       errors++;
     end
-    if (!func_stall && (mem_ce != func_ce || mem_we != func_we ||
+    if (!ECC && !func_stall && (mem_ce != func_ce || mem_we != func_we ||
                         mem_addr != (func_addr & ADDR_MASK) ||
                         mem_wdata != (func_wdata & WIDTH_MASK) ||
                         mem_mask != (func_mask & WIDTH_MASK))) begin
@@ -651,6 +731,24 @@ module tb_lane;
     end
   end
 
+  // Reads issued and not yet compared. The run clock can stop with every read of the last
+  // T + 1 run cycles in flight, T the test path's read latency.
+  always_ff @(posedge clk) begin
+    if (u_dut.hub_wrap_link.run_clear || u_dut.hub_wrap_link.run_abort) begin
+      inflight = 0;
+    end else begin
+      if (u_dut.lane_collar_ce && !u_dut.lane_collar_we || u_dut.lane_collar_re) inflight++;
+      if (u_dut.lane_collar_pop) inflight--;
+      if (inflight > TEST_LAT + 1) begin
+        $error("%0d reads in flight, above %0d", inflight, TEST_LAT + 1);
+        errors++;
+      end
+      if (!u_dut.hub_wrap_link.run_en && inflight > stop_inflight_max) begin
+        stop_inflight_max = inflight;
+      end
+    end
+  end
+
   task automatic run_test(input string name, input gmb_prog_t run_prog,
                           input gmb_settings_t run_settings, input int unsigned run_abort_at = 0);
     int unsigned wait_count;
@@ -665,6 +763,8 @@ module tb_lane;
     reads = 0;
     creads = 0;
     entries = 0;
+    fail_entries = 0;
+    stop_inflight_max = 0;
     fifo_level_max = 0;
     fifo_low_clks = 0;
     return_level_max = 0;
@@ -696,14 +796,25 @@ module tb_lane;
       errors++;
     end
     if (func_stall || !wrap_up.mark_inf || wrap_up.lane_busy ||
-        (run_abort_at == 0 && wrap_up.lane_fail != (entries != 0))) begin
+        (run_abort_at == 0 && wrap_up.lane_fail != (fail_entries != 0))) begin
       $error("%s: wrapper not idle after the run", name);
       errors++;
     end
-    $display("%s: %0d reads, %0d concurrent reads, %0d fail entries, %0d clk", name, reads, creads,
-             entries, wait_count);
+    // without spares the wrapper gives the verdict, not analysed in modes 1 to 3
+    if (run_abort_at == 0 && (!wrap_up.bira.done ||
+                              wrap_up.bira.not_analysed != (run_mode() != ECC_RAW) ||
+                              wrap_up.bira.repairable != (run_mode() == ECC_RAW &&
+                                                          fail_entries == 0))) begin
+      $error("%s: verdict done %0b not analysed %0b repairable %0b", name, wrap_up.bira.done,
+             wrap_up.bira.not_analysed, wrap_up.bira.repairable);
+      errors++;
+    end
+    if (stop_inflight_max > stop_inflight_peak) stop_inflight_peak = stop_inflight_max;
+    $display("%s: %0d reads, %0d concurrent reads, %0d entries, %0d of them fails, %0d clk", name,
+             reads, creads, entries, fail_entries, wait_count);
     $display("%s: fail fifo level up to %0d, fifo_low in %0d clk, read buffer level up to %0d",
              name, fifo_level_max, fifo_low_clks, return_level_max);
+    $display("%s: up to %0d reads in flight at a stop", name, stop_inflight_max);
   endtask
 
   // one window of a few consecutive words, read and written at random
@@ -778,6 +889,59 @@ module tb_lane;
     $display("%s: %0d windows, %0d window reads", name, count, window_reads_done - reads_before);
   endtask
 
+  // Every mode on an ecc entry: walking one over all W passes, so that the injected bits
+  // visit every raw bit, a checkerboard, concurrent reads and an abort.
+  task automatic run_ecc_tests();
+    gmb_prog_t march;
+    gmb_prog_t custom;
+    gmb_settings_t run_settings;
+    string mode_name;
+    gmb_ecc_mode_e ecc_mode;
+    march = TWO_PORT ? PROG_MARCH_CM_2P : PROG_MARCH_CM;
+    for (int mode = ECC_RAW; mode <= ECC_INJECT2; mode++) begin
+      ecc_mode = gmb_ecc_mode_e'(mode);
+      mode_name = ecc_mode.name();
+      run_settings = '0;
+      run_settings.ecc = gmb_ecc_mode_e'(mode);
+      run_settings.bg = BG_WALK1;
+      run_settings.row_last = '1;
+      run_test({"march_cm_walk1_", mode_name}, march, run_settings);
+
+      run_settings.bg = BG_CHECKER;
+      run_settings.either_down = 1'b1;
+      run_test({"march_cm_checker_", mode_name}, march, run_settings);
+
+      // concurrent reads on several writes of an element, column-fast, walking zero
+      custom = '0;
+      custom.elem_count = 4'd3;
+      custom.elems[0] = ELEM_UP_W0;
+      custom.elems[1] = '{arg: 24'hBE302E, op_count: 3'd4, reserved: '0, dir: DIR_DOWN};
+      custom.elems[2] = '{arg: 24'h00C009, op_count: 3'd2, reserved: '0, dir: DIR_EITHER};
+      run_settings = '0;
+      run_settings.ecc = gmb_ecc_mode_e'(mode);
+      run_settings.bg = BG_WALK0;
+      run_settings.walk_passes = 8'd3;
+      run_settings.col_fast = 1'b1;
+      run_settings.row_first = 14'd2;
+      run_settings.row_last = 14'd9;
+      run_test({"creads_walk0_", mode_name}, custom, run_settings);
+    end
+
+    run_settings = '0;
+    run_settings.ecc = ECC_INJECT1;
+    run_settings.bg = BG_ROW_STRIPE;
+    run_settings.row_last = '1;
+    run_test("march_cm_abort_INJECT1", march, run_settings, $urandom_range(60, 300));
+    run_settings.ecc = ECC_THROUGH;
+    run_test("march_cm_after_abort_THROUGH", march, run_settings);
+
+    // a stop can find RL + 2 reads in flight, which the return buffer must hold
+    if (stop_inflight_peak != TEST_LAT + 1) begin
+      $error("up to %0d reads in flight at a stop, expected %0d", stop_inflight_peak, TEST_LAT + 1);
+      errors++;
+    end
+  endtask
+
   initial begin
     gmb_prog_t custom;
     gmb_settings_t run_settings;
@@ -793,6 +957,12 @@ module tb_lane;
     rst_n = 1'b1;
     win_rst_n = 1'b1;
     repeat (3) @(posedge clk);
+    if (ECC) begin
+      run_ecc_tests();
+      if (errors == 0) $display("TEST PASSED");
+      else $display("TEST FAILED: %0d errors", errors);
+      $finish;
+    end
     run_windows("windows_first", 4);
 
     run_settings = '0;
