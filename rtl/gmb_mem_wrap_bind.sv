@@ -105,6 +105,8 @@ bind gmb_repair_seg gmb_repair_seg_chk #(
     .wrap_seg_capture(wrap_seg_capture),
     .wrap_seg_update(wrap_seg_update),
     .wrap_seg_update_all(wrap_seg_update_all),
+    .bira_seg_result(bira_seg_result),
+    .wanted(wanted),
     .seg_wrap_loaded(seg_wrap_loaded),
     .seg_mem_repair(seg_mem_repair)
 );

@@ -102,7 +102,9 @@ module gmb_repair_seg
     end
   end
 
-  assign unused_bira = ^{bira_seg_result.row_new, bira_seg_result.col_new};
+  assign unused_bira = ^{
+      bira_seg_result.not_analysed, bira_seg_result.row_new, bira_seg_result.col_new
+  };
 
   assign seg_wrap_loaded = loaded_q;
   assign seg_mem_repair = repair_q;

@@ -12,11 +12,14 @@ module gmb_repair_seg_chk
     input logic wrap_seg_capture,
     input logic wrap_seg_update,
     input logic wrap_seg_update_all,
+    input gmb_bira_t bira_seg_result,
+    input gmb_repair_t wanted,
     input logic seg_wrap_loaded,
     input gmb_repair_t seg_mem_repair
 );
 
   logic update_take;
+  logic soft_kept_q;
 
   assign update_take = wrap_seg_update_all || (wrap_seg_update && !seg_wrap_loaded);
 
@@ -55,6 +58,29 @@ module gmb_repair_seg_chk
           !seg_mem_repair.col_en[slot] && (seg_mem_repair.col_addr[slot] == '0));
     end
   end
+
+  // A result that is not analysed adds no spare to the image that a capture takes, for a
+  // program as for a soft repair, and a soft repair (a capture, then an update with no shift
+  // between) leaves the repair outputs as they are.
+  not_analysed_image_kept :
+  assert property (@(posedge clk) disable iff (!func_rst_n)
+      wrap_seg_capture && bira_seg_result.not_analysed |-> wanted == seg_mem_repair);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      soft_kept_q <= 1'b0;
+    end else if (wrap_seg_capture) begin
+      soft_kept_q <= bira_seg_result.not_analysed && func_rst_n;
+    end else if (wrap_seg_shift || wrap_seg_update || wrap_seg_update_all || !func_rst_n) begin
+      soft_kept_q <= 1'b0;
+    end
+  end
+
+  not_analysed_soft_repair_kept :
+  assert property (@(posedge clk) disable iff (!func_rst_n)
+      wrap_seg_update_all && soft_kept_q |=> $stable(
+      seg_mem_repair
+  ));
 
   one_chain_strobe :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(

@@ -500,6 +500,15 @@ module tb_repair;
     return value;
   endfunction
 
+  // The spares in use at the run's START, which a load since then can have changed, so they
+  // are taken at random here.
+  task automatic not_analysed_bira(int macro);
+    bira_result[macro] = '0;
+    bira_result[macro].done = 1'b1;
+    bira_result[macro].not_analysed = 1'b1;
+    bira_result[macro].alloc = random_repair(macro, 100);
+  endtask
+
   task automatic clear_bira();
     for (int macro = 0; macro < NUM_MACROS; macro++) begin
       bira_result[macro] = '0;
@@ -507,12 +516,16 @@ module tb_repair;
   endtask
 
   // done and repairable with new spares on about half the macros, done and unrepairable
-  // on some of the others
-  task automatic random_bira(int percent);
+  // on some of the others, and not analysed on not_analysed_percent of them
+  task automatic random_bira(int percent, int not_analysed_percent = 0);
+    bit any_not_analysed = 1'b0;
     for (int macro = 0; macro < NUM_MACROS; macro++) begin
       int pick = $urandom_range(3);
       bira_result[macro] = '0;
-      if (pick < 2) begin
+      if ((not_analysed_percent != 0) && ($urandom_range(99) < not_analysed_percent)) begin
+        not_analysed_bira(macro);
+        any_not_analysed = any_not_analysed || has_spares(macro);
+      end else if (pick < 2) begin
         bira_result[macro].done = 1'b1;
         bira_result[macro].repairable = 1'b1;
         bira_result[macro].alloc = add_spares(macro, expect_repair[macro], percent);
@@ -520,6 +533,15 @@ module tb_repair;
         bira_result[macro].done  = 1'b1;
         bira_result[macro].alloc = random_repair(macro, 100);
       end
+    end
+    if ((not_analysed_percent != 0) && !any_not_analysed) begin
+      int macro;
+      do begin
+        macro = $urandom_range(NUM_MACROS - 1);
+      end while (!has_spares(
+          macro
+      ));
+      not_analysed_bira(macro);
     end
   endtask
 
@@ -643,9 +665,9 @@ module tb_repair;
     finish_test("rst_alone", errors_at_start);
   endtask
 
-  task automatic test_soft_repair();
+  task automatic test_soft_repair(string name = "soft_repair", int not_analysed_percent = 0);
     int unsigned errors_at_start = errors;
-    random_bira(70);
+    random_bira(70, not_analysed_percent);
     freeze('1);
     for (int macro = 0; macro < NUM_MACROS; macro++) begin
       if (bira_result[macro].done && bira_result[macro].repairable) begin
@@ -654,9 +676,9 @@ module tb_repair;
     end
     expect_repair = soft_result(expect_repair);
     command(FUSE_CMD_SOFT);
-    check_repairs("soft repair");
+    check_repairs(name);
     frozen = '0;
-    finish_test("soft_repair", errors_at_start);
+    finish_test(name, errors_at_start);
   endtask
 
   // func_rst_n of one controller brings its repairs back from the fuses
@@ -726,7 +748,7 @@ module tb_repair;
   endtask
 
   // program the wanted image, check it, and load it back
-  task automatic test_program(string name, int percent);
+  task automatic test_program(string name, int percent, int not_analysed_percent = 0);
     int unsigned errors_at_start = errors;
     image_t old_image = efuse_image();
     image_t wanted;
@@ -735,7 +757,7 @@ module tb_repair;
     int conflicts = 0;
     int mismatches = 0;
     repair_set_t after;
-    random_bira(percent);
+    random_bira(percent, not_analysed_percent);
     after = soft_result(expect_repair);
     wanted = wanted_image(after);
     expected = old_image;
@@ -903,6 +925,16 @@ module tb_repair;
     efuse[0] = 32'h0000_0100;
     test_program("marker_conflict", 50);
 
+    // results not analysed among the others, from a blank eFuse block
+    for (int word = 0; word < FUSE_WORDS; word++) begin
+      efuse[word] = '0;
+    end
+    power_up();
+    expect_repair = decode(efuse_image());
+    test_program("not_analysed_program", 60, 40);
+    test_soft_repair("not_analysed_soft_repair", 40);
+    test_program("not_analysed_second_insertion", 60, 40);
+
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
@@ -919,6 +951,8 @@ bind gmb_repair_seg gmb_repair_seg_chk #(
     .wrap_seg_capture(wrap_seg_capture),
     .wrap_seg_update(wrap_seg_update),
     .wrap_seg_update_all(wrap_seg_update_all),
+    .bira_seg_result(bira_seg_result),
+    .wanted(wanted),
     .seg_wrap_loaded(seg_wrap_loaded),
     .seg_mem_repair(seg_mem_repair)
 );
