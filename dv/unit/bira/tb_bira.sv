@@ -15,6 +15,7 @@ module tb_bira
     input logic run_clear,
     input logic run_abort,
     input logic finish,
+    input logic not_analysed,
 
     input logic fail_valid,
     input logic [ROW_W-1:0] fail_row,
@@ -27,6 +28,7 @@ module tb_bira
     input logic [SPARE_MAX-1:0][BIT_IDX_W-1:0] in_use_col_addr,
 
     output logic done,
+    output logic result_not_analysed,
     output logic repairable,
     output logic [SPARE_MAX-1:0] row_new,
     output logic [SPARE_MAX-1:0] col_new,
@@ -36,6 +38,7 @@ module tb_bira
     output logic [SPARE_MAX-1:0][BIT_IDX_W-1:0] alloc_col_addr,
 
     output logic [ARMS-1:0][15:0] arm_hits,
+    output logic [15:0] accept_count,
 
     output logic [ 1:0] cfg_spare_rows,
     output logic [ 1:0] cfg_spare_cols,
@@ -74,6 +77,9 @@ module tb_bira
     fail.op = fail_junk[OP_IDX_W-1:0];
     fail.walk = fail_junk[WALK_W-1:0];
     fail.concurrent = fail_junk[WALK_W];
+    fail.syndrome = fail_junk[31-:SYND_W];
+    fail.ecc_class = gmb_ecc_class_e'(fail_junk[21:20]);
+    fail.info = fail_junk[19];
     fail.row = fail_row;
     fail.fail_bits = fail_bits;
     in_use.row_en = in_use_row_en;
@@ -91,6 +97,7 @@ module tb_bira
       .wrap_bira_run_clear(run_clear),
       .wrap_bira_abort(run_abort),
       .wrap_bira_finish(finish),
+      .wrap_bira_not_analysed(not_analysed),
       .lane_bira_fail_valid(fail_valid),
       .lane_bira_fail(fail),
       .seg_bira_in_use(in_use),
@@ -98,6 +105,7 @@ module tb_bira
   );
 
   assign done = result.done;
+  assign result_not_analysed = result.not_analysed;
   assign repairable = result.repairable;
   assign row_new = result.row_new;
   assign col_new = result.col_new;
@@ -238,6 +246,15 @@ module tb_bira
         u_bira.u_loop.scan_row_any && !u_bira.u_loop.rows_one;
     arm[6] = scan_turn && !u_bira.u_loop.scan_fatal && !u_bira.u_loop.scan_row_any &&
         !u_bira.u_loop.scan_col_any;
+  end
+
+  // fails the analyzer has taken since reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accept_count <= '0;
+    end else if (u_bira.fail_accept && (accept_count != '1)) begin
+      accept_count <= accept_count + 1'b1;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

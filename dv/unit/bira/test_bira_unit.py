@@ -17,7 +17,8 @@ DONE_WAIT = 64
 DONE_LATENCY = 4
 
 Fail = namedtuple("Fail", "row fail_bits")
-Result = namedtuple("Result", "done repairable row_new col_new row_en row_addr col_en col_addr")
+Result = namedtuple("Result", "done repairable row_new col_new row_en row_addr col_en col_addr not_analysed",
+                    defaults=(0,))
 
 
 def cases(count):
@@ -46,6 +47,8 @@ class Bench:
         self.cycle = 0
         self.latencies = []
         self.cases = 0
+        # the wrapper's level for an ECC entry tested through the code, held from START to START
+        self.not_analysed = 0
 
     def describe(self):
         return (f"{self.spare_rows} spare rows, {self.spare_cols} spare columns, width "
@@ -77,6 +80,7 @@ class Bench:
         dut.run_clear.value = 0
         dut.run_abort.value = 0
         dut.finish.value = 0
+        dut.not_analysed.value = self.not_analysed
         dut.fail_valid.value = 0
         dut.fail_row.value = self.rng.getrandbits(14)
         dut.fail_bits.value = self.rng.getrandbits(144)
@@ -117,26 +121,33 @@ class Bench:
             row_addr=slots(dut.alloc_row_addr.value, 14),
             col_en=int(dut.alloc_col_en.value),
             col_addr=slots(dut.alloc_col_addr.value, 8),
+            not_analysed=int(dut.result_not_analysed.value),
         )
 
-    async def start_run(self, in_use):
+    async def start_run(self, in_use, not_analysed=False, level_late=False):
+        """START; the not-analysed level changes with the clear, or a cycle after it when
+        level_late is set."""
+        if not level_late:
+            self.not_analysed = int(not_analysed)
         self.idle_inputs()
         self.drive_in_use(in_use)
         self.dut.run_clear.value = 1
         await self.tick()
+        self.not_analysed = int(not_analysed)
         self.idle_inputs()
         # the analyzer must have taken the spares in use at START
         self.drive_in_use(InUse({0: self.rng.getrandbits(14)}, {1: self.rng.getrandbits(8)}))
         for _ in range(self.rng.randrange(1, 4)):
             await self.tick()
 
-    async def run(self, stream, in_use, stop_rate=0.0, stop_max=6, tail_run_en=0.0, abort_at=None):
+    async def run(self, stream, in_use, stop_rate=0.0, stop_max=6, tail_run_en=0.0, abort_at=None,
+                  not_analysed=False, level_late=False):
         """Drive one run: START, the stream (a fail or None for each run cycle), the finish.
 
         Returns the result and the clk cycles from the finish cycle to the first with done.
         """
         rng = self.rng
-        await self.start_run(in_use)
+        await self.start_run(in_use, not_analysed, level_late)
         stopped = 0
         index = 0
         finish_sent = False
@@ -187,6 +198,7 @@ class Bench:
                  f"{len(fails)} fails")
         stimulus = [(f.row, hex(f.fail_bits)) for f in fails]
         assert result is not None and result.done, f"{where}: no done within {DONE_WAIT} clk cycles"
+        assert not result.not_analysed, f"{where}: analysed run reads not analysed {result}"
         limit = DONE_LATENCY + sr + sc if latency_limit is None else latency_limit
         assert latency <= limit, f"{where}: done {latency} clk cycles after the finish, limit {limit}"
         assert result.repairable == int(plan.repairable), (
@@ -233,6 +245,25 @@ class Bench:
             else:
                 assert result.col_addr[slot] == 0, f"{where}: unused column slot {slot} {result}"
         return plan
+
+    def check_not_analysed(self, label, in_use, result, latency, latency_expected):
+        """A run that is not analysed: done, no new spare and the spares in use at START, as
+        soon as a run without a fail."""
+        self.cases += 1
+        used_rows = in_use.used_rows(self.spare_rows)
+        used_cols = in_use.used_cols(self.spare_cols)
+        where = f"{label}: {self.describe()}, in use rows {used_rows} cols {used_cols}"
+        assert result is not None and result.done, f"{where}: no done within {DONE_WAIT} clk cycles"
+        assert latency == latency_expected, (
+            f"{where}: done {latency} clk cycles after the finish, a run without a fail {latency_expected}")
+        expected = Result(
+            done=1, repairable=0, row_new=0, col_new=0,
+            row_en=sum(1 << slot for slot in used_rows),
+            row_addr=[used_rows.get(slot, 0) for slot in range(2)],
+            col_en=sum(1 << slot for slot in used_cols),
+            col_addr=[used_cols.get(slot, 0) for slot in range(2)],
+            not_analysed=1)
+        assert result == expected, f"{where}: result {result}, expected {expected}"
 
     # stimulus
 
@@ -733,3 +764,91 @@ async def unrepairable_arms(dut):
         hit.add(arm)
     dut._log.info("unrepairable arms reached: %s", ", ".join(ARMS[arm] for arm in sorted(hit)) or "none")
     report(bench, "unrepairable_arms")
+
+
+async def no_fail_latency(bench):
+    """clk cycles from the finish to done for an analysed run without a fail."""
+    result, latency = await bench.run([None] * 4, InUse())
+    bench.check("run without a fail", [], InUse(), result, latency, latency_limit=DONE_LATENCY)
+    return latency
+
+
+def any_stream(bench):
+    """Fails of any kind, up to a fail on every read."""
+    rng = bench.rng
+    if rng.random() < 0.2:
+        all_bits = (1 << bench.width) - 1
+        return [Fail(row, all_bits) for row in range(min(bench.rows, 64)) for _ in range(2)]
+    hot_rows = [rng.randrange(bench.rows) for _ in range(3)]
+    hot_cols = [rng.randrange(bench.width) for _ in range(3)]
+    cells = bench.random_cells(rng.randrange(0, 14), hot_rows, hot_cols)
+    return bench.stream(cells, passes=rng.randrange(1, 3), gap_rate=rng.choice([0.0, 0.3]))
+
+
+@cocotb.test()
+async def not_analysed_runs(dut):
+    """While the not-analysed level is set the analyzer takes no fail, and when the lane
+    finishes it gives done and not analysed with the spares in use at START and no new spare,
+    as soon as for a run without a fail. The next analysed run gets its verdict as usual."""
+    bench = await bring_up(dut)
+    rng = bench.rng
+    baseline = await no_fail_latency(bench)
+    for case in range(cases(40)):
+        in_use = bench.random_in_use(0.4)
+        stream = any_stream(bench)
+        accepted = int(dut.accept_count.value)
+        result, latency = await bench.run(stream, in_use, stop_rate=rng.choice([0.0, 0.2]),
+                                          tail_run_en=0.5, not_analysed=True,
+                                          level_late=rng.random() < 0.5)
+        taken = int(dut.accept_count.value) - accepted
+        assert taken == 0, f"not analysed {case}: the analyzer took {taken} of {len(bench.fails_of(stream))} fails"
+        bench.check_not_analysed(f"not analysed {case}", in_use, result, latency, baseline)
+        if rng.random() < 0.4:
+            result, latency = await bench.run(stream, in_use, level_late=rng.random() < 0.5)
+            bench.check(f"analysed run after not analysed {case}", bench.fails_of(stream), in_use, result,
+                        latency)
+    report(bench, "not_analysed_runs")
+
+
+@cocotb.test()
+async def not_analysed_cleared(dut):
+    """START, ABORT and rst_n clear a result that is not analysed, an ABORT in the middle of
+    such a run leaves no result, and a run that is not analysed follows an analysed one."""
+    bench = await bring_up(dut)
+    rng = bench.rng
+    baseline = await no_fail_latency(bench)
+    cleared = Result(0, 0, 0, 0, 0, [0, 0], 0, [0, 0], 0)
+    for case in range(cases(16)):
+        in_use = bench.random_in_use(0.4)
+        stream = any_stream(bench)
+        if rng.random() < 0.3 and bench.fails_of(stream):
+            await bench.run(stream, in_use, not_analysed=True, abort_at=rng.randrange(1, len(stream) + 1))
+            await bench.tick()
+            after = bench.read_result()
+            assert after == cleared, f"abort of a run not analysed {case}: result {after}"
+        if rng.random() < 0.5:
+            # an analysed verdict first, which the START of a run not analysed replaces
+            result, latency = await bench.run(stream, in_use)
+            bench.check(f"analysed run before {case}", bench.fails_of(stream), in_use, result, latency)
+        result, latency = await bench.run(stream, in_use, not_analysed=True)
+        bench.check_not_analysed(f"clear case {case}", in_use, result, latency, baseline)
+        how = rng.choice(["start", "start again", "abort", "reset"])
+        bench.idle_inputs()
+        if how == "abort":
+            bench.dut.run_abort.value = 1
+        elif how == "reset":
+            bench.dut.rst_n.value = 0
+        else:
+            bench.not_analysed = int(how == "start again")
+            bench.idle_inputs()
+            bench.dut.run_clear.value = 1
+        await bench.tick()
+        bench.dut.rst_n.value = 1
+        bench.idle_inputs()
+        after = bench.read_result()
+        assert after == cleared, f"{how} after a result not analysed {case}: result {after}"
+        for _ in range(4):
+            await bench.tick()
+        after = bench.read_result()
+        assert after == cleared, f"{how} after a result not analysed {case}: later result {after}"
+    report(bench, "not_analysed_cleared")
