@@ -10,6 +10,7 @@ module gmb_bira_queue_fv
     input logic run_clear,
     input logic abort,
     input logic finish,
+    input logic not_analysed,
     input logic fail_valid,
     input gmb_fail_t fail,
     input gmb_repair_t in_use
@@ -44,6 +45,7 @@ module gmb_bira_queue_fv
       .wrap_bira_run_clear(run_clear),
       .wrap_bira_abort(abort),
       .wrap_bira_finish(finish),
+      .wrap_bira_not_analysed(not_analysed),
       .lane_bira_fail_valid(fail_valid),
       .lane_bira_fail(fail),
       .seg_bira_in_use(in_use),
@@ -59,6 +61,19 @@ module gmb_bira_queue_fv
   // environment: one failing read per run cycle at most, inside the macro, until the lane
   // finishes; spares in use name rows and bits of the macro
   logic finished_q;
+  logic clear_q;
+  logic not_analysed_q;
+
+  // the not-analysed level moves only with START or in the cycle after it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_q <= 1'b0;
+      not_analysed_q <= 1'b0;
+    end else begin
+      clear_q <= run_clear;
+      not_analysed_q <= not_analysed;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -75,6 +90,9 @@ module gmb_bira_queue_fv
       assume (run_en && !finished_q && !finish);
       assume (fail.row < ROW_W'(ROWS));
       assume (fail.fail_bits[WIDTH-1:0] != '0 && fail.fail_bits[DATA_W-1:WIDTH] == '0);
+    end
+    if (rst_n && !run_clear && !clear_q) begin
+      assume (not_analysed == not_analysed_q);
     end
     if (run_clear) begin
       for (int unsigned slot = 0; slot < SPARE_MAX; slot++) begin
@@ -96,7 +114,7 @@ module gmb_bira_queue_fv
   assign accept = u_bira.fail_accept;
   assign push = u_bira.push;
   assign pop = u_bira.loop_pop && u_bira.head_valid;
-  assign flush = u_bira.clear || u_bira.loop_unrep;
+  assign flush = u_bira.clear || u_bira.loop_unrep || not_analysed;
   assign count = 8'(u_bira.queue_count);
 
   // fails accepted in the cycle before, so that a fail the stage drops or repeats shows
@@ -128,6 +146,10 @@ module gmb_bira_queue_fv
       assert (held_q <= 8'(QUEUE_DEPTH));
       if (push && !pop) assert (held_q < 8'(QUEUE_DEPTH));
       if (u_bira.fail_valid_s1_q) assert (!result.done);
+      if (result.not_analysed) begin
+        assert (result.done && !result.repairable);
+        assert (result.row_new == '0 && result.col_new == '0);
+      end
     end
   end
 
