@@ -33,7 +33,7 @@ MARCH_CM = [0x00000222, 0x00000C40, 0x00000940, 0x00000C41, 0x00000941, 0x000000
 # gmb_log_t fields from the least significant bit
 LOG_FIELDS = [("fail_bits", 144), ("walk", 8), ("bg", 3), ("op", 3), ("elem", 3),
               ("col", 3), ("row", 14), ("addr", 14), ("stamp", 32), ("concurrent", 1),
-              ("macro", 7)]
+              ("syndrome", 9), ("ecc_class", 2), ("info", 1), ("macro", 7)]
 LOG_W = sum(width for _, width in LOG_FIELDS)
 
 
@@ -60,7 +60,7 @@ class Bench:
         device.add_jtag_reg("IDCODE", 32, IR_IDCODE)
         device.add_jtag_reg("REG_ACCESS", 46, IR_REG_ACCESS)
         device.add_jtag_reg("STATUS", 32, IR_STATUS)
-        device.add_jtag_reg("LOG", 235, IR_LOG)
+        device.add_jtag_reg("LOG", LOG_W + 3, IR_LOG)
         device.add_jtag_reg("UNUSED0", 9, 0x0)
         device.add_jtag_reg("UNUSED7", 9, 0x7)
         device.add_jtag_reg("BYPASS9", 9, IR_BYPASS)
@@ -229,7 +229,7 @@ async def test_registers(dut):
 
     # read and write
     await bench.write(RUN_CFG, 0xFFFF7FF6)
-    await bench.read(RUN_CFG, 0x7FF6)
+    await bench.read(RUN_CFG, 0x17FF6)
     await bench.write(RUN_CFG, (2 << 0) | (5 << 2) | (0xA5 << 5) | (1 << 14))
     await bench.read(RUN_CFG, (2 << 0) | (5 << 2) | (0xA5 << 5) | (1 << 14))
     await bench.write(RUN_RANGE, 0xFFFFFFFF)
@@ -373,12 +373,14 @@ async def test_register_errors(dut):
     for level, fields in zip(range(LOG_DEPTH, 0, -1), entries):
         await bench.read(LOG_STATUS, (0x100 if level == LOG_DEPTH else 0) | level)
         head0 = (1 | fields["macro"] << 1 | fields["elem"] << 8 | fields["op"] << 11
-                 | fields["bg"] << 14 | fields["concurrent"] << 17 | fields["walk"] << 24)
+                 | fields["bg"] << 14 | fields["concurrent"] << 17 | fields["ecc_class"] << 18
+                 | fields["info"] << 20 | fields["walk"] << 24)
         await bench.read(LOG_HEAD0, head0)
         await bench.read(LOG_HEAD0 + 4, fields["row"] | fields["col"] << 14 | fields["addr"] << 18)
         await bench.read(LOG_HEAD0 + 8, fields["stamp"])
-        for word in range(5):
+        for word in range(4):
             await bench.read(LOG_HEAD0 + 12 + 4 * word, (fields["fail_bits"] >> (32 * word)) & 0xFFFFFFFF)
+        await bench.read(LOG_HEAD0 + 28, fields["fail_bits"] >> 128 | fields["syndrome"] << 16)
         await bench.write(LOG_POP, 0)
     await bench.read(LOG_STATUS, 0)
     await bench.read(LOG_HEAD0, 0)
@@ -456,7 +458,7 @@ async def test_log_tdr(dut):
 @cocotb.test()
 async def test_log_concurrent_bit(dut):
     bench = await setup(dut)
-    assert LOG_W == 232
+    assert LOG_W == 244
     zero = {name: 0 for name, _ in LOG_FIELDS}
     lone = dict(zero, concurrent=1, macro=5)
     plain = dict(zero, macro=6, walk=0xFF, bg=7)
@@ -472,7 +474,8 @@ async def test_log_concurrent_bit(dut):
     await bench.read(LOG_HEAD0, 1 | 6 << 1 | 7 << 14 | 0xFF << 24)
     await bench.push_log(3, lone)
 
-    # on the LOG TDR the bit sits at 227, below the macro index at 234:228
+    # on the LOG TDR the bit sits at 227, below the syndrome, class and info at 239:228 and
+    # the macro index at 246:240
     await log_scan(bench, 3, False)
     got = []
     for _ in range(400):
@@ -481,8 +484,8 @@ async def test_log_concurrent_bit(dut):
             got.append(entry)
         elif status == READY and len(got) == 2:
             break
-    assert got[0] << 3 == (6 << 228) | (7 << 155) | (0xFF << 147)
-    assert got[1] << 3 == (5 << 228) | (1 << 227)
+    assert got[0] << 3 == (6 << 240) | (7 << 155) | (0xFF << 147)
+    assert got[1] << 3 == (5 << 240) | (1 << 227)
 
 
 async def cut_by_rst(bench, park_tck, hold_ns):
@@ -641,3 +644,22 @@ async def test_aborted(dut):
         status = await finish_after_reset(bench)
         assert status == ABORTED
         await bench.read(LOG_SEL, 0)
+
+
+@cocotb.test()
+async def test_log_ecc_fields(dut):
+    """Class and info in LOG_HEAD0[19:18] and [20], the syndrome in LOG_HEAD7[24:16], and
+    all three on the LOG TDR between the concurrent bit and the macro index."""
+    bench = await setup(dut)
+    zero = {name: 0 for name, _ in LOG_FIELDS}
+    entry = dict(zero, macro=9, syndrome=0x1A5, ecc_class=1, info=1, fail_bits=0xBEEF << 128)
+    await bench.push_log(4, entry)
+    await bench.write(LOG_SEL, 4)
+    await bench.read(LOG_HEAD0, 1 | 9 << 1 | 1 << 18 | 1 << 20)
+    await bench.read(LOG_HEAD0 + 28, 0xBEEF | 0x1A5 << 16)
+    await log_scan(bench, 4, False)
+    for _ in range(400):
+        status, valid, captured = await log_scan(bench, 4, True)
+        if status == READY and valid:
+            break
+    assert captured << 3 == (9 << 240) | (1 << 239) | (1 << 237) | (0x1A5 << 228) | (0xBEEF << 131)
