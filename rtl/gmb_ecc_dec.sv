@@ -12,7 +12,6 @@ module gmb_ecc_dec
   localparam int unsigned CHECK_BITS = ecc_check_bits(DATA_BITS);
   localparam int unsigned RAW_BITS = DATA_BITS + CHECK_BITS;
   localparam logic [DATA_W-1:0] DATA_MASK = {DATA_W{1'b1}} >> (DATA_W - DATA_BITS);
-  localparam logic [DATA_W-1:0] RAW_MASK = {DATA_W{1'b1}} >> (DATA_W - RAW_BITS);
 
   typedef logic [DATA_W-1:0][SYND_W-1:0] column_t;
   typedef logic [SYND_W-1:0][DATA_W-1:0] row_mask_t;
@@ -44,17 +43,14 @@ module gmb_ecc_dec
 
   localparam row_mask_t ROW_MASK = row_masks();
 
-  logic [DATA_W-1:0] raw_used;
   logic [CHECK_BITS-1:0] syndrome;
   logic [DATA_W-1:0] data_flip;
   logic [CHECK_BITS-1:0] check_flip;
   logic corrected;
 
-  assign raw_used = raw & RAW_MASK;
-
   // syndrome
   for (genvar check = 0; check < CHECK_BITS; check++) begin : g_syndrome
-    assign syndrome[check] = ^(raw_used & ROW_MASK[check]);
+    assign syndrome[check] = ^(raw & ROW_MASK[check]);
   end
 
   // single error position
@@ -72,7 +68,7 @@ module gmb_ecc_dec
 
   assign corrected = |data_flip || |check_flip;
 
-  assign dec_data = (raw_used & DATA_MASK) ^ data_flip;
+  assign dec_data = (raw & DATA_MASK) ^ data_flip;
   assign dec_syndrome = SYND_W'(syndrome);
 
   always_comb begin
