@@ -9,13 +9,16 @@ from pathlib import Path
 
 RAW_MAX = 144
 CLASS_NONE, CLASS_CORRECTED, CLASS_UNCORRECTABLE = range(3)
-EXAMPLE, CLEAN, SINGLE, DOUBLE, UPPER = range(5)
+EXAMPLE, CLEAN, SINGLE, DOUBLE, UPPER, TRIPLE = range(6)
 # every pair of flips for these widths, a sample for the others
 EXHAUSTIVE = (8, 16, 32, 64)
 # every data word at 8 bits; the other widths take these many data words
 DATA_WORDS = {16: 8, 32: 16, 64: 8}
 SAMPLED_WORDS = 12
 SAMPLED_PAIRS = 300
+# three flips can alias a column, so they reach the odd syndromes that no column takes
+TRIPLES = {8: 20}
+SAMPLED_TRIPLES = 100
 # the widths of the bench: the common ones, the largest and smallest of each check-bit count
 # and the largest entry
 WIDTHS = (8, 11, 12, 16, 26, 27, 32, 57, 58, 64, 120, 121, 128, 135)
@@ -130,6 +133,9 @@ def vectors(data_bits, rng):
         extra = rng.getrandbits(RAW_MAX - data_bits) << data_bits
         index = rng.randrange(code.raw_bits)
         lines.append(line(UPPER, code, data | extra, clean ^ 1 << index | upper))
+        for _ in range(TRIPLES.get(data_bits, SAMPLED_TRIPLES)):
+            first, second, third = rng.sample(positions, 3)
+            lines.append(line(TRIPLE, code, data, clean ^ 1 << first ^ 1 << second ^ 1 << third))
     return lines
 
 

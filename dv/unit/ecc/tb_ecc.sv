@@ -18,8 +18,8 @@ module tb_ecc;
       128,
       135
   };
-  localparam int unsigned KINDS = 5;
-  localparam string KIND_NAME[KINDS] = '{"example", "clean", "single", "double", "upper"};
+  localparam int unsigned KINDS = 6;
+  localparam string KIND_NAME[KINDS] = '{"example", "clean", "single", "double", "upper", "triple"};
 
   string folder;
   logic start = 1'b0;
@@ -29,7 +29,8 @@ module tb_ecc;
 
   for (genvar index = 0; index < CASES; index++) begin : g_case
     tb_ecc_case #(
-        .DATA_BITS(WIDTH[index])
+        .DATA_BITS(WIDTH[index]),
+        .KINDS(KINDS)
     ) u_case (
         .folder(folder),
         .start(start),

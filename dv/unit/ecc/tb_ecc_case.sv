@@ -1,16 +1,16 @@
 module tb_ecc_case
   import gmb_pkg::*;
 #(
-    parameter int unsigned DATA_BITS = ECC_DATA_MIN
+    parameter int unsigned DATA_BITS = ECC_DATA_MIN,
+    parameter int unsigned KINDS = 6
 ) (
     input string folder,
     input logic start,
     output logic done,
-    output int unsigned checked[5],
-    output int unsigned failed[5]
+    output int unsigned checked[KINDS],
+    output int unsigned failed[KINDS]
 );
 
-  localparam int unsigned KINDS = 5;
   localparam int unsigned REPORT_LIMIT = 10;
 
   logic [DATA_W-1:0] data;
@@ -30,6 +30,15 @@ module tb_ecc_case
   gmb_ecc_dec #(
       .DATA_BITS(DATA_BITS)
   ) u_dec (
+      .raw(raw),
+      .dec_data(dec_data),
+      .dec_syndrome(dec_syndrome),
+      .dec_class(dec_class)
+  );
+
+  gmb_ecc_dec_chk #(
+      .DATA_BITS(DATA_BITS)
+  ) u_dec_chk (
       .raw(raw),
       .dec_data(dec_data),
       .dec_syndrome(dec_syndrome),
