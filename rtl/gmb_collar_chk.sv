@@ -7,6 +7,9 @@ module gmb_collar_chk
     // verilator lint_off SYNCASYNCNET
     input logic rst_n,
     input logic win_rst_n,
+    // verilator lint_off UNUSEDSIGNAL
+    input logic func_rst_n,
+    // verilator lint_on UNUSEDSIGNAL
     // verilator lint_on SYNCASYNCNET
     input logic run_en,
     input logic flush,
@@ -21,7 +24,9 @@ module gmb_collar_chk
     input logic test_we_q,
     input logic [ADDR_W-1:0] test_addr_q,
     input logic [DATA_W-1:0] test_wdata_q,
+    input logic [DATA_W-1:0] test_inject_q,
     // verilator lint_off UNUSEDSIGNAL
+    input gmb_ecc_mode_e ecc_mode,
     input logic test_read_valid_q,
     input logic [ADDR_W-1:0] test_raddr_q,
     input logic lane_collar_ce,
@@ -34,12 +39,15 @@ module gmb_collar_chk
     input logic func_we,
     input logic [ADDR_W-1:0] func_addr,
     input logic [DATA_W-1:0] func_wdata,
-    input logic [DATA_W-1:0] func_mask,
     // verilator lint_off UNUSEDSIGNAL
+    input logic [DATA_W-1:0] func_mask,
     input logic func_re,
     input logic [ADDR_W-1:0] func_raddr,
     // verilator lint_on UNUSEDSIGNAL
     input logic [DATA_W-1:0] func_rdata,
+    input logic func_ecc_corrected,
+    input logic func_ecc_uncorrectable,
+    input gmb_ecc_event_t ecc_event,
     input logic func_stall,
     input logic mem_ce,
     input logic mem_we,
@@ -53,16 +61,56 @@ module gmb_collar_chk
     input logic return_push,
     input logic return_pop,
     input logic return_bypass,
-    input logic [3:0] return_count
+    input logic [3:0] return_count,
+    // verilator lint_off UNUSEDSIGNAL
+    input logic [DATA_W-1:0] lane_rdata,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic [SYND_W-1:0] lane_syndrome,
+    input gmb_ecc_class_e lane_class
 );
 
-  localparam int unsigned READ_LAT = (CFG.read_latency == 2'd2) ? 2 : 1;
   localparam int unsigned WIDTH = (CFG.width == '0) ? 1 : int'(CFG.width);
   localparam logic [DATA_W-1:0] WIDTH_MASK = DATA_W'({WIDTH{1'b1}});
   localparam int unsigned ADDR_BITS = clog2_min1(int'(CFG.depth));
   localparam logic [ADDR_W-1:0] ADDR_MASK = ADDR_W'({ADDR_BITS{1'b1}});
-  localparam int unsigned RETURN_DEPTH = READ_LAT + 1;
   localparam bit TWO_PORT = cfg_two_port(CFG);
+  localparam bit ECC = cfg_ecc(CFG);
+  localparam int unsigned DATA_BITS = int'(CFG.data_width);
+  localparam int unsigned TEST_LAT = cfg_test_latency(CFG);
+  localparam int unsigned RETURN_DEPTH = TEST_LAT + 1;
+
+  // Words on the macro pins: an ECC entry encodes the owner's data and, outside raw mode, the
+  // test's, then inverts the test's inject mask. The checker has encoders of its own.
+  logic [DATA_W-1:0] test_word;
+  logic [DATA_W-1:0] func_word;
+  logic [DATA_W-1:0] func_word_mask;
+
+  if (ECC) begin : g_word
+    logic [DATA_W-1:0] test_code;
+    logic [DATA_W-1:0] func_code;
+
+    gmb_ecc_enc #(
+        .DATA_BITS(DATA_BITS)
+    ) u_test_enc (
+        .data(test_wdata_q),
+        .enc_raw(test_code)
+    );
+
+    gmb_ecc_enc #(
+        .DATA_BITS(DATA_BITS)
+    ) u_func_enc (
+        .data(func_wdata),
+        .enc_raw(func_code)
+    );
+
+    assign test_word = (ecc_mode == ECC_RAW) ? test_wdata_q : test_code ^ test_inject_q;
+    assign func_word = func_code;
+    assign func_word_mask = WIDTH_MASK;
+  end else begin : g_word_raw
+    assign test_word = test_wdata_q;
+    assign func_word = func_wdata & WIDTH_MASK;
+    assign func_word_mask = func_mask & WIDTH_MASK;
+  end
 
   // Isolation: in test mode the pins carry the test port only. Address and data are
   // compared only with chip enable, because the test port's data flops are not reset. The
@@ -75,7 +123,7 @@ module gmb_collar_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       func_stall && !win_collar.open && mem_ce |->
       mem_we == test_we_q && mem_addr == test_addr_q &&
-      mem_wdata == test_wdata_q && mem_mask == WIDTH_MASK)
+      mem_wdata == test_word && mem_mask == WIDTH_MASK)
   else $error("functional input reaches the macro pins in test mode");
 
   // the owner waits in test mode and in a granted window, and passes otherwise; a grant
@@ -104,12 +152,14 @@ module gmb_collar_chk
   // through rst_n alone as well, when an online window outlives the collar's reset.
   assert property (@(negedge clk) disable iff (!rst_n && !win_rst_n)
       !func_stall |-> mem_ce === func_ce && mem_we === func_we &&
-      mem_addr === (func_addr & ADDR_MASK) && mem_wdata === (func_wdata & WIDTH_MASK) &&
-      mem_mask === (func_mask & WIDTH_MASK))
+      mem_addr === (func_addr & ADDR_MASK) && mem_wdata === func_word &&
+      mem_mask === func_word_mask)
   else $error("functional pins do not pass to the macro");
 
-  assert property (@(posedge clk) func_rdata === (mem_rdata & WIDTH_MASK))
-  else $error("functional read data does not follow the macro");
+  if (!ECC) begin : g_read_data
+    assert property (@(posedge clk) func_rdata === (mem_rdata & WIDTH_MASK))
+    else $error("functional read data does not follow the macro");
+  end
 
   assert property (@(posedge clk) disable iff (!rst_n) lane_collar_ce |-> test_mode_q)
   else $error("test operation outside test mode");
@@ -227,8 +277,8 @@ module gmb_collar_chk
   // single-port macro. A read RL cycles after a window open in test mode is left out, because
   // the online engine never opens one there.
   logic port_read;
-  logic [READ_LAT-1:0] port_read_q;
-  logic [READ_LAT-1:0] win_open_q;
+  logic [TEST_LAT-1:0] port_read_q;
+  logic [TEST_LAT-1:0] win_open_q;
 
   assign port_read = test_mode_q && !win_collar.open && (TWO_PORT ? mem_re : mem_ce && !mem_we);
 
@@ -237,13 +287,13 @@ module gmb_collar_chk
       port_read_q <= '0;
       win_open_q  <= '0;
     end else begin
-      port_read_q <= flush ? '0 : READ_LAT'({port_read_q, port_read});
-      win_open_q  <= READ_LAT'({win_open_q, win_collar.open});
+      port_read_q <= flush ? '0 : TEST_LAT'({port_read_q, port_read});
+      win_open_q  <= TEST_LAT'({win_open_q, win_collar.open});
     end
   end
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      !win_open_q[READ_LAT-1] |-> return_valid == port_read_q[READ_LAT-1])
+      !win_open_q[TEST_LAT-1] |-> return_valid == port_read_q[TEST_LAT-1])
   else $error("read return differs from the test reads at the read port");
 
   // read return buffer
@@ -254,5 +304,122 @@ module gmb_collar_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       return_push |-> return_count < 4'(RETURN_DEPTH) || (return_pop && !return_bypass))
   else $error("read return buffer overflow");
+
+  assert property (@(posedge clk) disable iff (!rst_n) return_count <= 4'(RETURN_DEPTH))
+  else $error("read return buffer holds more words than its depth");
+
+  // owner's reads of an ECC entry
+  if (ECC) begin : g_code
+    localparam int unsigned CHECK_BITS = ecc_check_bits(DATA_BITS);
+    localparam logic [DATA_W-1:0] DATA_MASK = DATA_W'({DATA_BITS{1'b1}});
+    localparam logic [SYND_W-1:0] SYND_MASK = SYND_W'({CHECK_BITS{1'b1}});
+
+    logic func_read;
+    logic func_collision;
+    logic [ADDR_W-1:0] func_read_addr;
+    logic [TEST_LAT-1:0] func_read_q;
+    logic [TEST_LAT-1:0] func_collision_q;
+    logic [TEST_LAT-1:0][ADDR_W-1:0] func_read_addr_q;
+    logic [DATA_W-1:0] decode_data;
+    logic [SYND_W-1:0] decode_syndrome;
+    gmb_ecc_class_e decode_class;
+    logic [DATA_W-1:0] decode_data_q;
+    logic [SYND_W-1:0] decode_syndrome_q;
+    gmb_ecc_class_e decode_class_q;
+    logic any_flag;
+
+    gmb_ecc_dec #(
+        .DATA_BITS(DATA_BITS)
+    ) u_dec (
+        .raw(mem_rdata),
+        .dec_data(decode_data),
+        .dec_syndrome(decode_syndrome),
+        .dec_class(decode_class)
+    );
+
+    always_ff @(posedge clk) begin
+      decode_data_q <= decode_data;
+      decode_syndrome_q <= decode_syndrome;
+      decode_class_q <= decode_class;
+    end
+
+    assign func_read = !func_stall && (TWO_PORT ? func_re : func_ce && !func_we);
+    assign func_collision = TWO_PORT && func_read && func_ce && func_we &&
+        (func_raddr & ADDR_MASK) == (func_addr & ADDR_MASK);
+    assign func_read_addr = (TWO_PORT ? func_raddr : func_addr) & ADDR_MASK;
+    assign any_flag = func_ecc_corrected || func_ecc_uncorrectable;
+
+    always_ff @(posedge clk or negedge func_rst_n) begin
+      if (!func_rst_n) begin
+        func_read_q <= '0;
+        func_collision_q <= '0;
+      end else begin
+        func_read_q <= TEST_LAT'({func_read_q, func_read && !func_collision});
+        func_collision_q <= TEST_LAT'({func_collision_q, func_collision});
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      func_read_addr_q[0] <= func_read_addr;
+      for (int unsigned stage = 1; stage < TEST_LAT; stage++) begin
+        func_read_addr_q[stage] <= func_read_addr_q[stage-1];
+      end
+    end
+
+    // one flag per read that the code found in error, RL + 1 cycles after it
+    assert property (@(posedge clk) !(func_ecc_corrected && func_ecc_uncorrectable))
+    else $error("both ecc flags raised");
+
+    assert property (@(posedge clk) !func_rst_n |-> !any_flag)
+    else $error("ecc flag raised in functional reset");
+
+    assert property (@(posedge clk) disable iff (!func_rst_n) any_flag |-> func_read_q[TEST_LAT-1])
+    else $error("ecc flag without a functional read RL + 1 cycles earlier");
+
+    assert property (@(posedge clk) disable iff (!func_rst_n)
+        func_collision_q[TEST_LAT-1] |-> !any_flag)
+    else $error("ecc flag raised for a read that met a write of its address");
+
+    assert property (@(posedge clk) disable iff (!func_rst_n)
+        func_read_q[TEST_LAT-1] |->
+        func_ecc_corrected == (decode_class_q == CLASS_CORRECTED) &&
+        func_ecc_uncorrectable == (decode_class_q == CLASS_UNCORRECTABLE))
+    else $error("ecc flags differ from the class of the read");
+
+    assert property (@(posedge clk) disable iff (!func_rst_n)
+        func_read_q[TEST_LAT-1] |-> func_rdata == decode_data_q)
+    else $error("functional read data is not the corrected word");
+
+    // every flag is reported once, with the read's address and syndrome
+    assert property (@(posedge clk)
+        ecc_event.valid == any_flag && ecc_event.uncorrectable == func_ecc_uncorrectable)
+    else $error("ecc event differs from the flags");
+
+    assert property (@(posedge clk) !ecc_event.valid |-> ecc_event == '0)
+    else $error("ecc event fields set without an event");
+
+    assert property (@(posedge clk) disable iff (!func_rst_n)
+        ecc_event.valid |-> ecc_event.addr == func_read_addr_q[TEST_LAT-1] &&
+        ecc_event.syndrome == decode_syndrome_q)
+    else $error("ecc event does not carry the read's address and syndrome");
+
+    // test returns: raw words in raw mode, corrected data bits otherwise
+    assert property (@(posedge clk) disable iff (!rst_n)
+        return_pop && ecc_mode == ECC_RAW |->
+        lane_syndrome == '0 && lane_class == CLASS_NONE && (lane_rdata & ~WIDTH_MASK) == '0)
+    else $error("raw mode read returned with a syndrome or class");
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        return_pop && ecc_mode != ECC_RAW |->
+        (lane_rdata & ~DATA_MASK) == '0 && (lane_syndrome & ~SYND_MASK) == '0 &&
+        (lane_syndrome == '0) == (lane_class == CLASS_NONE) &&
+        lane_class != gmb_ecc_class_e'(2'd3))
+    else $error("coded read returned bits outside its data or an invalid class");
+  end else begin : g_no_code
+    assert property (@(posedge clk)
+        !func_ecc_corrected && !func_ecc_uncorrectable && ecc_event == '0 &&
+        lane_syndrome == '0 && lane_class == CLASS_NONE && test_inject_q == '0)
+    else $error("ecc output of an entry without ecc");
+  end
 
 endmodule

@@ -51,6 +51,7 @@ bind gmb_collar gmb_collar_chk #(
     .clk(clk),
     .rst_n(rst_n),
     .win_rst_n(win_rst_n),
+    .func_rst_n(func_rst_n),
     .run_en(wrap_collar_run_en),
     .flush(flush),
     .test_mode_q(test_mode_q),
@@ -64,6 +65,8 @@ bind gmb_collar gmb_collar_chk #(
     .test_we_q(test_we_q),
     .test_addr_q(test_addr_q),
     .test_wdata_q(test_wdata_q),
+    .test_inject_q(test_inject_q),
+    .ecc_mode(wrap_collar_ecc_mode),
     .test_read_valid_q(test_read_valid_q),
     .test_raddr_q(test_raddr_q),
     .lane_collar_ce(lane_collar_ce),
@@ -79,6 +82,9 @@ bind gmb_collar gmb_collar_chk #(
     .func_re(func_re),
     .func_raddr(func_raddr),
     .func_rdata(func_rdata),
+    .func_ecc_corrected(func_ecc_corrected),
+    .func_ecc_uncorrectable(func_ecc_uncorrectable),
+    .ecc_event(collar_wrap_ecc_event),
     .func_stall(func_stall),
     .mem_ce(mem_ce),
     .mem_we(mem_we),
@@ -92,7 +98,10 @@ bind gmb_collar gmb_collar_chk #(
     .return_push(return_push),
     .return_pop(return_pop),
     .return_bypass(return_bypass),
-    .return_count(4'(return_count_q))
+    .return_count(4'(return_count_q)),
+    .lane_rdata(collar_lane_rdata),
+    .lane_syndrome(collar_lane_syndrome),
+    .lane_class(collar_lane_class)
 );
 
 bind gmb_repair_seg gmb_repair_seg_chk #(
