@@ -165,7 +165,7 @@ module tb_collar_ecc
   logic read_now;
   logic [ADDR_BITS-1:0] read_addr;
 
-  assign read_now = (PORTS == 2) ? mem_re : mem_ce && !mem_we;
+  assign read_now  = (PORTS == 2) ? mem_re : mem_ce && !mem_we;
   assign read_addr = ADDR_BITS'((PORTS == 2) ? mem_raddr : mem_addr);
 
   always_ff @(posedge clk) begin
