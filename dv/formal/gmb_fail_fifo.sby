@@ -4,6 +4,7 @@ prove_link1 prove link1
 prove_link3 prove link3
 prove_full_log_link0 prove full_log0
 prove_full_log_link3 prove full_log3
+prove_ecc_link1 prove ecc1
 cover_link1 cover link1
 cover_link3 cover link3
 
@@ -22,6 +23,7 @@ full_log0: read_slang -G LINK_STAGES=0 -G FULL_LOG=1 --top gmb_fail_fifo_fv gmb_
 link1: read_slang -G LINK_STAGES=1 --top gmb_fail_fifo_fv gmb_pkg.sv gmb_fail_fifo.sv gmb_reset_fv.sv gmb_fail_fifo_fv.sv
 link3: read_slang -G LINK_STAGES=3 --top gmb_fail_fifo_fv gmb_pkg.sv gmb_fail_fifo.sv gmb_reset_fv.sv gmb_fail_fifo_fv.sv
 full_log3: read_slang -G LINK_STAGES=3 -G FULL_LOG=1 --top gmb_fail_fifo_fv gmb_pkg.sv gmb_fail_fifo.sv gmb_reset_fv.sv gmb_fail_fifo_fv.sv
+ecc1: read_slang -G LINK_STAGES=1 -G ECC=1 --top gmb_fail_fifo_fv gmb_pkg.sv gmb_fail_fifo.sv gmb_reset_fv.sv gmb_fail_fifo_fv.sv
 prep -top gmb_fail_fifo_fv
 
 [files]

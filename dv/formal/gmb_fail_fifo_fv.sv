@@ -8,7 +8,9 @@ module gmb_fail_fifo_fv
     // clk cycles from fifo_low to the lane's run clock enable, checked by gmb_lane_chk
     parameter int unsigned STOP_LATENCY = fail_stop_latency(LINK_STAGES),
     // a full log: the wrapper pops only against the credits it holds, and none returns
-    parameter bit FULL_LOG = 1'b0
+    parameter bit FULL_LOG = 1'b0,
+    // an ecc entry of 8 data bits, 13 raw bits, whose entries carry class, syndrome and info
+    parameter bit ECC = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -20,12 +22,15 @@ module gmb_fail_fifo_fv
     input logic watch_pick
 );
 
-  // 6 rows x mux 2, 8 bits wide
+  localparam int unsigned WIDTH = ECC ? 13 : 8;
+
+  // 6 rows x mux 2, 8 bits wide, or 13 raw bits of 8 data bits
   function automatic gmb_macro_cfg_t make_cfg();
     gmb_macro_cfg_t cfg;
     cfg = '0;
     cfg.depth = DEPTH_W'(12);
-    cfg.width = WIDTH_W'(8);
+    cfg.width = WIDTH_W'(WIDTH);
+    cfg.data_width = WIDTH_W'(ECC ? 8 : 0);
     cfg.col_mux_log2 = COL_MUX_LOG2_W'(1);
     cfg.read_latency = RL_W'(1);
     return cfg;
@@ -98,9 +103,14 @@ module gmb_fail_fifo_fv
     if (stop) assume (!run_en);
     if (compare_push) begin
       assume (run_en);
-      assume (compare_entry.fail_bits[DATA_W-1:8] == '0);
+      assume (compare_entry.fail_bits[DATA_W-1:WIDTH] == '0);
       assume (compare_entry.addr < ADDR_W'(12) && compare_entry.row < ROW_W'(6));
-      assume (compare_entry.col < COL_W'(2) && compare_entry.walk < WALK_W'(8));
+      assume (compare_entry.col < COL_W'(2) && compare_entry.walk < WALK_W'(WIDTH));
+      // the compare of an entry without ecc leaves the code fields 0
+      if (!ECC) begin
+        assume (!compare_entry.info && compare_entry.ecc_class == CLASS_NONE);
+        assume (compare_entry.syndrome == '0);
+      end
       // the single-port lane under proof never issues a concurrent read
       assume (!compare_entry.concurrent);
     end
@@ -216,6 +226,24 @@ module gmb_fail_fifo_fv
         assert (WALK_W'(u_fifo.entry_q[watch_slot].walk) == watch_entry_q.walk);
         assert (DATA_W'(u_fifo.entry_q[watch_slot].fail_bits) == watch_entry_q.fail_bits);
         assert (!u_fifo.entry_q[watch_slot].concurrent && !watch_entry_q.concurrent);
+      end
+    end
+  end
+
+  // code fields of the watched entry: stored on an ecc entry, 0 otherwise
+  if (ECC) begin : g_code_helper
+    always_comb begin
+      if (rst_n && watching_q) begin
+        assert (u_fifo.entry_q[watch_slot].code == {
+          watch_entry_q.info, watch_entry_q.ecc_class, watch_entry_q.syndrome
+        });
+      end
+    end
+  end else begin : g_no_code_helper
+    always_comb begin
+      if (rst_n && watching_q) begin
+        assert (!watch_entry_q.info && watch_entry_q.ecc_class == CLASS_NONE);
+        assert (watch_entry_q.syndrome == '0);
       end
     end
   end
