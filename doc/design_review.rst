@@ -740,3 +740,88 @@ outside the repository, an abort and a held START by reading only. No case broke
        fail of the holder's link, and the push only moves the pointer.
      - ``make synth`` at seeds 0, 1 and 2 of both tops (``syn/README.rst``), the analyzer and
        diagnosis log unit benches, suites ``bira``, ``fail_credit`` and ``cover_stop``
+
+ECC review
+----------
+
+The plan for ECC-protected macros was reviewed before its RTL was written, by working the
+cases below on the plan and the specification. When the rows were written, the analyzer and
+repair unit benches and the analyzer's queue proof had been run on the new analyzer and
+repair segment RTL, and the other tests named below had not. ``make test`` runs every test
+named, the unit benches ``unit_lane_ecc``, ``unit_collar_ecc`` and ``unit_ecc_record``
+included.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 30 22
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - The decode register of an ECC entry puts one more ``clk`` cycle between
+       ``mem_rdata`` and the collar's read return buffer. With a buffer of RL + 1 words
+       and the read-pending and tag pipelines at RL, a run clock stop leaves one read more
+       in flight than the buffer holds, and the stamps and the lane's finish come a cycle
+       before the reads reach the compare.
+     - high
+     - The decode register counts as one more cycle of read latency in the whole test path
+       (``cfg_test_latency``). The collar's read-pending pipeline and the compare's tag
+       pipeline use it, the return buffer holds RL + 2 words, and the stamps are i + RL + 6
+       and the finish e + RL + 7 on an ECC entry. Entries without ECC keep their timing.
+     - lane bench ``unit_lane_ecc`` (stamps at i + RL + 6, the finish at e + RL + 7, RL + 2
+       reads in flight at a stop), ``unit_collar_ecc``, the collar checker's buffer depth
+       assertion, suite ``ecc_log_stop`` (``stop_in_read_only_element``,
+       ``stop_and_resume_through_mode``), suite ``ecc`` (``cycle_target``,
+       ``cycle_target_worst_end``)
+   * - The owner's reads and the test's reads share the decode register. Reset by
+       ``rst_n``, it drops an owner's read in flight while the owner runs on. Reset by
+       ``func_rst_n``, it drops the test reads of a running test. Flags taken from the
+       register itself are X from power-up until the first read.
+     - high
+     - The data, syndrome and class flops of the decode register have no reset and load
+       in every cycle. The owner's flags come from a read-valid pipeline on
+       ``func_rst_n``, and test reads are qualified by the lane's tags on ``rst_n``, so
+       neither reset alone disturbs the other side's reads.
+     - suite ``ecc_func`` (``reads_across_func_rst_n``, ``reads_across_rst_n``,
+       ``runs_with_func_rst_n``), the collar checker's flag assertions
+   * - The pass rule failed a good ECC entry whose single-bit errors the code corrects in
+       through mode. ``ctrl_done`` waited for an analyzer verdict on reads that the code had
+       already judged, although such fails are not cells a spare can take, and a soft
+       repair after the run took spares from them. The stamp and finish formulas were one
+       cycle short on ECC entries.
+     - high
+     - The specification lists every exception of ECC entries in one place. A corrected
+       read whose data match is an info entry, logged but no fail. In modes 1 to 3 the
+       analyzer takes no fail and gives the not-analysed verdict (``DONE``,
+       ``NOT_ANALYSED``, no ``REPAIRABLE``, no new spare) in the cycle in which it would
+       give the verdict of a run without a fail. Soft repair and fuse programming use done
+       and repairable results only, so they leave such a macro's repair outputs as they are.
+     - analyzer bench ``unit_bira`` (``not_analysed_runs``, ``not_analysed_cleared``),
+       repair bench ``unit_repair`` (``not_analysed_program``,
+       ``not_analysed_soft_repair``, ``not_analysed_second_insertion``), the analyzer's
+       and the repair segment's checker assertions, the proof ``gmb_bira_queue``
+       (``make formal``), suite ``ecc`` (``through_mode_single_cells_pass``,
+       ``raw_mode_repair``, ``cycle_target_worst_end``)
+   * - Two macros of one controller raise flags in the same cycle. A record that takes one
+       event per cycle loses one of them, its first event depends on the link's order, and
+       ``OVERFLOW`` has no rule. An uncorrectable read in the cycle of a power-up fail or an
+       online mismatch gives the fault report two causes with no order between them.
+     - medium
+     - The record counts every event of the cycle, saturating at 0xFFFF. With no first
+       event it takes an uncorrectable event before a corrected one and then the lowest
+       macro index, and every other event sets ``OVERFLOW``. The fault report takes the
+       lowest cause number of the cycle, and for cause 3 the lowest macro.
+     - suite ``ecc_func`` (``same_cycle_events``, ``counts_saturate``,
+       ``clear_near_events``), suite ``ecc_func_safety``
+       (``uncorrectable_reads_raise_safety_error``,
+       ``uncorrectable_read_meets_powerup_fail``,
+       ``uncorrectable_read_meets_online_mismatch``), the record bench ``unit_ecc_record``
+   * - On a two-port ECC entry a functional read performed on the same edge as a write to
+       the same address returns whatever the macro gives. Its syndrome is that of no stored
+       word, so the flags, the record and ``safety_error`` report an error that is not there.
+     - medium
+     - The collar compares the two addresses, and such a read raises no flag and reports
+       no event.
+     - suite ``ecc_func_safety`` (``two_port_collision``), the collar checker's assertion
+       on reads that meet a write of their address
