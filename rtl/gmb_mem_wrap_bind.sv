@@ -122,6 +122,8 @@ bind gmb_repair_seg gmb_repair_seg_chk #(
     .wrap_seg_capture(wrap_seg_capture),
     .wrap_seg_update(wrap_seg_update),
     .wrap_seg_update_all(wrap_seg_update_all),
+    .bira_seg_result(bira_seg_result),
+    .wanted(wanted),
     .seg_wrap_loaded(seg_wrap_loaded),
     .seg_mem_repair(seg_mem_repair)
 );
@@ -132,6 +134,7 @@ bind gmb_bira gmb_bira_chk #(
     .clk(clk),
     .rst_n(rst_n),
     .wrap_bira_run_en(wrap_bira_run_en),
+    .wrap_bira_not_analysed(wrap_bira_not_analysed),
     .clear(clear),
     .flush(flush),
     .accept(fail_accept),
@@ -149,5 +152,6 @@ bind gmb_bira gmb_bira_chk #(
     .used_col_en_q(used_col_en_q),
     .loop_row_en(loop_row_en),
     .loop_col_en(loop_col_en),
+    .used(used),
     .bira_wrap_result(bira_wrap_result)
 );
