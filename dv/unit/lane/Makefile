@@ -15,7 +15,8 @@ VERILATOR ?= verilator
 # configurations 3 and 4 are two-port macros, run by test-twoport
 BUILDS ?= 0:3 1:3 2:1 1:0
 BUILDS_TWOPORT ?= 3:3 4:1 3:0 3:2:1 4:0:1
-# configurations 5 to 8 are ecc entries, run by test-ecc on the stand-in collar
+# configurations 5 to 8 are ecc entries, run by test-ecc on the stand-in collar and by
+# test-ecc-rtl on the collar and codec of rtl/
 BUILDS_ECC ?= 5:3 6:1 7:3 8:0 5:1
 FAULTS ?= 0 1
 FAULTS_ECC ?= 0 1 2 3 4
@@ -56,12 +57,15 @@ coverage_file = $(if $(COVERAGE_DIR),+verilator+coverage+file+$(COVERAGE_DIR)/$(
 VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN \
           --top-module tb_lane -j $(JOBS) $(COVERAGE_FLAGS)
 
-.PHONY: test build test-twoport test-ecc
+.PHONY: test build test-twoport test-ecc test-ecc-rtl
 test-twoport:
 	@$(MAKE) -s test BUILDS="$(BUILDS_TWOPORT)"
 
 test-ecc:
 	@$(MAKE) -s test BUILDS="$(BUILDS_ECC)" COLLAR=standin FAULTS="$(FAULTS_ECC)"
+
+test-ecc-rtl:
+	@$(MAKE) -s test BUILDS="$(BUILDS_ECC)" COLLAR=rtl FAULTS="$(FAULTS_ECC)"
 
 # the wrapper's binds without the collar's checker, which reads the RTL collar's own flops
 $(BUILD)/bind_standin.sv: $(RTL)/gmb_mem_wrap_bind.sv
