@@ -747,9 +747,11 @@ ECC review
 The plan for ECC-protected macros was reviewed before its RTL was written, by working the
 cases below on the plan and the specification. When the rows were written, the analyzer and
 repair unit benches and the analyzer's queue proof had been run on the new analyzer and
-repair segment RTL, and the other tests named below had not. ``make test`` runs every test
-named, the unit benches ``unit_lane_ecc``, ``unit_collar_ecc`` and ``unit_ecc_record``
-included.
+repair segment RTL, and suites ``bira`` and ``repair`` and the tests ``raw_mode_repair``,
+``through_mode_single_cells_pass`` and ``cycle_target_worst_end`` of suite ``ecc`` on the
+merged RTL of the ECC work. The other tests named below had not been run. ``make test``
+runs every test named, the unit benches ``unit_lane_ecc``, ``unit_collar_ecc`` and
+``unit_ecc_record`` included.
 
 .. list-table::
    :header-rows: 1
