@@ -192,11 +192,11 @@ async def read_write_registers(dut):
                                          value & mask)
     await bench.write(address("ONLINE_CTRL"), 0)
 
-    # RUN_CFG: every legal ALGO and BG, reserved bits above bit 14
+    # RUN_CFG: every legal ALGO and BG, reserved bits above bit 16 (16:15 are ECC)
     for algo in range(3):
         for bg in range(6):
             value = algo | (bg << 2) | (bench.rng.getrandbits(8) << 5) | (bench.rng.getrandbits(2) << 13)
-            await bench.write(address("RUN_CFG"), value | 0xFFFF_8000)
+            await bench.write(address("RUN_CFG"), value | 0xFFFE_0000)
             bench.scoreboard.check_equal(f"RUN_CFG {value:#x}", await bench.read(address("RUN_CFG")), value)
 
     # ONLINE_WORDS over its legal range
