@@ -42,6 +42,8 @@ UNITS = {
     "shell": (("layout/gmb_repair_shell", "layout/gmb_repair_shell_2p", "layout/gmb_repair_row",
                "layout/gmb_repair_col"), "unit:shell"),
     "pool": (("gmb_fail_pool",), "unit:diag_log"),
+    "ecc": (("gmb_ecc_enc", "gmb_ecc_dec"), "unit:ecc"),
+    "record": (("gmb_ecc_record",), "unit:ecc_record"),
 }
 
 

@@ -47,6 +47,12 @@ TESTS = {
     "repair": make_bench("repair", "all", "all", "CONFIGS=small:1:4 geom:2:3", "SEEDS=1 2"),
     "diag_log": make_bench("diag_log", "all", "all"),
     "shell": make_bench("shell", "build", "all"),
+    "ecc": make_bench("ecc", "build", "all"),
+    "ecc_record": (
+        ["true"],
+        ["env", "RTL_ROOT={rtl}", "GMB_BUILD_DIR={build}", "COCOTB_MAX_FAILURES=1", *PYTEST,
+         "dv/unit/ecc_record/test_runner.py", "{narrow}"],
+        COCOTB_FAIL, ()),
     "access": (
         ["env", "RTL_ROOT={rtl}", "GMB_BUILD_DIR={build}", "python3", "dv/unit/access/test_runner.py"],
         ["env", "RTL_ROOT={rtl}", "GMB_BUILD_DIR={build}", "COCOTB_MAX_FAILURES=1", *PYTEST,
@@ -62,7 +68,7 @@ TESTS = {
 # a row can name after its bench: make variables (VAR=value;VAR=value), a pytest -k expression,
 # or analyzer configurations (a,b), which then run through the bench's own functions
 NARROW = {"lane": "make", "online": "make", "repair": "make", "diag_log": "make", "shell": "make",
-          "access": "pytest",
+          "ecc": "make", "ecc_record": "pytest", "access": "pytest",
           "bira": "config"}
 # a failed case of a make bench counts once its own log shows the bench's failure
 CASE_FAILED = re.compile(r"TEST FAILED|%Error|Assertion failed|ERROR|watchdog|\b[1-9]\d* failed")

@@ -1,7 +1,7 @@
 # mutant runs, included by the Makefile
 
 # units whose own tests pass; a unit joins when its unit test first passes
-MUTANT_UNITS ?= issue lane diag_log access scheduler infra bira repair online apb powerup core shell pool
+MUTANT_UNITS ?= issue lane diag_log access scheduler infra bira repair online apb powerup core shell pool ecc record
 MUTANT_JOBS ?= $(shell nproc)
 
 .PHONY: mutants mutants-check mutants-draw
