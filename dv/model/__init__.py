@@ -1,5 +1,6 @@
+from . import ecc
 from .background import Backgrounds, background_word
-from .lane import Access, ConcurrentRead, Fail, LanePlan
+from .lane import ECC_INJECT1, ECC_INJECT2, ECC_RAW, ECC_THROUGH, Access, ConcurrentRead, Fail, LanePlan
 from .log import LOG_BITS, LogEntry
 from .memory import Fault, FaultKind, MacroMemory, Repair, UndefinedRead
 from .program import (
@@ -30,6 +31,7 @@ from .repair import (
     find_repair,
     must_repair_steps,
     uncovered_cells,
+    verdict,
 )
 from .run import MacroSetup, RunResult, RunSettings, run
 from .schedule import LaneTiming, schedule
@@ -46,6 +48,11 @@ __all__ = [
     "ConcurrentRead",
     "background_word",
     "decode_program",
+    "ecc",
+    "ECC_INJECT1",
+    "ECC_INJECT2",
+    "ECC_RAW",
+    "ECC_THROUGH",
     "Element",
     "encode_program",
     "Fail",
@@ -82,5 +89,6 @@ __all__ = [
     "Table",
     "uncovered_cells",
     "UndefinedRead",
+    "verdict",
     "walk_passes",
 ]

@@ -1,5 +1,6 @@
 from dataclasses import dataclass
 
+from . import ecc
 from .background import Backgrounds
 from .memory import UndefinedRead
 from .program import DIR_DOWN, DIR_EITHER, walk_passes
@@ -7,6 +8,11 @@ from .program import DIR_DOWN, DIR_EITHER, walk_passes
 ISSUE_LATENCY = 2
 COMPARE_LATENCY = 5
 FINISH_LATENCY = 6
+
+ECC_RAW = 0
+ECC_THROUGH = 1
+ECC_INJECT1 = 2
+ECC_INJECT2 = 3
 
 
 @dataclass(frozen=True)
@@ -34,6 +40,9 @@ class Fail:
     walk: int
     fail_bits: int
     concurrent: int = 0
+    syndrome: int = 0
+    ecc_class: int = 0
+    info: int = 0
 
 
 @dataclass(frozen=True)
@@ -59,13 +68,20 @@ class Access:
 
 
 class LanePlan:
-    """Operation sequence of one macro for one run, in run cycles from the first issue."""
+    """Operation sequence of one macro for one run, in run cycles from the first issue.
+
+    On an ECC entry in modes 1 to 3 (ecc_mode) a write puts the encoded D-bit background on
+    the pins, with the injected bits inverted, and a read is judged by its decoded word.
+    """
 
     def __init__(self, macro, program, bg, walk_setting, col_fast, either_down, row_first, row_last,
-                 charge_concurrent=False):
+                 charge_concurrent=False, ecc_mode=ECC_RAW):
         self.macro = macro
         self.program = tuple(program)
         self.charge_concurrent = charge_concurrent
+        self.ecc_mode = ecc_mode if macro.ecc else ECC_RAW
+        self._encoded = {}
+        self._decoded = {}
         self.bg = bg
         self.order = macro.order(row_first, row_last, col_fast)
         self.passes = walk_passes(bg, walk_setting, macro.width)
@@ -123,12 +139,69 @@ class LanePlan:
         return start + ISSUE_LATENCY - 1 + self.length
 
     def finish(self, start):
-        return self.last_issue(start) + self.macro.read_latency + FINISH_LATENCY
+        return self.last_issue(start) + self.macro.test_latency + FINISH_LATENCY
+
+    @property
+    def stamp_delay(self):
+        """Run cycles from the issue of a read to the stamp of its fail entry."""
+        return self.macro.test_latency + COMPARE_LATENCY
+
+    @property
+    def coded(self):
+        """The lane tests through the code (ECC modes 1 to 3)."""
+        return self.ecc_mode != ECC_RAW
+
+    def _background_width(self):
+        return self.macro.data_width if self.coded else self.macro.width
+
+    def pin_word(self, data, walk):
+        """Word that a write of data puts on the macro pins in pass walk."""
+        if not self.coded:
+            return data
+        raw = self._encode(data)
+        if self.ecc_mode == ECC_INJECT1:
+            raw ^= 1 << walk
+        elif self.ecc_mode == ECC_INJECT2:
+            raw ^= (1 << walk) | (1 << ((walk + 1) % self.macro.width))
+        return raw
+
+    def _encode(self, data):
+        raw = self._encoded.get(data)
+        if raw is None:
+            raw = ecc.encode(self.macro.data_width, data)
+            self._encoded[data] = raw
+        return raw
+
+    def judge(self, raw, expected):
+        """None when a read of raw passes against the expected data, else (fail_bits,
+        syndrome, class, info) of its log entry."""
+        if not self.coded:
+            return None if raw == expected else (raw ^ expected, 0, ecc.CLASS_NONE, 0)
+        decoded = self._decoded.get(raw)
+        if decoded is None:
+            decoded = ecc.decode(self.macro.data_width, raw)
+            self._decoded[raw] = decoded
+        data, syndrome, cls = decoded
+        match = data == expected
+        if self.ecc_mode == ECC_THROUGH:
+            if syndrome == 0 and match:
+                return None
+            info = int(cls == ecc.CLASS_CORRECTED and match)
+        elif self.ecc_mode == ECC_INJECT1:
+            if cls == ecc.CLASS_CORRECTED and match:
+                return None
+            info = 0
+        else:
+            if cls == ecc.CLASS_UNCORRECTABLE:
+                return None
+            info = 0
+        return data ^ expected, syndrome, cls, info
 
     def accesses(self, start=0):
-        """Every operation in issue order with its run cycle and data."""
-        backgrounds = Backgrounds(self.bg, self.macro.width, self.macro.col_mux)
-        mask = self.macro.width_mask
+        """Every operation in issue order with its run cycle and data: the word on the
+        pins for a write, the expected data (D bits through the code) for a read."""
+        backgrounds = Backgrounds(self.bg, self._background_width(), self.macro.col_mux)
+        mask = self.macro.data_mask if self.coded else self.macro.width_mask
         first_issue = start + ISSUE_LATENCY
         for segment in self.segments:
             if segment.is_pause:
@@ -147,6 +220,8 @@ class LanePlan:
                         if creads[op_index]:
                             expected ^= mask
                         concurrent = ConcurrentRead(next_addr, next_row, next_col, expected)
+                    if op.write:
+                        data = self.pin_word(data, segment.walk)
                     yield Access(
                         cycle, op.write, addr, row, col, segment.elem, op_index, segment.walk, data, concurrent
                     )
@@ -155,14 +230,16 @@ class LanePlan:
     def run(self, memory, start, clk_offset=0):
         """Apply the lane to memory and return its fails in stamp order."""
         # a concurrent read sees the next word at its own time, so words are not independent
-        if memory.fault_free and not self.concurrent_reads:
+        if memory.fault_free and not self.concurrent_reads and not self.coded:
             return self._run_independent(memory, start)
         return self._run_in_order(memory, start, clk_offset)
 
     def _run_in_order(self, memory, start, clk_offset):
-        backgrounds = Backgrounds(self.bg, self.macro.width, self.macro.col_mux)
-        mask = self.macro.width_mask
-        stamp_delay = self.macro.read_latency + COMPARE_LATENCY
+        backgrounds = Backgrounds(self.bg, self._background_width(), self.macro.col_mux)
+        mask = self.macro.data_mask if self.coded else self.macro.width_mask
+        stamp_delay = self.stamp_delay
+        pin_word = self.pin_word
+        judge = self.judge
         first_issue = start + ISSUE_LATENCY
         write = memory.write
         read = memory.read
@@ -187,20 +264,21 @@ class LanePlan:
                     if is_write and cread is not None and index < last:
                         next_row, next_col, next_addr = order[index + 1]
                         expected = backgrounds.word(next_row, next_col, walk) ^ cread
-                        got = memory.read_write(next_addr, addr, data, clk_offset + cycle)
-                        if got != expected:
+                        got = memory.read_write(next_addr, addr, pin_word(data, walk), clk_offset + cycle)
+                        verdict = judge(got, expected)
+                        if verdict is not None:
                             fails.append(
-                                Fail(
-                                    cycle + stamp_delay, next_addr, next_row, next_col, elem, k, walk,
-                                    got ^ expected, 1,
-                                )
+                                Fail(cycle + stamp_delay, next_addr, next_row, next_col, elem, k, walk, verdict[0], 1,
+                                     *verdict[1:])
                             )
                     elif is_write:
-                        write(addr, data, clk_offset + cycle)
+                        write(addr, pin_word(data, walk), clk_offset + cycle)
                     else:
                         got = read(addr, clk_offset + cycle)
-                        if got != data:
-                            fails.append(Fail(cycle + stamp_delay, addr, row, col, elem, k, walk, got ^ data))
+                        verdict = judge(got, data)
+                        if verdict is not None:
+                            fails.append(Fail(cycle + stamp_delay, addr, row, col, elem, k, walk, verdict[0], 0,
+                                              *verdict[1:]))
                     cycle += 1
         return fails
 
@@ -208,7 +286,7 @@ class LanePlan:
         # without faults every word is independent and its result depends only on its
         # background class and initial contents, so each class is simulated once and the
         # compares are then placed at the cycle each word has in the issue order
-        stamp_delay = self.macro.read_latency + COMPARE_LATENCY
+        stamp_delay = self.stamp_delay
         first_issue = start + ISSUE_LATENCY
         last_position = len(self.order) - 1
         steps = self._independent_steps()

@@ -12,6 +12,9 @@ LOG_LAYOUT = (
     ("addr", 14),
     ("stamp", 32),
     ("concurrent", 1),
+    ("syndrome", 9),
+    ("ecc_class", 2),
+    ("info", 1),
     ("macro", 7),
 )
 LOG_BITS = sum(width for _, width in LOG_LAYOUT)
@@ -30,9 +33,12 @@ class LogEntry:
     walk: int
     fail_bits: int
     concurrent: int = 0
+    syndrome: int = 0
+    ecc_class: int = 0
+    info: int = 0
 
     def pack(self):
-        """The entry as the packed gmb_log_t, 232 bits."""
+        """The entry as the packed gmb_log_t, 244 bits."""
         value = 0
         shift = 0
         for name, width in LOG_LAYOUT:
@@ -54,14 +60,14 @@ class LogEntry:
         fail = self.fail_bits
         return [
             1 | (self.macro << 1) | (self.elem << 8) | (self.op << 11) | (self.bg << 14) | (self.concurrent << 17)
-            | (self.walk << 24),
+            | (self.ecc_class << 18) | (self.info << 20) | (self.walk << 24),
             self.row | (self.col << 14) | (self.addr << 18),
             self.stamp & 0xFFFF_FFFF,
             fail & 0xFFFF_FFFF,
             (fail >> 32) & 0xFFFF_FFFF,
             (fail >> 64) & 0xFFFF_FFFF,
             (fail >> 96) & 0xFFFF_FFFF,
-            (fail >> 128) & 0xFFFF,
+            ((fail >> 128) & 0xFFFF) | (self.syndrome << 16),
         ]
 
     @classmethod
@@ -81,6 +87,9 @@ class LogEntry:
             bg=(head0 >> 14) & 7,
             walk=(head0 >> 24) & 0xFF,
             concurrent=(head0 >> 17) & 1,
+            ecc_class=(head0 >> 18) & 3,
+            info=(head0 >> 20) & 1,
+            syndrome=(words[7] >> 16) & 0x1FF,
             fail_bits=fail & ((1 << 144) - 1),
         )
 
@@ -89,9 +98,10 @@ class LogEntry:
         """A LogEntry from another entry object or a dict with the same field names."""
         if isinstance(other, cls):
             return other
+        # fields added after release 1.1 read 0 where the other entry has none
         if isinstance(other, dict):
-            return cls(**{f.name: int(other[f.name]) for f in fields(cls)})
-        return cls(**{f.name: int(getattr(other, f.name)) for f in fields(cls)})
+            return cls(**{f.name: int(other.get(f.name, 0)) for f in fields(cls)})
+        return cls(**{f.name: int(getattr(other, f.name, 0)) for f in fields(cls)})
 
     def as_dict(self):
         return {f.name: getattr(self, f.name) for f in fields(self)}
@@ -107,4 +117,7 @@ class LogEntry:
         return (
             f"macro {self.macro} stamp {self.stamp} addr {self.addr} row {self.row} col {self.col} "
             f"elem {self.elem} op {self.op} bg {self.bg} walk {self.walk} fail {self.fail_bits:#x}"
+            + (" concurrent" if self.concurrent else "")
+            + (f" syndrome {self.syndrome:#x} class {self.ecc_class} info {self.info}"
+               if self.syndrome or self.ecc_class or self.info else "")
         )

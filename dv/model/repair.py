@@ -6,6 +6,10 @@ class RepairPlan:
     repairable: bool
     rows: tuple = ()
     cols: tuple = ()
+    analysed: bool = True
+
+
+NOT_ANALYSED = RepairPlan(False, analysed=False)
 
 
 def failing_cells(fails):
@@ -131,6 +135,14 @@ def analyze(fails, spare_rows, spare_cols, start=None):
     if not spare_rows and not spare_cols:
         return RepairPlan(not failing_cells(fails))
     return find_repair(fails, spare_rows, spare_cols, start.used_rows, start.used_cols)
+
+
+def verdict(macro, fails, start=None, ecc_mode=0):
+    """The analyzer's expected verdict for one macro in a run with the given ECC mode. An
+    ECC entry tested through the code (modes 1 to 3) is not analysed."""
+    if macro.ecc and ecc_mode:
+        return NOT_ANALYSED
+    return analyze(fails, macro.spare_rows, macro.spare_cols, start)
 
 
 def uncovered_cells(fails, start, alloc):

@@ -1,6 +1,6 @@
 from dataclasses import dataclass, field
 
-from .lane import LanePlan
+from .lane import ECC_RAW, LanePlan
 from .log import LogEntry
 from .memory import MacroMemory
 from .program import ALGO_MARCH_CM_2P, ALGO_PROG, MARCH_CM, has_concurrent_reads, program_for
@@ -22,6 +22,7 @@ class RunSettings:
     budget: int = 0xFFFF
     select: frozenset = frozenset()
     programs: object = None
+    ecc: int = ECC_RAW
 
     @classmethod
     def from_registers(cls, run_cfg=0, run_range=0x3FFF_0000, budget=0xFFFF, run_sel=(0, 0, 0, 0), programs=None):
@@ -42,6 +43,7 @@ class RunSettings:
             budget=budget & 0xFFFF,
             select=select,
             programs=programs,
+            ecc=(run_cfg >> 15) & 3,
         )
 
     def run_cfg(self):
@@ -51,6 +53,7 @@ class RunSettings:
             | ((self.walk_passes & 0xFF) << 5)
             | (int(self.col_fast) << 13)
             | (int(self.either_down) << 14)
+            | ((self.ecc & 3) << 15)
         )
 
     def run_range(self):
@@ -71,6 +74,8 @@ class RunSettings:
             raise ValueError("BUDGET is 16 bits")
         if not 0 <= self.walk_passes <= 0xFF:
             raise ValueError("WALK_PASSES is 8 bits")
+        if not 0 <= self.ecc <= 3:
+            raise ValueError("ECC is 2 bits")
 
     def program(self, ctrl):
         if self.algo != ALGO_PROG or self.programs is None:
@@ -109,6 +114,7 @@ class RunResult:
     ctrl_done_cycle: dict
     clk_limit: object = None
     fails: dict = field(default_factory=dict)
+    not_analysed: frozenset = frozenset()
 
     def entries(self):
         return [entry for ctrl in range(CTRL_MAX) for entry in self.logs[ctrl]]
@@ -158,6 +164,7 @@ def run(table, settings, link_stages=1, setups=None, clk_offset=0):
             settings.row_first,
             settings.row_last,
             charge_concurrent=settings.concurrent(macro.ctrl),
+            ecc_mode=settings.ecc,
         )
     lanes = schedule(plans, settings.budget, link_stages)
     return run_plans(table, settings, link_stages, plans, lanes, setups, clk_offset, _clk_limit(table, plans))
@@ -169,7 +176,6 @@ def run_plans(table, settings, link_stages, plans, lanes, setups, clk_offset, cl
 
     memories = {}
     fails = {}
-    logs = {ctrl: [] for ctrl in range(CTRL_MAX)}
     for index in selected:
         setup = setups.get(index, MacroSetup())
         memory = MacroMemory(
@@ -181,31 +187,11 @@ def run_plans(table, settings, link_stages, plans, lanes, setups, clk_offset, cl
         )
         fails[index] = plans[index].run(memory, lanes[index].start, clk_offset)
         memories[index] = memory
-        for fail in fails[index]:
-            logs[table[index].ctrl].append(
-                LogEntry(
-                    macro=index,
-                    stamp=fail.stamp,
-                    addr=fail.addr,
-                    row=fail.row,
-                    col=fail.col,
-                    elem=fail.elem,
-                    op=fail.op,
-                    bg=settings.bg,
-                    walk=fail.walk,
-                    fail_bits=fail.fail_bits,
-                    concurrent=fail.concurrent,
-                )
-            )
-    for entries in logs.values():
-        entries.sort(key=lambda entry: (entry.stamp, entry.macro))
+    logs, macro_fail, ctrl_pass = gather(table, settings, fails)
 
-    macro_fail = frozenset(index for index in selected if fails[index])
-    ctrl_pass = []
     ctrl_done_cycle = {}
     for ctrl in range(table.num_ctrls):
         own = [index for index in selected if table[index].ctrl == ctrl]
-        ctrl_pass.append(not any(index in macro_fail for index in own))
         ctrl_done_cycle[ctrl] = max((lanes[index].weight_return for index in own), default=None)
 
     return RunResult(
@@ -219,11 +205,48 @@ def run_plans(table, settings, link_stages, plans, lanes, setups, clk_offset, cl
         macro_done=frozenset(selected),
         macro_fail=macro_fail,
         ctrl_done=(True,) * table.num_ctrls,
-        ctrl_pass=tuple(ctrl_pass),
+        ctrl_pass=ctrl_pass,
         ctrl_done_cycle=ctrl_done_cycle,
         clk_limit=clk_limit,
         fails=fails,
+        not_analysed=frozenset(index for index in selected if plans[index].coded),
     )
+
+
+def log_entry(index, fail, bg):
+    return LogEntry(
+        macro=index,
+        stamp=fail.stamp,
+        addr=fail.addr,
+        row=fail.row,
+        col=fail.col,
+        elem=fail.elem,
+        op=fail.op,
+        bg=bg,
+        walk=fail.walk,
+        fail_bits=fail.fail_bits,
+        concurrent=fail.concurrent,
+        syndrome=fail.syndrome,
+        ecc_class=fail.ecc_class,
+        info=fail.info,
+    )
+
+
+def gather(table, settings, fails):
+    """Logs in (stamp, macro) order, MACRO_FAIL and ctrl_pass from the fails of every
+    selected macro. An info entry is logged but is no fail."""
+    logs = {ctrl: [] for ctrl in range(CTRL_MAX)}
+    for index, macro_fails in fails.items():
+        for fail in macro_fails:
+            logs[table[index].ctrl].append(log_entry(index, fail, settings.bg))
+    for entries in logs.values():
+        entries.sort(key=lambda entry: (entry.stamp, entry.macro))
+
+    macro_fail = frozenset(index for index, macro_fails in fails.items() if any(not f.info for f in macro_fails))
+    ctrl_pass = tuple(
+        not any(index in macro_fail for index in fails if table[index].ctrl == ctrl) for ctrl in range(table.num_ctrls)
+    )
+    return logs, macro_fail, ctrl_pass
 
 
 def _clk_limit(table, plans):

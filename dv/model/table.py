@@ -3,6 +3,8 @@ from dataclasses import dataclass
 from functools import cached_property
 from pathlib import Path
 
+from . import ecc
+
 CTRL_MAX = 8
 MACRO_MAX = 128
 DATA_W = 144
@@ -48,10 +50,13 @@ class MacroConfig:
     scramble: Scramble
     ports: int = 1
     weight_concurrent: int = 0
+    data_width: int = 0
 
     def __post_init__(self):
         if not self.weight_concurrent:
             object.__setattr__(self, "weight_concurrent", default_weight_concurrent(self.ports, self.weight))
+        if self.data_width and self.width != self.data_width + ecc.check_bits(self.data_width):
+            raise ValueError(f"{self.name}: an ECC entry's width is data_width plus its check bits")
 
     @classmethod
     def from_json(cls, index, entry):
@@ -71,11 +76,26 @@ class MacroConfig:
             scramble=Scramble.from_json(entry["scramble"]),
             ports=int(entry.get("ports", 1)),
             weight_concurrent=int(entry.get("weight_concurrent", 0)),
+            data_width=int(entry.get("data_width", 0)),
         )
 
     @property
     def two_port(self):
         return self.ports == 2
+
+    @property
+    def ecc(self):
+        return self.data_width != 0
+
+    @property
+    def data_mask(self):
+        """Data bits of an ECC entry, every bit of any other entry."""
+        return (1 << self.data_width) - 1 if self.ecc else self.width_mask
+
+    @property
+    def test_latency(self):
+        """Read latency of the test path: the decode register of an ECC entry adds a cycle."""
+        return self.read_latency + int(self.ecc)
 
     @property
     def rows(self):

@@ -65,9 +65,9 @@ def test_log_entry_packing():
         fail_bits=(0xBEEF << 128) | 0x0123456789ABCDEF,
     )
     packed = entry.pack()
-    assert LOG_BITS == 232
-    assert packed >> 225 == 0x55
-    assert (packed >> 224) & 1 == 0
+    assert LOG_BITS == 244
+    assert packed >> 237 == 0x55
+    assert (packed >> 224) & 0x1FFF == 0
     assert (packed >> 192) & 0xFFFFFFFF == 0x89ABCDEF
     assert packed & ((1 << 144) - 1) == entry.fail_bits
     assert LogEntry.unpack(packed) == entry
@@ -82,6 +82,18 @@ def test_log_entry_packing():
     assert concurrent.head_words()[0] == words[0] | (1 << 17)
     assert LogEntry.unpack(concurrent.pack()) == concurrent
     assert LogEntry.from_head_words(concurrent.head_words()) == concurrent
+
+    coded = LogEntry(**{**entry.as_dict(), "fail_bits": 0x5A, "syndrome": 0x1A5, "ecc_class": 2, "info": 1})
+    packed = coded.pack()
+    assert (packed >> 225) & 0x1FF == 0x1A5
+    assert (packed >> 234) & 3 == 2
+    assert (packed >> 236) & 1 == 1
+    assert packed >> 237 == 0x55
+    words = coded.head_words()
+    assert (words[0] >> 18) & 7 == 0b110
+    assert words[7] == 0x1A5 << 16
+    assert LogEntry.unpack(packed) == coded
+    assert LogEntry.from_head_words(words) == coded
 
 
 def test_settings_from_registers():
