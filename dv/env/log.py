@@ -2,7 +2,7 @@ from model.log import LogEntry
 
 from .regs import IR_LOG, Reg, RegStatus
 
-LOG_TDR_LEN = 235
+LOG_TDR_LEN = 247
 
 
 class LogDrain:

@@ -6,6 +6,7 @@ from .regs import Reg, RegStatus
 from .resets import set_func_rst
 
 from model import fuse as fuse_model  # noqa: E402  (dv/ is on the path once predict is imported)
+from model.run import gather  # noqa: E402
 
 ROW_W = 14
 BIT_IDX_W = 8
@@ -61,6 +62,7 @@ class RepairStatus:
         self.row_en = (status >> 6) & 3
         self.col_en = (status >> 8) & 3
         self.loaded = (status >> 10) & 1
+        self.not_analysed = (status >> 11) & 1
         self.spare_rows = (status >> 12) & 3
         self.spare_cols = (status >> 14) & 3
         self.row_addr = (rows & 0x3FFF, (rows >> 16) & 0x3FFF)
@@ -75,7 +77,7 @@ class RepairStatus:
         return (
             f"RepairStatus(done={self.done} repairable={self.repairable} row_new={self.row_new:02b} "
             f"col_new={self.col_new:02b} row_en={self.row_en:02b} col_en={self.col_en:02b} "
-            f"rows={self.row_addr} cols={self.col_addr} loaded={self.loaded})"
+            f"rows={self.row_addr} cols={self.col_addr} loaded={self.loaded} not_analysed={self.not_analysed})"
         )
 
 
@@ -311,7 +313,7 @@ class RepairBench:
         for index in sorted(result.plans):
             config = self.mtable[index]
             state = start.get(index) or model.SpareState.blank(config.spare_rows, config.spare_cols)
-            verdicts[index] = model.analyze(result.fails[index], config.spare_rows, config.spare_cols, state)
+            verdicts[index] = model.verdict(config, result.fails[index], state, settings.ecc)
         return result, verdicts, start
 
     async def run(self, settings, faults=None, max_cycles=None):
@@ -357,6 +359,22 @@ class RepairBench:
         )
         return result, verdicts, start, stopped_seen
 
+    def _check_not_analysed(self, name, config, seen, before):
+        """An ECC entry tested through the code: done, not repairable, no new spare, the
+        spares in use at START kept, and soft repair leaves its outputs as they are."""
+        score = self.bench.scoreboard
+        before = before or model.SpareState.blank(config.spare_rows, config.spare_cols)
+        score.check_equal(f"{name} REPAIR_STATUS.DONE", seen.done, 1)
+        score.check_equal(f"{name} REPAIR_STATUS.REPAIRABLE (not analysed)", seen.repairable, 0)
+        score.check_equal(f"{name} new spares (not analysed)", (seen.row_new, seen.col_new), (0, 0))
+        score.check_equal(f"{name} spare rows field", seen.spare_rows, config.spare_rows)
+        score.check_equal(f"{name} spare columns field", seen.spare_cols, config.spare_cols)
+        if config.spare_rows or config.spare_cols:
+            score.check_equal(f"{name} ROW_EN (not analysed)", seen.row_en, before.row_en)
+            score.check_equal(f"{name} COL_EN (not analysed)", seen.col_en, before.col_en)
+            score.check_equal(f"{name} spares in use at START kept", seen.alloc(config), before.normal())
+            self.results[config.index] = fuse_model.AnalyzerResult(bool(seen.done), False, before)
+
     async def check_analyzer(self, result, verdicts, start):
         """Verdict, coverage and count of new spares of every selected macro, against the
         model's exhaustive search. Records the results for the fuse commands."""
@@ -369,6 +387,11 @@ class RepairBench:
             seen = await self.repair_status(index)
             name = f"macro {index} ({config.spare_rows}/{config.spare_cols})"
             self.bench.log.info("%s: %d fails, model %s, seen %s", name, len(fails), plan, seen)
+            if config.ecc or not plan.analysed or result.settings.ecc:
+                score.check_equal(f"{name} REPAIR_STATUS.NOT_ANALYSED", seen.not_analysed, int(not plan.analysed))
+            if not plan.analysed:
+                self._check_not_analysed(name, config, seen, start.get(index))
+                continue
             score.check_equal(f"{name} REPAIR_STATUS.DONE", seen.done, 1)
             score.check_equal(f"{name} REPAIR_STATUS.REPAIRABLE", seen.repairable, int(plan.repairable))
             score.check_equal(f"{name} spare rows field", seen.spare_rows, config.spare_rows)
@@ -414,26 +437,8 @@ class RepairBench:
 
 
 def _rebuild_logs(mtable, result):
-    settings = result.settings
-    logs = {ctrl: [] for ctrl in range(CTRL_MAX)}
-    for index in sorted(result.plans):
-        for fail in result.fails[index]:
-            logs[mtable[index].ctrl].append(
-                model.LogEntry(
-                    macro=index, stamp=fail.stamp, addr=fail.addr, row=fail.row, col=fail.col, elem=fail.elem,
-                    op=fail.op, bg=settings.bg, walk=fail.walk, fail_bits=fail.fail_bits,
-                    concurrent=fail.concurrent,
-                )
-            )
-    for entries in logs.values():
-        entries.sort(key=lambda entry: (entry.stamp, entry.macro))
-    result.logs = logs
-    selected = sorted(result.plans)
-    result.macro_fail = frozenset(index for index in selected if result.fails[index])
-    result.ctrl_pass = tuple(
-        not any(index in result.macro_fail for index in selected if mtable[index].ctrl == ctrl)
-        for ctrl in range(mtable.num_ctrls)
-    )
+    fails = {index: result.fails[index] for index in sorted(result.plans)}
+    result.logs, result.macro_fail, result.ctrl_pass = gather(mtable, result.settings, fails)
 
 
 
