@@ -160,7 +160,7 @@ class Owner:
                     self.models[macro].write(op.write_addr, op.data)
                 else:
                     self.plain[macro].write(op.write_addr, op.data)
-            self.last = cycle + delay
+            self.last = max(self.last or 0, cycle + delay)
 
     async def step(self, ops):
         cycle = await self.driver.issue(ops)
@@ -306,6 +306,19 @@ def inverting(bench, macro, address, data, bits):
     return [stuck(address, bit, ((raw >> bit) & 1) ^ 1) for bit in bits]
 
 
+async def read_together(owner, reads):
+    """Reads {macro: address} issued so that every flag rises in one cycle: a macro with a
+    longer path reads earlier."""
+    bench = owner.bench
+    longest = max(flag_delay(bench, m) for m in reads)
+    for lead in range(longest, min(flag_delay(bench, m) for m in reads) - 1, -1):
+        ops = [Op(m, read_addr=a) for m, a in reads.items() if flag_delay(bench, m) == lead]
+        if ops:
+            await owner.step(ops)
+        else:
+            await owner.driver.release()
+
+
 # functional reads through the code
 
 
@@ -390,17 +403,7 @@ async def same_cycle_events(dut):
                 ctrl = CTRL_OF[low]
                 what = f"controller {ctrl}: macro {low} class {first_class} with macro {high} class {second_class}"
                 await owner.clear(regs, 1 << ctrl)
-                # the reads are placed so that both flags rise in one cycle
-                late, early = sorted((low, high), key=lambda m: flag_delay(bench, m))
-                gap = flag_delay(bench, early) - flag_delay(bench, late)
-                reads = {low: classes[first_class], high: classes[second_class]}
-                await owner.step([Op(early, read_addr=reads[early])])
-                for _ in range(gap - 1):
-                    await owner.driver.release()
-                if gap:
-                    await owner.step([Op(late, read_addr=reads[late])])
-                else:
-                    owner.driver.release_now()
+                await read_together(owner, {low: classes[first_class], high: classes[second_class]})
                 await owner.finish(what, regs=regs)
                 record = owner.bank[ctrl]
                 bench.scoreboard.check_equal(f"{what}: both counted", record.corrected + record.uncorrectable, 2)
@@ -767,33 +770,40 @@ async def uncorrectable_reads_raise_safety_error(dut):
 
     limit = bench.link_stages + 5
     delays = []
-    for macro in (F1, F0, F4, F3):
+
+    async def uncorrectable(macro, what):
+        """An uncorrectable read, then a corrected one; checks the rise of safety_error when
+        it was low."""
         ctrl = CTRL_OF[macro]
+        low = not (int(dut.safety_error.value) >> ctrl) & 1
         issued = await owner.step([Op(macro, read_addr=22)])
         await owner.step([Op(macro, read_addr=21)])
         flag = issued + flag_delay(bench, macro)
-        await owner.finish(f"uncorrectable read of macro {macro}, then a corrected one")
-        rise = watch.rise(ctrl, issued)
-        delays.append((macro, None if rise is None else rise - flag))
-        if rise is None or rise - flag > limit:
-            bench.scoreboard.error(f"macro {macro}: safety_error[{ctrl}] rose in cycle {rise}, flag in {flag}, "
-                                   f"limit {limit} cycles")
+        await owner.finish(what)
+        if low:
+            rise = watch.rise(ctrl, issued)
+            delays.append((macro, None if rise is None else rise - flag))
+            if rise is None or rise - flag > limit:
+                bench.scoreboard.error(f"{what}: safety_error[{ctrl}] rose in cycle {rise}, flag in {flag}, "
+                                       f"limit {limit} cycles")
+
+    for first, second in ((F1, F0), (F4, F3)):
+        ctrl = CTRL_OF[first]
+        await uncorrectable(first, f"uncorrectable read of macro {first}")
+        await uncorrectable(second, f"uncorrectable read of macro {second} after one of macro {first}")
+        await owner.safety_clear(1 << ctrl)
+        await owner.finish(f"controller {ctrl} after SAFETY_CLEAR")
+        await uncorrectable(second, f"uncorrectable read of macro {second} after SAFETY_CLEAR")
+        await owner.safety_clear(1 << ctrl)
     bench.log.info("(macro, cycles from the flag to safety_error): %s", delays)
-    await owner.safety_clear(0x03)
-    await owner.finish("after SAFETY_CLEAR")
 
     # flags of two macros of one controller in one cycle
     for low, high in ((F0, F1), (F4, F3)):
         ctrl = CTRL_OF[low]
-        late, early = sorted((low, high), key=lambda m: flag_delay(bench, m))
-        gap = flag_delay(bench, early) - flag_delay(bench, late)
-        for late_addr, early_addr in ((22, 22), (21, 22), (22, 21)):
-            await owner.step([Op(early, read_addr=early_addr)])
-            for _ in range(gap - 1):
-                await owner.driver.release()
-            await owner.step([Op(late, read_addr=late_addr)])
-            await owner.finish(f"controller {ctrl}: macro {early} address {early_addr} and macro {late} address "
-                               f"{late_addr}, flags in one cycle")
+        for low_addr, high_addr in ((22, 22), (21, 22), (22, 21)):
+            await read_together(owner, {low: low_addr, high: high_addr})
+            await owner.finish(f"controller {ctrl}: macro {low} address {low_addr} and macro {high} address "
+                               f"{high_addr}, flags in one cycle")
             await owner.safety_clear(1 << ctrl)
     await bench.set_faults({})
     bench.finish()
