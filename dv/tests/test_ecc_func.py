@@ -173,8 +173,12 @@ class Owner:
         return cycle
 
     def write_op(self, macro, addr, data):
+        """A write of an ECC entry carries a random func_mask and random bits from D up, which
+        the collar ignores."""
         if macro in self.models:
+            d = data_width(self.bench.table, macro)
             mask = self.rng.getrandbits(144)
+            data |= self.rng.getrandbits(144 - d) << d
         else:
             mask = (1 << self.bench.table[macro]["width"]) - 1
         return Op(macro, write_addr=addr, data=data, mask=mask)
@@ -529,9 +533,9 @@ async def reads_across_func_rst_n(dut):
 async def reads_across_rst_n(dut):
     """rst_n asserted for four cycles while the owners read corrected and uncorrectable words
     of both controllers every cycle: every read returns its data and flags as the model
-    predicts and no request stalls. The record after the reset holds a run of the last
-    events of the stream, with the earliest of them as its first event, and drops the
-    earlier ones."""
+    predicts and no request stalls. The record after the reset holds the last events of the
+    stream, with the earliest of them as its first event, none whose flag rose before
+    rst_n was released, and at least one."""
     bench = await bring_up(dut)
     rng = bench.rng
     owner = Owner(bench)
@@ -551,8 +555,8 @@ async def reads_across_rst_n(dut):
         for index in range(depth):
             await owner.step([Op(F0, read_addr=index), Op(F4, read_addr=(index * 7) % depth)])
             if index == offset:
-                reset_task = cocotb.start_soon(bench.resets.pulse_rst(cycles=4))
-        await reset_task
+                reset_task = cocotb.start_soon(pulse_rst_n(bench, 4))
+        asserted, released = await reset_task
         bench.forget_settings()
         events = list(owner.events)
         await owner.finish(f"reads across rst_n at read {offset}", check_records=False)
@@ -564,12 +568,30 @@ async def reads_across_rst_n(dut):
             bank = replay(RecordBank.for_table(bench.mtable), kept)
             what = f"controller {ctrl} after rst_n at read {offset}"
             bench.scoreboard.check_equal(f"{what}: record", seen, bank[ctrl])
-            if not 0 < counted < len(mine):
-                bench.scoreboard.error(f"{what}: {counted} of {len(mine)} events counted, the reset should "
-                                       f"drop the earlier ones only")
-            bench.log.info("%s: %d of %d events counted", what, counted, len(mine))
+            early = [cycle for cycle, _ in kept if cycle <= released]
+            if early or not counted:
+                bench.scoreboard.error(f"{what}: {counted} of {len(mine)} events counted, flags of the kept ones "
+                                       f"in cycles {[c for c, _ in kept]}, rst_n released in cycle {released}")
+            first_kept = kept[0][0] - released if kept else None
+            bench.log.info("%s: rst_n from cycle %d to %d, %d of %d events counted, the first flagged %s cycles "
+                           "after the release", what, asserted, released, counted, len(mine), first_kept)
             owner.bank.records[ctrl] = bank[ctrl]
     bench.finish()
+
+
+async def pulse_rst_n(bench, cycles):
+    """rst_n asserted between edges for cycles rising edges; returns the cycles of the
+    assertion and of the release."""
+    dut = bench.dut
+    await FallingEdge(dut.clk)
+    await Timer(700, unit="ps")
+    asserted = bench.cycle()
+    dut.rst_n.value = 0
+    await ClockCycles(dut.clk, cycles)
+    await Timer(700, unit="ps")
+    released = bench.cycle()
+    dut.rst_n.value = 1
+    return asserted, released
 
 
 async def func_rst_pulses(bench, ctrls, count, gap):
@@ -746,7 +768,8 @@ async def uncorrectable_reads_raise_safety_error(dut):
     uncorrectable read raises safety_error of its controller within L + 5 cycles of its flag
     with cause 3, its macro and address; later faults leave the record; flags of two macros
     of one controller in one cycle give the uncorrectable event of the lower macro;
-    SAFETY_CLEAR clears the report, and the error record counts every event."""
+    ECC_CLEAR leaves the report and SAFETY_CLEAR the error record as they are, and the error
+    record counts every event."""
     bench = await bring_up_safety(dut)
     rng = bench.rng
     owner = Owner(bench)
@@ -787,10 +810,14 @@ async def uncorrectable_reads_raise_safety_error(dut):
                 bench.scoreboard.error(f"{what}: safety_error[{ctrl}] rose in cycle {rise}, flag in {flag}, "
                                        f"limit {limit} cycles")
 
+    regs = EccRegs(bench, apb=True)
     for first, second in ((F1, F0), (F4, F3)):
         ctrl = CTRL_OF[first]
         await uncorrectable(first, f"uncorrectable read of macro {first}")
         await uncorrectable(second, f"uncorrectable read of macro {second} after one of macro {first}")
+        # each clear leaves the other record as it is
+        await owner.clear(regs, 1 << ctrl)
+        await owner.finish(f"controller {ctrl} after ECC_CLEAR")
         await owner.safety_clear(1 << ctrl)
         await owner.finish(f"controller {ctrl} after SAFETY_CLEAR")
         await uncorrectable(second, f"uncorrectable read of macro {second} after SAFETY_CLEAR")
