@@ -219,7 +219,8 @@ def test_worked_example_through_stuck_cells():
     assert macro.event(3, read) == EccEvent(0, C, 3, 0b01110)
 
     # raw bits 0 and 1 flipped: 0x6A6
-    faults = [Fault(FaultKind.STUCK_AT, addr_a=3, bit_a=0, value=0), Fault(FaultKind.STUCK_AT, addr_a=3, bit_a=1, value=1)]
+    faults = [Fault(FaultKind.STUCK_AT, addr_a=3, bit_a=0, value=0),
+              Fault(FaultKind.STUCK_AT, addr_a=3, bit_a=1, value=1)]
     macro = EccMacro(table[0], 8, faults=faults)
     macro.write(3, 0xA5)
     read = macro.read(3)

@@ -25,7 +25,7 @@ from env.ecc import (  # noqa: E402
     ecc_macros,
     model_ecc_macro,
 )
-from env.faults import Fault, FaultKind  # noqa: E402
+from env.faults import Fault, FaultKind, random_faults  # noqa: E402
 from env.functional import _bit  # noqa: E402
 from env.predict import model_faults  # noqa: E402
 from env.resets import ALL_CTRL, set_func_rst  # noqa: E402
@@ -372,6 +372,36 @@ async def reads_through_the_code(dut):
         await owner.step([Op(F3, read_addr=write_addr)])
     await owner.finish("two-port entry read beside a write")
     bench.log.info("records: %s", [owner.bank[c] for c in range(bench.num_ctrls)])
+    bench.finish()
+
+
+@cocotb.test()
+async def reads_with_fault_families(dut):
+    """Every static fault family of the SRAM models on the words that the owners write and
+    read on ECC entries of both controllers, three random faults per macro and round: the
+    reads' data and flags and the records against the model."""
+    bench = await bring_up(dut)
+    rng = bench.rng
+    owner = Owner(bench)
+    macros = (F0, F1, F3, F4)
+    for round_index in range(4):
+        words = {}
+        faults = {}
+        for macro in macros:
+            addresses = rng.sample(range(bench.table[macro]["depth"]), 8)
+            words[macro] = {a: rng.getrandbits(data_width(bench.table, macro)) for a in addresses}
+            faults[macro] = random_faults(rng, bench.mtable[macro], 3, addresses)
+        await owner.set_faults(faults)
+        await owner.wait_ready()
+        await owner.write_words(words)
+        for _ in range(2):
+            queues = {m: rng.sample(list(w), len(w)) for m, w in words.items()}
+            while any(queues.values()):
+                await owner.step([Op(m, read_addr=q.pop()) for m, q in queues.items() if q])
+        shown = {m: [(f.kind.name, f.addr_a, f.bit_a, f.addr_v, f.bit_v) for f in fs] for m, fs in faults.items()}
+        bench.log.info("round %d: faults %s", round_index, shown)
+        await owner.finish(f"fault families, round {round_index}")
+    await bench.set_faults({})
     bench.finish()
 
 
