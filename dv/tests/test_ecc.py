@@ -5,9 +5,11 @@ from pathlib import Path
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
 import cocotb  # noqa: E402
+from cocotb.triggers import FallingEdge  # noqa: E402
 
 from env import Bench  # noqa: E402
 from env.faults import STATIC_KINDS, Fault, FaultKind, random_faults  # noqa: E402
+from env.functional import ADDR_W, DATA_W, _bit, _field  # noqa: E402
 from env.program import program  # noqa: E402
 from env.repair import FUSE_SOFT_REPAIR, RepairBench  # noqa: E402
 from model import ECC_INJECT1, ECC_INJECT2, ECC_RAW, ECC_THROUGH, RunSettings, ecc, verdict  # noqa: E402
@@ -63,10 +65,67 @@ def expect(bench, what, condition):
     bench.scoreboard.check_equal(f"model: {what}", bool(condition), True)
 
 
-async def run_checked(bench, repair, settings, faults, what):
+class WriteMonitor:
+    """Every test write of a few macros as (address, word, mask) on the write pins, taken at
+    the falling edge of clk while the macro's func_stall is high."""
+
+    def __init__(self, bench, macros):
+        self.bench = bench
+        self.macros = sorted(macros)
+        self.writes = {m: [] for m in self.macros}
+        self.task = cocotb.start_soon(self._run())
+
+    async def _run(self):
+        dut = self.bench.dut
+        while True:
+            await FallingEdge(dut.clk)
+            ce = str(dut.mem_ce.value)
+            we = stall = addr = wdata = mask = None
+            for macro in self.macros:
+                if _bit(ce, macro) != 1:
+                    continue
+                we = str(dut.mem_we.value) if we is None else we
+                stall = str(dut.func_stall.value) if stall is None else stall
+                if _bit(we, macro) != 1 or _bit(stall, macro) != 1:
+                    continue
+                addr = str(dut.mem_addr.value) if addr is None else addr
+                wdata = str(dut.mem_wdata.value) if wdata is None else wdata
+                mask = str(dut.mem_mask.value) if mask is None else mask
+                self.writes[macro].append((_field(addr, macro, ADDR_W), _field(wdata, macro, DATA_W),
+                                           _field(mask, macro, DATA_W)))
+
+    def stop(self):
+        self.task.cancel()
+
+
+def check_writes(bench, result, monitor, what):
+    """The words on the write pins against the model's: the encoded D-bit background with
+    the injected bits inverted on an ECC entry in modes 1 to 3, every mask bit below W set."""
+    for macro in monitor.macros:
+        config = bench.mtable[macro]
+        expected = [(a.addr, a.data) for a in result.plans[macro].accesses(result.lanes[macro].start) if a.write]
+        seen = monitor.writes[macro]
+        words = [(addr, None if word is None else word & config.width_mask) for addr, word, _ in seen]
+        name = f"{what}, macro {macro}"
+        bench.scoreboard.check_equal(f"{name}: test writes", len(seen), len(expected))
+        first = next((k for k, (a, b) in enumerate(zip(words, expected)) if a != b), None)
+        if first is not None:
+            bench.scoreboard.error(f"{name}: write {first} is (addr, word) {words[first]}, the model's "
+                                   f"{expected[first]}")
+        full = config.width_mask
+        partial = [k for k, (_, _, mask) in enumerate(seen) if mask is None or mask & full != full]
+        bench.scoreboard.check_equal(f"{name}: writes without every mask bit below W", partial[:4], [])
+
+
+async def run_checked(bench, repair, settings, faults, what, pins=False):
     """One run against the model, the log entry by entry, and the analyzer of every selected
-    macro, which is not analysed on an ECC entry in modes 1 to 3."""
+    macro, which is not analysed on an ECC entry in modes 1 to 3. With pins, the test writes
+    of every selected macro are checked on the macro pins too."""
+    monitor = WriteMonitor(bench, settings.select) if pins else None
     result, verdicts, start, stopped = await repair.run(settings, faults)
+    if monitor is not None:
+        monitor.stop()
+        check_writes(bench, result, monitor, what)
     await repair.check_analyzer(result, verdicts, start)
     bench.log.info("%s (%s): %s", what, MODE_NAMES[settings.ecc], describe(result, settings.select))
     return result, verdicts
@@ -248,7 +307,7 @@ async def injection_on_good_macros(dut):
         for bg in (BG_WALK1, BG_WALK0, BG_SOLID):
             settings = RunSettings(algo=ALGO_MARCH_X, bg=bg, walk_passes=0, row_first=0, row_last=1,
                                    select=macros, ecc=mode)
-            result, _ = await run_checked(bench, repair, settings, {}, f"good macros, BG {bg}")
+            result, _ = await run_checked(bench, repair, settings, {}, f"good macros, BG {bg}", pins=True)
             if bg != BG_SOLID:
                 for macro in macros:
                     expect(bench, f"macro {macro} runs W passes", result.plans[macro].passes == bench.mtable[macro].width)
@@ -277,7 +336,7 @@ async def injection_with_faulty_cell(dut):
         for bg in (BG_SOLID, BG_WALK1):
             settings = RunSettings(algo=ALGO_MARCH_X, bg=bg, walk_passes=0, row_first=0, row_last=1,
                                    select=frozenset(faults), ecc=mode)
-            result, _ = await run_checked(bench, repair, settings, faults, f"faulty cells, BG {bg}")
+            result, _ = await run_checked(bench, repair, settings, faults, f"faulty cells, BG {bg}", pins=True)
             expect(bench, "entries logged", result.entries())
             expect(bench, "every entry is a fail", all(not e.info for e in result.entries()))
     bench.finish()
@@ -300,7 +359,7 @@ async def two_port_ecc_entry(dut):
     ]}
     for mode in (ECC_THROUGH, ECC_RAW, ECC_INJECT1):
         settings = RunSettings(algo=ALGO_MARCH_CM_2P, bg=BG_CHECKER, select=frozenset({t32}), ecc=mode)
-        result, _ = await run_checked(bench, repair, settings, faults, "two-port March C-")
+        result, _ = await run_checked(bench, repair, settings, faults, "two-port March C-", pins=True)
         expect(bench, "concurrent entries logged", any(e.concurrent for e in result.entries()))
         if mode == ECC_THROUGH:
             kinds = {(e.concurrent, e.ecc_class, e.info) for e in result.entries()}
