@@ -200,6 +200,10 @@ def test_two_port_concurrent_reads_through(table):
     assert all(e.syndrome == ecc.columns(8)[2] for e in result.logs[1])
     raw = run_one(table, E8_2P, [disturb], ECC_RAW, algo=ALGO_MARCH_CM_2P)
     assert [e.stamp for e in raw.logs[1]] == [e.stamp for e in result.logs[1]]
+    # the writes to address 10 that carry the disturbed reads, RL 2 plus the decode register
+    plan = result.plans[E8_2P]
+    writes = [a.cycle for a in plan.accesses(result.lanes[E8_2P].start) if a.concurrent and a.addr == 10 and a.concurrent.addr == 11]
+    assert [e.stamp for e in result.logs[1]] == [cycle + 2 + 6 for cycle in writes]
     assert {e.fail_bits for e in raw.logs[1]} == {1 << 2}
 
 
