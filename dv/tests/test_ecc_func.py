@@ -25,7 +25,7 @@ from env.ecc import (  # noqa: E402
     ecc_macros,
     model_ecc_macro,
 )
-from env.faults import Fault, FaultKind, random_faults  # noqa: E402
+from env.faults import Fault, FaultKind, fill_words, random_faults  # noqa: E402
 from env.functional import _bit  # noqa: E402
 from env.predict import model_faults  # noqa: E402
 from env.resets import ALL_CTRL, set_func_rst  # noqa: E402
@@ -114,12 +114,21 @@ class Owner:
         self.rng = bench.rng
 
     async def set_faults(self, faults):
-        """Fault tables of the SRAM models and fresh model memories, every word unknown."""
+        """Fault tables of the SRAM models, every word of every macro refilled from its seed,
+        and model memories that start from those words, so that transition and coupling
+        faults see the cells' previous values."""
         bench = self.bench
         await bench.set_faults(faults)
-        for macro in ecc_macros(bench.table):
-            self.models[macro] = model_ecc_macro(bench, macro, faults.get(macro, ()))
-        self.plain[F2] = MacroMemory(bench.mtable[F2], faults=model_faults(faults.get(F2, ())))
+        for macro in range(len(bench.table)):
+            entry = bench.table[macro]
+            seed = bench.fill_seed(macro)
+            await bench.faults.fill_seeded(macro, seed)
+            initial = fill_words(seed, entry["depth"], entry["width"])
+            if data_width(bench.table, macro):
+                self.models[macro] = model_ecc_macro(bench, macro, faults.get(macro, ()), initial)
+            else:
+                self.plain[macro] = MacroMemory(bench.mtable[macro], faults=model_faults(faults.get(macro, ())),
+                                                initial=initial)
 
     async def wait_ready(self, macros=None, limit=20_000):
         """Waits for every stall of the macros to be low, as after a repair load."""
