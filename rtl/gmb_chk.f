@@ -3,6 +3,7 @@ rtl/gmb_sync_chk.sv
 rtl/gmb_reset_sync_chk.sv
 rtl/gmb_tck_bridge_chk.sv
 rtl/gmb_regs_chk.sv
+rtl/gmb_ecc_record_chk.sv
 rtl/gmb_fail_slots_chk.sv
 rtl/gmb_fail_pool_chk.sv
 rtl/gmb_log_fifo_chk.sv
@@ -13,6 +14,8 @@ rtl/gmb_addr_gen_chk.sv
 rtl/gmb_fail_fifo_chk.sv
 rtl/gmb_lane_chk.sv
 rtl/gmb_collar_chk.sv
+rtl/gmb_ecc_dec_chk.sv
+rtl/gmb_ecc_enc_chk.sv
 rtl/gmb_mem_wrap_chk.sv
 rtl/gmb_bira_chk.sv
 rtl/gmb_repair_seg_chk.sv

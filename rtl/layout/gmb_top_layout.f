@@ -34,6 +34,7 @@ rtl/gmb_online_pkg.sv
 rtl/gmb_online_seq.sv
 rtl/gmb_online_sig.sv
 rtl/gmb_online.sv
+rtl/gmb_ecc_record.sv
 rtl/gmb_hub.sv
 rtl/gmb_data_gen.sv
 rtl/gmb_addr_gen.sv
@@ -41,6 +42,8 @@ rtl/gmb_sequencer.sv
 rtl/gmb_issue.sv
 rtl/gmb_fail_fifo.sv
 rtl/gmb_compare.sv
+rtl/gmb_ecc_enc.sv
+rtl/gmb_ecc_dec.sv
 rtl/gmb_collar.sv
 rtl/gmb_lane.sv
 rtl/gmb_bira_encode.sv
