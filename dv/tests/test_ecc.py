@@ -24,6 +24,9 @@ BG_CHECKER = 1
 BG_WALK1 = 4
 BG_WALK0 = 5
 MODE_NAMES = {ECC_RAW: "raw", ECC_THROUGH: "through", ECC_INJECT1: "single injection", ECC_INJECT2: "double injection"}
+# kinds whose two faults on one word make a double error in the reads of that word
+CELL_KINDS = (FaultKind.STUCK, FaultKind.TRANS_UP, FaultKind.TRANS_DOWN, FaultKind.READ_DESTRUCTIVE,
+              FaultKind.RETENTION)
 # pauses far longer than every retention time that random_faults draws (50 to 400)
 RETENTION_PROGRAM = "either(w0) pause(2000) up(r0,w1) pause(2000) down(r1,w0) either(r0)"
 
@@ -42,6 +45,14 @@ def macro_index(bench, name):
 
 def stuck(config, row, bit, value, col=0):
     return Fault(FaultKind.STUCK, config.logical(row, col), bit, value=value)
+
+
+def same_word_pair(rng, config, kind, address):
+    """Two faults of one cell kind on two raw bits of one word, with one value."""
+    first, second = rng.sample(range(config.width), 2)
+    value = rng.randint(0, 1)
+    cycles = rng.randint(50, 400)
+    return [Fault(kind, address, bit, value=value, cycles=cycles) for bit in (first, second)]
 
 
 def entries_of(result, macros):
@@ -200,11 +211,13 @@ async def raw_mode_repair(dut):
 async def through_mode_every_fault_kind(dut):
     """Through mode with each static fault kind of the SRAM models on every single-port ECC
     entry and the plain entry, and retention faults under a program with pauses: entries,
-    syndromes and classes compared entry by entry."""
+    syndromes and classes compared entry by entry. Cell kinds also put two faults on one
+    word of e64."""
     bench, repair = await bring_up(dut)
     rng = random.Random(bench.seed * 31 + 7)
     names = ("e8", "e128", "plain", "e135", "e64")
     macros = [macro_index(bench, n) for n in names]
+    e64 = macro_index(bench, "e64")
     classes = set()
     for kind in STATIC_KINDS + (FaultKind.RETENTION,):
         faults = {}
@@ -213,6 +226,8 @@ async def through_mode_every_fault_kind(dut):
             # wide entries run over a few rows to keep the run short
             addresses = bench.addresses(macro, 0, 3)
             faults[macro] = random_faults(rng, config, rng.randint(1, 2), addresses, kinds=(kind,))
+            if macro == e64 and kind in CELL_KINDS:
+                faults[macro] = same_word_pair(rng, config, kind, rng.choice(addresses))
         if kind == FaultKind.RETENTION:
             words = program(RETENTION_PROGRAM)
             for ctrl in (0, 1):
@@ -227,6 +242,7 @@ async def through_mode_every_fault_kind(dut):
     bench.log.info("classes and info seen over the fault kinds: %s", sorted(classes))
     expect(bench, "info entries among the fault kinds", (ecc.CLASS_CORRECTED, 1) in classes)
     expect(bench, "uncorrectable entries among the fault kinds", (ecc.CLASS_UNCORRECTABLE, 0) in classes)
+    expect(bench, "fails of class none (decoder faults) among the fault kinds", (ecc.CLASS_NONE, 0) in classes)
     bench.finish()
 
 
