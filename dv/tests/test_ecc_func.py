@@ -576,23 +576,44 @@ async def reads_across_rst_n(dut):
     stream, with the earliest of them as its first event, none whose flag rose before
     rst_n was released, and at least one."""
     bench = await bring_up(dut)
+    await rst_n_stream(bench, 24, 24, (6, 11))
+    bench.finish()
+
+
+@cocotb.test()
+async def reads_across_rst_n_safety(dut):
+    """The same in the safety build with uncorrectable reads on both controllers: the fault
+    report after the reset holds cause 3 of the first uncorrectable event that the record
+    kept, and safety_error is high again."""
+    bench = await bring_up_safety(dut)
+    await rst_n_stream(bench, 16, 32, (5, 9))
+    bench.finish()
+
+
+async def rst_n_stream(bench, depth, length, offsets):
+    """Reads of depth words of macros 0 and 4 in every cycle, length cycles in all, with
+    rst_n asserted after the read of each offset."""
     rng = bench.rng
     owner = Owner(bench)
-    regs = EccRegs(bench)
-    depth = 24
+    safety = isinstance(bench, SafetyBench)
+    regs = EccRegs(bench, apb=safety)
     words = {m: {a: rng.getrandbits(data_width(bench.table, m)) for a in range(depth)} for m in (F0, F4)}
+    # macro 0: every even word corrected and, in the safety build, every word 1 mod 4
+    # uncorrectable; macro 4: every word 1 mod 3 uncorrectable
     faults = {
         F0: [f for a in range(0, depth, 2) for f in inverting(bench, F0, a, words[F0][a], [a % 39])],
         F4: [f for a in range(1, depth, 3) for f in inverting(bench, F4, a, words[F4][a], [a, a + 60])],
     }
+    if safety:
+        faults[F0] += [f for a in range(1, depth, 4) for f in inverting(bench, F0, a, words[F0][a], [a, a + 20])]
     await owner.set_faults(faults)
     await owner.wait_ready()
     await owner.write_words(words)
     await owner.finish("writes")
-    for offset in (6, 11):
+    for offset in offsets:
         reset_task = None
-        for index in range(depth):
-            await owner.step([Op(F0, read_addr=index), Op(F4, read_addr=(index * 7) % depth)])
+        for index in range(length):
+            await owner.step([Op(F0, read_addr=index % depth), Op(F4, read_addr=(index * 7) % depth)])
             if index == offset:
                 reset_task = cocotb.start_soon(pulse_rst_n(bench, 4))
         asserted, released = await reset_task
@@ -615,7 +636,18 @@ async def reads_across_rst_n(dut):
             bench.log.info("%s: rst_n from cycle %d to %d, %d of %d events counted, the first flagged %s cycles "
                            "after the release", what, asserted, released, counted, len(mine), first_kept)
             owner.bank.records[ctrl] = bank[ctrl]
-    bench.finish()
+            if safety:
+                # the fault report keeps the events that the record kept
+                report = FaultReport()
+                by_cycle = {}
+                for cycle, event in kept:
+                    by_cycle.setdefault(cycle, []).append(event)
+                for cycle in sorted(by_cycle):
+                    report.step(events=by_cycle[cycle])
+                await check_report(bench, ctrl, report, what)
+                owner.reports[ctrl] = report
+        if safety:
+            await owner.safety_clear(0x03)
 
 
 async def pulse_rst_n(bench, cycles):
@@ -1161,6 +1193,69 @@ async def online_window_on_ecc_entries(dut):
                     await bench.write(REG["SAFETY_CLEAR"], 1 << ctrl)
                 await online.set_faults(macro, [])
     bench.log.info("(macro, RL, W, words, offline, limit): %s", figures)
+    online.tracker.stop()
+    await bench.set_faults({})
+    bench.finish()
+
+
+async def read_until_stall(owner, macro, addresses):
+    """Reads the addresses in turn, one per cycle, until func_stall of the macro is high at
+    a falling edge; returns the number of reads performed."""
+    dut = owner.bench.dut
+    count = 0
+    while True:
+        await FallingEdge(dut.clk)
+        if _bit(dut.func_stall.value, macro) != 0:
+            owner.driver.release_now()
+            return count
+        owner.step_now([Op(macro, read_addr=addresses[count % len(addresses)])])
+        count += 1
+
+
+@cocotb.test()
+async def reads_at_the_stall_rise(dut):
+    """Safety build: the owner reads corrected words of an ECC entry in every cycle until
+    func_stall rises for an online window, and again until it rises for the test mode of a
+    run: every read performed, the one on the last edge before the rise included, returns
+    its data and flag RL + 1 cycles later and is counted, and the run's results are the
+    model's."""
+    bench = await bring_up_safety(dut)
+    rng = bench.rng
+    owner = Owner(bench)
+    online = Online(bench, macros=(F1, F4))
+    for macro in (F1, F4):
+        start = online.engines[CTRL_OF[macro]].positions.get(macro, 0)
+        window = set(window_addresses(bench.mtable[macro], start, 16))
+        addresses = [a for a in range(bench.table[macro]["depth"]) if a not in window][:8]
+        d = data_width(bench.table, macro)
+        words = {macro: {a: rng.getrandbits(d) for a in addresses}}
+        faults = {macro: [f for a in addresses
+                          for f in inverting(bench, macro, a, words[macro][a], [rng.randrange(d)])]}
+        await owner.set_faults(faults)
+        await owner.wait_ready()
+        await owner.write_words(words)
+        await owner.finish(f"macro {macro}: writes")
+
+        task = cocotb.start_soon(read_until_stall(owner, macro, addresses))
+        trace, _ = await online.window(macro, 16)
+        count = await task
+        bench.log.info("macro %d: %d reads before the window's stall rose in cycle %s", macro, count,
+                       trace.stall_rise if trace else None)
+        await owner.finish(f"macro {macro}: reads up to the window")
+
+        settings = RunSettings(algo=0, bg=1, select=frozenset({macro}))
+        result = bench.predict(settings, faults)
+        await bench.configure_apb(settings)
+        task = cocotb.start_soon(read_until_stall(owner, macro, addresses))
+        await bench.clk_cycles(40)
+        await bench.write(REG["RUN_CTRL"], 1)
+        count = await task
+        await bench.wait_done()
+        await owner.finish(f"macro {macro}: reads up to the run's test mode")
+        seen = await bench.read_results([CTRL_OF[macro]])
+        bench.scoreboard.compare_result(result, seen)
+        bench.log.info("macro %d: %d reads before the run's stall rose, %d log entries", macro, count,
+                       len(seen["logs"][CTRL_OF[macro]]))
     online.tracker.stop()
     await bench.set_faults({})
     bench.finish()
