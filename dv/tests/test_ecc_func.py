@@ -517,16 +517,20 @@ async def reads_across_func_rst_n(dut):
     flight, for every cycle from the read's edge to the one before its flag, and in the
     cycle of the read itself: no flag rises and nothing is counted. A corrected read whose
     flag rose two cycles before the reset stays counted, and func_rst_n leaves the record as
-    it was. A read after the repair reload raises its flag again."""
+    it was. An uncorrectable read of the other controller in the cycle of the cut read
+    raises its flag and is counted. A read after the repair reload raises its flag again."""
     bench = await bring_up(dut)
     rng = bench.rng
     owner = Owner(bench)
     regs = EccRegs(bench)
-    words = {F1: {9: rng.getrandbits(8), 10: rng.getrandbits(8)}, F3: {9: rng.getrandbits(16), 10: rng.getrandbits(16)}}
+    words = {m: {a: rng.getrandbits(data_width(bench.table, m)) for a in (9, 10)} for m in (F0, F1, F3, F4)}
     faults = {
+        F0: inverting(bench, F0, 9, words[F0][9], [6, 36]),
         F1: inverting(bench, F1, 9, words[F1][9], [1, 2]) + inverting(bench, F1, 10, words[F1][10], [4]),
         F3: inverting(bench, F3, 9, words[F3][9], [0, 20]) + inverting(bench, F3, 10, words[F3][10], [7]),
+        F4: inverting(bench, F4, 9, words[F4][9], [100, 125]),
     }
+    others = {F1: F4, F3: F0}
     await owner.set_faults(faults)
     await owner.wait_ready()
     await owner.write_words(words)
@@ -545,7 +549,7 @@ async def reads_across_func_rst_n(dut):
                 if cycle == earlier:
                     owner.step_now([Op(macro, read_addr=10)])
                 elif cycle == cut:
-                    owner.step_now([Op(macro, read_addr=9)])
+                    owner.step_now([Op(macro, read_addr=9), Op(others[macro], read_addr=9)])
                 else:
                     owner.driver.release_now()
                 if cycle == asserted:
@@ -733,6 +737,11 @@ async def register_checks(bench, port):
         score.check_equal(f"{what}: {name} before any event", await read(bench, port, address), 0)
     await write(bench, port, ECC_SEL, 1)
     score.check_equal(f"{what}: ECC_SEL written 1", await read(bench, port, ECC_SEL), 1)
+    # reserved bits above CTRL are ignored and read 0
+    await write(bench, port, ECC_SEL, 0xFFFF_FFF8)
+    score.check_equal(f"{what}: ECC_SEL written 0xfffffff8", await read(bench, port, ECC_SEL), 0)
+    await write(bench, port, ECC_SEL, 0x0000_0109)
+    score.check_equal(f"{what}: ECC_SEL written 0x109", await read(bench, port, ECC_SEL), 1)
     for absent in range(bench.num_ctrls, 8):
         await refused(bench, port, ERR_BAD_VALUE, ECC_SEL, True, absent, f"{what} ECC_SEL naming controller {absent}")
         score.check_equal(f"{what}: ECC_SEL after naming controller {absent}", await read(bench, port, ECC_SEL), 1)
