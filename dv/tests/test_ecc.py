@@ -7,7 +7,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 import cocotb  # noqa: E402
 from cocotb.triggers import FallingEdge  # noqa: E402
 
-from env import Bench  # noqa: E402
+from env import Bench, Reg  # noqa: E402
 from env.faults import STATIC_KINDS, Fault, FaultKind, random_faults  # noqa: E402
 from env.functional import ADDR_W, DATA_W, _bit, _field  # noqa: E402
 from env.program import program  # noqa: E402
@@ -143,6 +143,20 @@ async def run_checked(bench, repair, settings, faults, what, pins=False):
 
 
 @cocotb.test()
+async def run_cfg_ecc_field(dut):
+    """RUN_CFG.ECC reads back as written beside the other fields, and every value of it is
+    accepted."""
+    bench = Bench(dut, TABLE)
+    await bench.start()
+    for mode in (ECC_THROUGH, ECC_INJECT2, ECC_INJECT1, ECC_RAW):
+        settings = RunSettings(algo=ALGO_MARCH_X, bg=BG_WALK0, walk_passes=9, col_fast=True, either_down=True,
+                               ecc=mode)
+        await bench.reg.write(Reg.RUN_CFG, settings.run_cfg())
+        bench.scoreboard.check_equal(f"RUN_CFG with ECC {mode}", await bench.reg.read(Reg.RUN_CFG), settings.run_cfg())
+    bench.finish()
+
+
+@cocotb.test()
 async def raw_mode_repair(dut):
     """Raw mode on ECC entries: stuck cells on check bits and data bits are logged over all
     raw bits, the verdicts match the model's exhaustive search, soft repair takes them, and
@@ -268,7 +282,7 @@ async def through_mode_single_cells_pass(dut):
     settings = RunSettings(algo=ALGO_MARCH_CM, bg=BG_CHECKER, row_first=0, row_last=15, select=frozenset(macros),
                            ecc=ECC_THROUGH)
     before = dict(repair.outputs)
-    result, verdicts = await run_checked(bench, repair, settings, faults, "single cells")
+    result, verdicts = await run_checked(bench, repair, settings, faults, "single cells", pins=True)
     entries = entries_of(result, set(macros))
     expect(bench, "entries logged", entries)
     expect(bench, "every entry is info with class corrected and no failing bit",
@@ -361,7 +375,8 @@ async def injection_with_faulty_cell(dut):
 @cocotb.test()
 async def two_port_ecc_entry(dut):
     """The two-port ECC entry under the two-port March C- in through mode with port read and
-    port write disturbs and a stuck cell, then in raw mode and with single injection."""
+    port write disturbs and a stuck cell, then in raw mode and with single and double
+    injection, the test writes checked on the write port."""
     bench, repair = await bring_up(dut)
     t32 = macro_index(bench, "t32")
     config = bench.mtable[t32]
@@ -373,7 +388,7 @@ async def two_port_ecc_entry(dut):
         Fault(FaultKind.PORT_READ_DISTURB, order[70], 1, order[71], 13),
         stuck(config, 30, 33, 1, 1),
     ]}
-    for mode in (ECC_THROUGH, ECC_RAW, ECC_INJECT1):
+    for mode in (ECC_THROUGH, ECC_RAW, ECC_INJECT1, ECC_INJECT2):
         settings = RunSettings(algo=ALGO_MARCH_CM_2P, bg=BG_CHECKER, select=frozenset({t32}), ecc=mode)
         result, _ = await run_checked(bench, repair, settings, faults, "two-port March C-", pins=True)
         expect(bench, "concurrent entries logged", any(e.concurrent for e in result.entries()))
