@@ -1276,7 +1276,8 @@ async def clear_near_events(dut):
     around a burst of corrected events and one uncorrectable event of controller 0. For one
     fixed skew between the clear and the events, the same for every offset, each outcome is
     the model's record, where events reaching the record in the cycle of the clear are kept;
-    the sweep runs from every event kept to none kept."""
+    the sweep runs from every event kept to none kept. The skew keeps every event flagged
+    in the cycles of the write and clears every one flagged L + 5 cycles before them."""
     bench = await bring_up_safety(dut)
     rng = bench.rng
     owner = Owner(bench)
@@ -1333,5 +1334,13 @@ async def clear_near_events(dut):
                                f"{[(o[0], o[3]) for o in outcomes]}")
     if max(counts) != 9 or min(counts) != 0:
         bench.scoreboard.error(f"the sweep did not run from every event kept to none: {counts}")
+    # the write executes in one of the three cycles of its transfer, which ends in the cycle
+    # noted as ready: flags from that cycle on are kept and flags L + 5 or more cycles before
+    # its first cycle are cleared, so the skew is 0 to L + 6, with one cycle more on each side
+    # for the edge that ends the transfer
+    low, high = -1, bench.link_stages + 7
+    if fits and not any(low <= skew <= high for skew in fits):
+        bench.scoreboard.error(f"skews {fits} outside {low} to {high}: an event flagged in the cycle of the clear "
+                               f"was lost or one flagged L + 5 cycles before it was kept")
     await bench.set_faults({})
     bench.finish()
