@@ -724,6 +724,67 @@ async def runs_with_func_rst_n(dut):
     bench.finish()
 
 
+@cocotb.test()
+async def reads_during_a_run(dut):
+    """The owners of macros 1 and 4 read corrected and uncorrectable words in every cycle
+    while a through-mode run with stuck cells tests macros 0 and 3 of the same controllers:
+    the run's log, verdicts and RUN_CYCLES are the model's, and so are every read's data and
+    flags and both records."""
+    bench = await bring_up(dut)
+    rng = bench.rng
+    owner = Owner(bench)
+    words = {m: {a: rng.getrandbits(data_width(bench.table, m)) for a in range(8)} for m in (F1, F4)}
+    faults = {}
+    for macro in (F1, F4):
+        width = bench.table[macro]["width"]
+        faults[macro] = [f for a in range(0, 8, 2) for f in inverting(bench, macro, a, words[macro][a],
+                                                                      [rng.randrange(width)])]
+        faults[macro] += [f for a in range(1, 8, 4) for f in inverting(bench, macro, a, words[macro][a],
+                                                                       rng.sample(range(width), 2))]
+    for macro in (F0, F3):
+        addresses = bench.addresses(macro)
+        width = bench.table[macro]["width"]
+        faults[macro] = [stuck(rng.choice(addresses), rng.randrange(width), rng.randint(0, 1)) for _ in range(2)]
+    await owner.set_faults(faults)
+    await owner.wait_ready()
+    await owner.write_words(words)
+    await owner.finish("writes")
+
+    settings = RunSettings(algo=0, bg=1, select=frozenset({F0, F3}), ecc=1)
+    result = bench.predict(settings, {m: faults[m] for m in (F0, F3)})
+    await bench.configure(settings)
+    running = [True]
+
+    async def reader():
+        index = 0
+        while running[0]:
+            await owner.step([Op(F1, read_addr=index % 8), Op(F4, read_addr=(index * 3) % 8)])
+            index += 1
+        return index
+
+    first = bench.cycle()
+    task = cocotb.start_soon(reader())
+    await bench.clk_cycles(20)
+    await bench.start_run()
+    await bench.wait_done()
+    await bench.clk_cycles(20)
+    running[0] = False
+    reads = await task
+    last = bench.cycle()
+    # the reads span the whole run, from the fall of ctrl_done to its rise
+    changes = [(cycle, value) for cycle, value in bench.done_events if first <= cycle <= last]
+    spans = bool(changes) and changes[0][1] != bench.all_ctrls and changes[-1][1] == bench.all_ctrls
+    bench.scoreboard.check_equal(f"ctrl_done falls and rises while the owners read, changes {changes}", spans, True)
+    await owner.finish("reads during the run")
+    seen = await bench.read_results([0, 1])
+    bench.scoreboard.compare_result(result, seen)
+    bench.check_status(seen, result)
+    bench.log.info("%d cycles of reads on two macros, %d log entries, records %s", reads,
+                   sum(len(v) for v in seen["logs"].values()), [owner.bank[c] for c in (0, 1)])
+    await bench.set_faults({})
+    bench.finish()
+
+
 # registers
 
 
