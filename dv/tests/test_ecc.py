@@ -11,8 +11,9 @@ from env import Bench, Reg  # noqa: E402
 from env.faults import STATIC_KINDS, Fault, FaultKind, random_faults  # noqa: E402
 from env.functional import ADDR_W, DATA_W, _bit, _field  # noqa: E402
 from env.program import program  # noqa: E402
-from env.repair import FUSE_SOFT_REPAIR, RepairBench  # noqa: E402
+from env.repair import FUSE_PROGRAM, FUSE_SOFT_REPAIR, RepairBench  # noqa: E402
 from model import ECC_INJECT1, ECC_INJECT2, ECC_RAW, ECC_THROUGH, RunSettings, ecc, verdict  # noqa: E402
+from model import fuse as fuse_model  # noqa: E402
 
 TABLE = "ecc"
 ALGO_MARCH_CM = 0
@@ -218,6 +219,60 @@ async def raw_mode_repair(dut):
     bench.scoreboard.check_equal("model: SOFT_REPAIR after a through-mode run keeps the outputs",
                                  repair.outputs == repaired, True)
     repair.check_pins("after SOFT_REPAIR of the through-mode run")
+    bench.finish()
+
+
+async def program_fuses(bench, repair, what):
+    """PROGRAM against the model of the wanted image: the count, the conflict flag and the
+    words of the eFuse afterwards."""
+    words = len(fuse_model.chain(repair.mtable)) + 1
+    before = dict(enumerate(await bench.fuse.read_image(words)))
+    expected = fuse_model.program(repair.mtable, before, repair.wanted())
+    await repair.fuse_command(FUSE_PROGRAM)
+    seen = await repair.fuse_status()
+    bench.scoreboard.check_equal(f"{what}: FUSE_COUNT.PROGRAMMED", seen.programmed, expected.programmed)
+    bench.scoreboard.check_equal(f"{what}: FUSE_STATUS.CONFLICT", seen.conflict, int(expected.conflict))
+    bench.scoreboard.check_equal(f"{what}: eFuse image", dict(enumerate(await bench.fuse.read_image(words))),
+                                 expected.stored)
+    return expected
+
+
+@cocotb.test()
+async def fuse_program_after_through_mode(dut):
+    """PROGRAM after a through-mode run whose ECC entries would need spares burns no record
+    for them; after a raw-mode run of the same cells it burns their repairs, and after a
+    second through-mode run nothing more."""
+    bench, repair = await bring_up(dut)
+    table = bench.mtable
+    e8, e128, c64 = (macro_index(bench, n) for n in ("e8", "e128", "c64"))
+    faults = {
+        e8: [stuck(table[e8], 12, 0, 1), stuck(table[e8], 12, 9, 1)],
+        e128: [stuck(table[e128], 3, 40, 0, 6), stuck(table[e128], 3, 41, 0, 6), stuck(table[e128], 9, 136, 1, 2)],
+        c64: [stuck(table[c64], r, 17, 1) for r in (4, 20, 33)],
+    }
+    through = RunSettings(algo=ALGO_MARCH_CM, bg=BG_CHECKER, select=frozenset(faults), ecc=ECC_THROUGH)
+    raw = RunSettings(algo=ALGO_MARCH_CM, bg=BG_CHECKER, select=frozenset(faults), ecc=ECC_RAW)
+
+    result, verdicts = await run_checked(bench, repair, through, faults, "through mode on a blank eFuse")
+    expect(bench, "fails in through mode", all(result.fails[m] for m in faults))
+    await repair.fuse_command(FUSE_SOFT_REPAIR)
+    repair.expect_soft_repair()
+    repair.check_pins("after SOFT_REPAIR of the through-mode run")
+    expected = await program_fuses(bench, repair, "PROGRAM after the through-mode run")
+    bench.scoreboard.check_equal("model: records programmed after the through-mode run", expected.programmed, 0)
+
+    result, verdicts = await run_checked(bench, repair, raw, faults, "raw mode")
+    expect(bench, "every macro repairable in raw mode", all(verdicts[m].repairable for m in faults))
+    await repair.fuse_command(FUSE_SOFT_REPAIR)
+    repair.expect_soft_repair()
+    repair.check_pins("after SOFT_REPAIR of the raw-mode run")
+    expected = await program_fuses(bench, repair, "PROGRAM after the raw-mode run")
+    expect(bench, "records programmed after the raw-mode run", expected.programmed > 0)
+
+    await run_checked(bench, repair, through, faults, "through mode after the repair")
+    expected = await program_fuses(bench, repair, "PROGRAM after the second through-mode run")
+    bench.scoreboard.check_equal("model: records programmed after the second through-mode run",
+                                 expected.programmed, 0)
     bench.finish()
 
 
