@@ -4,9 +4,10 @@ Known issues
 This list belongs to release 1.1. Each entry is a limit or a weakness that remains, with its
 reason. None of them is a hang. A fuse program cut by a reset or a loss of power (see
 Weaknesses) can leave a record that loads a wrong repair, which VERIFY reports. Every
-feature of the requirements is built and wired into both shipped tops. ECC syndrome logging,
-shared-bus collars, register-file test and compressed fuse storage are later work and are
-not built.
+feature of the requirements is built and wired into both shipped tops. The tree also holds
+ECC-protected macros with syndrome logging, which are not yet part of a release, and their
+open items are listed under ECC-protected macros. Shared-bus collars, register-file test
+and compressed fuse storage are later work and are not built.
 
 Missed targets
 --------------
@@ -169,6 +170,55 @@ points and cover bins that ``make coverage`` leaves out are listed with their re
        ``make test`` on Verilator only, although it also passes on the four-state simulator
        (54 of 54 runs of its nine builds, two faults and three seeds, in a run that no make
        target gives).
+
+ECC-protected macros
+--------------------
+
+The ECC entries of the full table, their collars, lanes, analyzer verdict and functional
+error record are built and wired into both shipped tops, and run by the suites ``ecc``,
+``ecc_log_stop``, ``ecc_powerup``, ``ecc_func`` and ``ecc_func_safety`` and the unit
+benches ``unit_ecc``, ``unit_collar_ecc``, ``unit_ecc_record``, ``unit_lane_ecc`` and
+``unit_lane_ecc_rtl``. The items below remain open.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Reason and state
+   * - Implementation
+     - No ECC entry has been synthesized, placed, routed, checked for equivalence or
+       simulated at gate level. The owner's write path through the encoder and the widest
+       decoder are therefore untimed. The layout build still has no ECC entry, and the
+       gate-level netlist of ``make gatesim`` predates the ports ``func_ecc_corrected`` and
+       ``func_ecc_uncorrectable``.
+   * - Whole runs on the current tree
+     - ``make lint`` and ``make format-check`` pass on the tree that holds the ECC work.
+       ``make test``, ``make coverage``, ``make formal`` and ``.ci/run`` have not yet been
+       run in full on it, so the coverage figure with the ECC lines counted is not known.
+       The ECC figures of ``README.rst`` were measured by the named suites on earlier commits
+       of the same work.
+   * - Code proofs
+     - ``make formal`` proves the encoder and decoder properties at D = 8, 32 and 64 only. The
+       proof at D = 135 did not finish within 300 s. The codec checkers are deferred immediate
+       assertions, because the codec has no clock, and not concurrent assertions.
+   * - End of run at three link stages
+     - An ECC entry's finish is one cycle later than a plain entry's, so by reasoning its
+       worst end of run at three link stages and N = 64 would be about 673 ``clk`` cycles
+       against the limit of 672. This has not been measured.
+   * - Lane unit bench
+     - The ECC builds of the lane bench do not check the functional flags, and no build of
+       it has the safety build's ECC configuration.
+   * - Error record
+     - A clear of the record in the cycle of a new event is checked only by a sweep of the
+       clear's cycle, and the bound of L + 4 cycles from a flag to the record is not measured
+       at the registers.
+   * - Log entry
+     - A log entry does not hold the run's ``ECC`` mode, so software reading the log must keep
+       the mode of the run.
+   * - Mutant row 53
+     - The row of ``dv/mutants/mutants.tsv`` on the fault report's cause priority has not yet
+       been run against suite ``powerup``.
 
 Weaknesses
 ----------
