@@ -216,6 +216,12 @@ benches ``unit_ecc``, ``unit_collar_ecc``, ``unit_ecc_record``, ``unit_lane_ecc`
    * - Log entry
      - A log entry does not hold the run's ``ECC`` mode, so software reading the log must keep
        the mode of the run.
+   * - Failing tests
+     - A ``make test`` of this tree passed 1,130 tests and failed 31. The 30 cases of the unit
+       bench ``unit_diag_log`` fail on load word 8, whose bit 15 now carries the run's
+       ``ECC`` mode while the bench still expects it clear. Suite ``full`` ended with the
+       four-state simulator's exit code 1 before writing its results, and the cause has not
+       yet been read. Both passed before the ECC work and must pass again.
    * - Mutant row 53
      - The row of ``dv/mutants/mutants.tsv`` on the fault report's cause priority has not yet
        been run against suite ``powerup``.
