@@ -193,14 +193,15 @@ benches ``unit_ecc``, ``unit_collar_ecc``, ``unit_ecc_record``, ``unit_lane_ecc`
        gate-level netlist of ``make gatesim`` predates the ports ``func_ecc_corrected`` and
        ``func_ecc_uncorrectable``.
    * - Whole runs on the current tree
-     - ``make lint`` and ``make format-check`` pass on the tree that holds the ECC work.
-       ``make test``, ``make coverage``, ``make formal`` and ``.ci/run`` have not yet been
-       run in full on it, so the coverage figure with the ECC lines counted is not known.
-       The ECC figures of ``README.rst`` were measured by the named suites on earlier commits
-       of the same work.
+     - ``make lint`` and ``make format-check`` pass on the tree that holds the ECC work, and
+       ``make test`` was run on it (see Failing tests). ``make coverage``, ``make formal``,
+       ``make mutants`` and ``.ci/run`` have not yet been run on it, so the coverage figure
+       with the ECC lines counted is not known. The ECC figures of ``README.rst`` were
+       measured by the named suites on earlier commits of the same work.
    * - Code proofs
-     - ``make formal`` proves the encoder and decoder properties at D = 8, 32 and 64 only. The
-       proof at D = 135 did not finish within 300 s. The codec checkers are deferred immediate
+     - The formal tasks of the encoder and decoder prove their properties at D = 8, 32 and
+       64 only, in runs on earlier commits of the ECC work. The proof at D = 135 did not
+       finish within 300 s. The codec checkers are deferred immediate
        assertions, because the codec has no clock, and not concurrent assertions.
    * - End of run at three link stages
      - An ECC entry's finish is one cycle later than a plain entry's, so by reasoning its
