@@ -418,6 +418,7 @@ module tb_gmb_controller;
       word[6:4] = sched_ctrl_settings.bg;
       word[7] = sched_ctrl_settings.col_fast;
       word[8] = sched_ctrl_settings.either_down;
+      word[15:14] = sched_ctrl_settings.ecc;
       word[23:16] = sched_ctrl_settings.walk_passes;
     end else begin
       word[13:0]  = sched_ctrl_settings.row_first;
