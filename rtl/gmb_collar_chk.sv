@@ -80,28 +80,47 @@ module gmb_collar_chk
   localparam int unsigned RETURN_DEPTH = TEST_LAT + 1;
 
   // Words on the macro pins: an ECC entry encodes the owner's data and, outside raw mode, the
-  // test's, then inverts the test's inject mask. The checker has encoders of its own.
+  // test's, then inverts the test's inject mask. The checker encodes with a function of its
+  // own, because the encoder module carries a bound checker and a bind cannot reach below
+  // this one.
   logic [DATA_W-1:0] test_word;
   logic [DATA_W-1:0] func_word;
   logic [DATA_W-1:0] func_word_mask;
+
+  typedef logic [ECC_DATA_MAX-1:0][SYND_W-1:0] column_table_t;
+
+  function automatic column_table_t column_table();
+    column_table_t columns = '0;
+    for (int unsigned bit_index = 0; bit_index < DATA_BITS; bit_index++) begin
+      columns[bit_index] = ecc_column(DATA_BITS, bit_index);
+    end
+    return columns;
+  endfunction
+
+  localparam column_table_t COLUMNS = ECC ? column_table() : '0;
+  localparam int unsigned CHECK_BITS = ECC ? ecc_check_bits(DATA_BITS) : 0;
+
+  function automatic logic [DATA_W-1:0] encode(logic [DATA_W-1:0] data);
+    logic [DATA_W-1:0] raw;
+    logic [SYND_W-1:0] check;
+    raw = '0;
+    check = '0;
+    for (int unsigned bit_index = 0; bit_index < DATA_BITS; bit_index++) begin
+      raw[bit_index] = data[bit_index];
+      if (data[bit_index]) check = check ^ COLUMNS[bit_index];
+    end
+    for (int unsigned index = 0; index < CHECK_BITS; index++) begin
+      raw[DATA_BITS+index] = check[index];
+    end
+    return raw;
+  endfunction
 
   if (ECC) begin : g_word
     logic [DATA_W-1:0] test_code;
     logic [DATA_W-1:0] func_code;
 
-    gmb_ecc_enc #(
-        .DATA_BITS(DATA_BITS)
-    ) u_test_enc (
-        .data(test_wdata_q),
-        .enc_raw(test_code)
-    );
-
-    gmb_ecc_enc #(
-        .DATA_BITS(DATA_BITS)
-    ) u_func_enc (
-        .data(func_wdata),
-        .enc_raw(func_code)
-    );
+    assign test_code = encode(test_wdata_q);
+    assign func_code = encode(func_wdata);
 
     assign test_word = (ecc_mode == ECC_RAW) ? test_wdata_q : test_code ^ test_inject_q;
     assign func_word = func_code;
