@@ -100,7 +100,7 @@ module gmb_ecc_record
       always_comb begin
         lane_used = '0;
         for (int unsigned lane = 0; lane < LANES; lane++) begin
-          lane_used[LANE_MACRO[lane]] = 1'b1;
+          lane_used = lane_used | (NUM_MACROS'(1) << LANE_MACRO[lane]);
         end
       end
 
