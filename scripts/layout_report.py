@@ -2,7 +2,7 @@
 """Print the figures of a layout run and check them against the layout targets.
 
 Reads 6_layout_figures.rpt, which syn/layout/final_report.tcl writes into the flow's
-reports folder, and from the logs folder the router's metrics file 5_2_route.json and
+reports folder with the count of signal nets that the router left without a wire, and from the logs folder the router's metrics file 5_2_route.json and
 the power grid step's log. A missing file or figure fails the run, and so does a missed
 target or any warning of the power grid step.
 """
@@ -28,6 +28,7 @@ FIGURES = [
     ("utilization", "all", "utilization", "%", None),
     ("std_cells", "all", "standard cells", "", None),
     ("macros", "all", "macros", "", None),
+    ("signal_nets", "all", "signal nets of two or more pins", "", 1.0),
     ("async_ends", "all", "asynchronous set and reset pins timed", "", None),
     ("xor_inputs", "all", "XOR2 and XNOR2 inputs", "", None),
     ("power_grid_joined", "VDD", "VDD shapes all joined after routing", "", 1.0),
@@ -102,6 +103,8 @@ def main():
             if (name, corner) not in figures:
                 raise ReportError(f"no figure {name} at {corner}")
             rows.append((label, figures[(name, corner)], unit, target))
+        if ("unrouted_nets", "all") not in figures:
+            raise ReportError("no figure unrouted_nets at all")
         if figures[("xor_inputs", "all")] > 0:
             if ("hold_worst_xor", "BC") not in figures:
                 raise ReportError("no figure hold_worst_xor at BC")
@@ -119,6 +122,10 @@ def main():
             if value < target:
                 misses.append(label)
         print(f"{label:42s} {text:>12s} {unit:4s} {verdict}")
+    unrouted = int(figures[("unrouted_nets", "all")])
+    print(f"{'signal nets without a wire after routing':42s} {unrouted:>12,d}      {'met' if unrouted == 0 else 'MISSED'}")
+    if unrouted != 0:
+        misses.append("signal nets without a wire after routing")
     print(f"{'DRC violations after routing':42s} {drc:>12,d}      {'met' if drc == 0 else 'MISSED'}")
     if drc != 0:
         misses.append("DRC violations after routing")

@@ -100,6 +100,24 @@ lappend figures "utilization all [format %.1f [expr {100.0 * $cell_area / $core_
 lappend figures "std_cells all $cells"
 lappend figures "macros all $macros"
 
+# signal nets of two or more pins that the router left without a wire
+set signal_nets 0
+set unrouted_nets 0
+foreach net [$block getNets] {
+  if {[$net isSpecial] || [$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+    continue
+  }
+  incr signal_nets
+  if {[$net getWire] eq "NULL"} {
+    incr unrouted_nets
+  }
+}
+lappend figures "signal_nets all $signal_nets"
+lappend figures "unrouted_nets all $unrouted_nets"
+
 # supply nets of the placed and routed cells, 1 where every shape is joined
 foreach net {VDD VSS} {
   set joined [expr {![catch {
