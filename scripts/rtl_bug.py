@@ -9,7 +9,11 @@ Kinds:
   invert_assign  the one continuous assignment 'assign TARGET = EXPR;' of the file becomes
                  'assign TARGET = !(EXPR);'
   invert_choice  the one choice 'TARGET ? A : B' of the file, whose condition is the name
-                 TARGET, becomes '!(TARGET) ? A : B'"""
+                 TARGET, becomes '!(TARGET) ? A : B'
+  replace_name   the one assignment to TARGET that begins a line (assign, = or <=, with or
+                 without a select on the left) and whose right side holds the name NAME
+                 exactly once; that NAME becomes the text REPLACEMENT (the row's columns name
+                 and replacement)"""
 
 import argparse
 import re
@@ -34,9 +38,21 @@ def read_file_list(path):
     return files
 
 
-def plant(text, kind, target):
+def plant(text, kind, target, name="", replacement=""):
     """The text with the bug, and the line of the place that it changed."""
-    if kind == "invert_assign":
+    if kind == "replace_name":
+        if not name or not replacement:
+            raise SystemExit("rtl_bug: kind replace_name needs the columns name and replacement")
+        pattern = re.compile(r"^[ \t]*(assign\s+)?" + re.escape(target) + NAME_END
+                             + r"(\s*\[[^\]=;]*\])?\s*<?=(?!=)\s*([^;]*?)\s*;", re.S | re.M)
+        use = re.compile(NAME_START + re.escape(name) + NAME_END)
+        found = [match for match in pattern.finditer(text) if len(use.findall(match.group(3))) == 1]
+        if len(found) != 1:
+            raise SystemExit(f"rtl_bug: {len(found)} assignments to {target} that use {name} once, expected one")
+        match = found[0]
+        start, end = match.span(3)
+        changed = match.group(0)[:start - match.start()] + use.sub(lambda _: replacement, match.group(3)) + match.group(0)[end - match.start():]
+    elif kind == "invert_assign":
         pattern = re.compile(r"(\bassign\s+" + re.escape(target) + NAME_END + r"\s*=\s*)([^;]*?)(\s*;)", re.S)
         found = list(pattern.finditer(text))
         if len(found) != 1:
@@ -88,7 +104,8 @@ def main():
         copy.parent.mkdir(parents=True, exist_ok=True)
         text = source.read_text()
         if name == row["file"]:
-            text, line, before, after = plant(text, row["kind"], row["target"])
+            text, line, before, after = plant(text, row["kind"], row["target"], row.get("name", ""),
+                                              row.get("replacement", ""))
             note = f"{name}:{line}: '{' '.join(before.split())}' became '{' '.join(after.split())}'"
         copy.write_text(text)
         listed.append(str(copy))
