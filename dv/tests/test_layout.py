@@ -6,6 +6,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
 import cocotb  # noqa: E402
 
+from env.ecc_words import EccWords  # noqa: E402
 from env.faults import Fault, FaultKind, random_faults  # noqa: E402
 from env.repair import FUSE_SOFT_REPAIR, RepairBench  # noqa: E402
 from env.safety import SafetyBench  # noqa: E402
@@ -17,7 +18,7 @@ from env.two_port import (  # noqa: E402
     spread_indices,
     up_order,
 )
-from model import RunSettings  # noqa: E402
+from model import ECC_RAW, ECC_THROUGH, RunSettings, ecc  # noqa: E402
 
 TABLE = "layout"
 ALGO_MARCH_CM = 0
@@ -30,6 +31,9 @@ ROWS_RL2 = 2
 BOTH = 3
 TWO_PORT = 4
 SPARED = (COLUMNS, ROWS_RL2, BOTH, TWO_PORT)
+
+# width of func_wdata and func_rdata of the layout top
+FUNC_DATA_W = 62
 
 
 class LayoutRepair(RepairBench):
@@ -196,14 +200,76 @@ async def soft_repair_through_the_shells(dut):
     bench.finish()
 
 
+def expect(bench, what, condition):
+    """A property of the stimulus, taken from the model, that the test relies on."""
+    bench.scoreboard.check_equal(f"model: {what}", bool(condition), True)
+
+
+def ecc_faulty_words(rng, config, free):
+    """Data for two words of an ECC entry and stuck cells against their code words: one
+    cell in the first, which the code corrects, and two in the second, which it cannot."""
+    d = config.data_width
+    single, double = rng.sample(free, 2)
+    words = {single: rng.getrandbits(d), double: rng.getrandbits(d)}
+    faults = []
+    for address, bits in ((single, rng.sample(range(config.width), 1)), (double, rng.sample(range(config.width), 2))):
+        raw = ecc.encode(d, words[address])
+        faults += [Fault(FaultKind.STUCK, address, bit, value=1 - ((raw >> bit) & 1)) for bit in bits]
+    return words, faults
+
+
+def ecc_words(bench, rng, macro):
+    """The owner of the ECC entry, with ten addresses: eight for clean words and two for the
+    faulty words of ecc_faulty_words."""
+    config = bench.mtable[macro]
+    addresses = rng.sample(range(config.depth), 10)
+    faulty, faults = ecc_faulty_words(rng, config, addresses[8:])
+    return EccWords(bench, macro, rng, FUNC_DATA_W, faults), addresses[:8], faulty
+
+
+async def ecc_whole_words(bench, rng, owner, addresses, faulty):
+    """The ECC entry takes D-bit words. Bits from D up on func_wdata are ignored, the macro
+    stores the code word over all W bits, and a read returns the corrected data one cycle
+    after RL with bits from D up at 0. A word with one stuck cell reads corrected with
+    func_ecc_corrected, and one with two reads as stored with func_ecc_uncorrectable."""
+    macro = owner.macro
+    config = owner.config
+    d = config.data_width
+    await owner.program_faults()
+    for pattern in range(2):
+        data = {address: rng.getrandbits(d) for address in addresses}
+        if pattern:
+            data = {address: word ^ config.data_mask for address, word in data.items()}
+        await owner.write(data)
+        reads = await owner.read(list(data), f"pattern {pattern}")
+        expect(bench, "clean words read without a flag", not any(r.corrected or r.uncorrectable for r in reads))
+        for address, word in data.items():
+            stored = await bench.faults.peek(macro, address)
+            if stored is None:
+                bench.scoreboard.error(f"macro {macro} word {address}: unknown bits in the macro word")
+            else:
+                bench.scoreboard.check_equal(f"macro {macro} word {address} stored", stored & config.width_mask,
+                                             ecc.encode(d, word))
+
+    await owner.write(faulty)
+    reads = await owner.read(list(faulty), "stuck cells")
+    expect(bench, "one stuck cell corrected, two uncorrectable",
+           [(r.corrected, r.uncorrectable) for r in reads] == [(1, 0), (0, 1)])
+
+
 @cocotb.test()
 async def functional_whole_words(dut):
     """The functional port of the layout build has no write mask. Whole words written through
     it to every macro are read back through it, and the backdoor shows every bit of the
     macro word known, spare columns included. A write with a partial mask is refused by the
-    driver, because the testbench has no mask port to carry it."""
+    driver, because the testbench has no mask port to carry it. The ECC entry takes words
+    through the code (ecc_whole_words). The flags rise only for its reads of faulty words,
+    whose events reach the error record and, for the uncorrectable one, the fault report."""
     bench, _ = await bring_up(dut)
     rng = random.Random(bench.seed + 3)
+    ecc_rng = random.Random(bench.seed + 6)
+    (ecc_macro,) = [config.index for config in bench.mtable if config.ecc]
+    owner, ecc_addresses, faulty = ecc_words(bench, ecc_rng, ecc_macro)
     bench.scoreboard.check_equal("func_mask port on the testbench", hasattr(dut, "func_mask"), False)
     try:
         await bench.func.write(PLAIN, 0, 0, mask=1)
@@ -212,6 +278,9 @@ async def functional_whole_words(dut):
         pass
 
     for macro, config in enumerate(bench.mtable):
+        if config.ecc:
+            await ecc_whole_words(bench, ecc_rng, owner, ecc_addresses, faulty)
+            continue
         width_mask = (1 << config.width) - 1
         addresses = rng.sample(range(config.depth), 8)
         for pattern in range(2):
@@ -228,4 +297,66 @@ async def functional_whole_words(dut):
                     bench.scoreboard.error(f"macro {macro} word {address}: unknown bits in the macro word")
                 else:
                     bench.scoreboard.check_equal(f"macro {macro} word {address} stored", stored & width_mask, word)
+
+    owner.check_flags("functional reads of every macro")
+    await owner.check_record("after the functional reads", safety=True)
+    bench.finish()
+
+
+@cocotb.test()
+async def ecc_entry_raw_and_through(dut):
+    """The ECC entry in raw mode with a stuck data bit and a stuck check bit in two rows: the
+    log over all raw bits against the model entry by entry, both spare rows allocated, soft
+    repair and a raw retest that passes. Then one stuck cell in another row in through mode:
+    only info entries of class corrected with the cell's syndrome, the pass kept, the entry
+    not analysed with the repaired rows kept, and a soft repair that changes nothing."""
+    bench, repair = await bring_up(dut)
+    rng = random.Random(bench.seed + 5)
+    config = bench.mtable[ROWS_RL2]
+    d = config.data_width
+    data_row, check_row, cell_row = rng.sample(range(config.rows), 3)
+    data_bit = rng.randrange(d)
+    check_bit = d + rng.randrange(config.width - d)
+    faults = {ROWS_RL2: [
+        stuck(config, data_row, data_bit, rng.randint(0, 1), rng.randrange(config.col_mux)),
+        stuck(config, check_row, check_bit, rng.randint(0, 1), rng.randrange(config.col_mux)),
+    ]}
+
+    raw = RunSettings(algo=ALGO_MARCH_CM, bg=1, either_down=True, select=frozenset(faults), ecc=ECC_RAW)
+    result, verdicts, start, _ = await repair.run(raw, faults)
+    fails = result.fails[ROWS_RL2]
+    expect(bench, "raw mode fails on the data bit", any((f.fail_bits >> data_bit) & 1 for f in fails))
+    expect(bench, "raw mode fails on the check bit", any((f.fail_bits >> check_bit) & 1 for f in fails))
+    expect(bench, "raw entries carry no syndrome, class or info",
+           all(not (f.syndrome or f.ecc_class or f.info) for f in fails))
+    expect(bench, "analysed in raw mode and repairable with both spare rows",
+           verdicts[ROWS_RL2].analysed and verdicts[ROWS_RL2].repairable and len(verdicts[ROWS_RL2].rows) == 2)
+    await repair.check_analyzer(result, verdicts, start)
+
+    await repair.fuse_command(FUSE_SOFT_REPAIR)
+    repair.expect_soft_repair()
+    result, verdicts, start, _ = await repair.run(raw, faults)
+    bench.scoreboard.check_equal("model: fails of the raw retest after the soft repair", result.fails[ROWS_RL2], [])
+    await repair.check_analyzer(result, verdicts, start)
+    repaired = dict(repair.outputs)
+
+    cell_bit = rng.randrange(d)
+    faults[ROWS_RL2].append(stuck(config, cell_row, cell_bit, rng.randint(0, 1), rng.randrange(config.col_mux)))
+    through = RunSettings(algo=ALGO_MARCH_CM, bg=0, select=frozenset(faults), ecc=ECC_THROUGH)
+    result, verdicts, start, _ = await repair.run(through, faults)
+    fails = result.fails[ROWS_RL2]
+    expect(bench, "through mode logs the cell", fails)
+    expect(bench, "every entry is info of class corrected with the cell's column and no failing bit",
+           all(f.info and f.ecc_class == ecc.CLASS_CORRECTED and f.fail_bits == 0
+               and f.syndrome == ecc.columns(d)[cell_bit] for f in fails))
+    expect(bench, "controller 0 passes and MACRO_FAIL stays clear",
+           result.ctrl_pass[config.ctrl] and ROWS_RL2 not in result.macro_fail)
+    expect(bench, "not analysed in through mode", not verdicts[ROWS_RL2].analysed)
+    await repair.check_analyzer(result, verdicts, start)
+    await repair.fuse_command(FUSE_SOFT_REPAIR)
+    repair.expect_soft_repair()
+    bench.scoreboard.check_equal("model: SOFT_REPAIR after a through-mode run keeps the repair",
+                                 repair.outputs == repaired, True)
+    bench.log.info("ECC entry: data bit %d in row %d, check bit %d in row %d, through-mode cell bit %d in row %d, "
+                   "%d info entries", data_bit, data_row, check_bit, check_row, cell_bit, cell_row, len(fails))
     bench.finish()
