@@ -53,6 +53,8 @@ module gmb_tb_gate_reset;
   logic [NUM_MACROS-1:0][FUNC_ADDR_W-1:0] func_raddr;
   logic [NUM_MACROS-1:0][FUNC_DATA_W-1:0] func_rdata;
   logic [NUM_MACROS-1:0] func_stall;
+  logic [NUM_MACROS-1:0] func_ecc_corrected;
+  logic [NUM_MACROS-1:0] func_ecc_uncorrectable;
   logic [NUM_MACROS-1:0] win_req;
   logic [NUM_MACROS-1:0] win_gnt;
 
@@ -95,6 +97,8 @@ module gmb_tb_gate_reset;
       .func_raddr(func_raddr),
       .func_rdata(func_rdata),
       .func_stall(func_stall),
+      .func_ecc_corrected(func_ecc_corrected),
+      .func_ecc_uncorrectable(func_ecc_uncorrectable),
       .win_req(win_req),
       .win_gnt(win_gnt)
   );
@@ -149,6 +153,8 @@ module gmb_tb_gate_reset;
     logic [NUM_CTRLS-1:0] ctrl_pass;
     logic [NUM_CTRLS-1:0] safety_error;
     logic [NUM_MACROS-1:0] func_stall;
+    logic [NUM_MACROS-1:0] func_ecc_corrected;
+    logic [NUM_MACROS-1:0] func_ecc_uncorrectable;
     logic [NUM_MACROS-1:0] win_req;
   } control_t;
 
@@ -164,14 +170,16 @@ module gmb_tb_gate_reset;
           ctrl_pass: ctrl_pass,
           safety_error: safety_error,
           func_stall: func_stall,
+          func_ecc_corrected: func_ecc_corrected,
+          func_ecc_uncorrectable: func_ecc_uncorrectable,
           win_req: win_req
       };
 
   task automatic report_unknown(input int unsigned cycle);
     $error(
-        "cycle %0d after reset: unknown control output: tdo_en %b PREADY %b PSLVERR %b fuse_rd_req %b fuse_pgm_req %b ctrl_done %b ctrl_pass %b safety_error %b func_stall %b win_req %b",
+        "cycle %0d after reset: unknown control output: tdo_en %b PREADY %b PSLVERR %b fuse_rd_req %b fuse_pgm_req %b ctrl_done %b ctrl_pass %b safety_error %b func_stall %b func_ecc_corrected %b func_ecc_uncorrectable %b win_req %b",
         cycle, tdo_en, PREADY, PSLVERR, fuse_rd_req, fuse_pgm_req, ctrl_done, ctrl_pass,
-        safety_error, func_stall, win_req);
+        safety_error, func_stall, func_ecc_corrected, func_ecc_uncorrectable, win_req);
   endtask
 
   int unsigned run_cycles;

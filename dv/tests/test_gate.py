@@ -8,11 +8,12 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 import cocotb  # noqa: E402
 from cocotb.triggers import FallingEdge  # noqa: E402
 
+from env.ecc_words import EccWords  # noqa: E402
 from env.faults import Fault, FaultKind  # noqa: E402
 from env.gate import GateBench  # noqa: E402
 from env.repair import RepairBench  # noqa: E402
 from env.two_port import PORT_READ_DISTURB, inside_indices, pair_fault, up_order  # noqa: E402
-from model import RunSettings  # noqa: E402
+from model import ECC_THROUGH, RunSettings, ecc  # noqa: E402
 
 TABLE = "layout"
 ALGO_MARCH_CM = 0
@@ -25,6 +26,9 @@ COLUMNS = 1
 ROWS_RL2 = 2
 BOTH = 3
 TWO_PORT = 4
+
+# width of func_wdata and func_rdata of the layout top
+FUNC_DATA_W = 62
 
 # clk cycles between the START write and the fall of ctrl_done
 START_CYCLES = 64
@@ -42,7 +46,8 @@ class GateRepair(RepairBench):
 
 def control_outputs(dut):
     return {name: getattr(dut, name).value for name in (
-        "tdo_en", "PREADY", "PSLVERR", "ctrl_done", "ctrl_pass", "safety_error", "func_stall", "win_req")}
+        "tdo_en", "PREADY", "PSLVERR", "ctrl_done", "ctrl_pass", "safety_error", "func_stall", "func_ecc_corrected",
+        "func_ecc_uncorrectable", "win_req")}
 
 
 def check_known(bench, when):
@@ -130,9 +135,13 @@ async def march_cm_apb(dut):
     """From X through reset and the power-up run, then March C- over physical rows 0 to 15
     of the four single-port macros with stuck cells in those rows, and the built-in
     two-port March C- over the same rows of the two-port entry with a read disturb and a
-    stuck cell, each set up, started and drained over APB: the log against the model entry
-    by entry, the analyzer's verdict, coverage and new spares of every macro, and the STATUS
-    TDR read through the TAP. The runs are kept short for the netlist."""
+    stuck cell, and March C- through the code over the same rows of the ECC entry with one
+    stuck raw cell, each set up, started and drained over APB: the log against the model
+    entry by entry, the analyzer's verdict, coverage and new spares of every macro, or the
+    ECC entry's not-analysed result, and the STATUS TDR read through the TAP. The owner then
+    writes and reads the faulty word and a clean one of the ECC entry: data and flags against
+    the model, and the error record and fault report over APB. The runs are kept short for
+    the netlist."""
     wall = time.monotonic()
     bench = GateBench(dut, TABLE, watchdog_cycles=400_000)
     await bench.start()
@@ -159,6 +168,36 @@ async def march_cm_apb(dut):
     concurrent = [entry for entry in result.entries() if entry.concurrent]
     bench.scoreboard.check_equal("concurrent fails of the two-port entry", bool(concurrent), True)
     await repair.check_analyzer(result, verdicts, start)
+
+    # the ECC entry through the code, with one stuck raw cell
+    config = bench.mtable[ROWS_RL2]
+    row, col = rng.randrange(LAST_ROW + 1), rng.randrange(config.col_mux)
+    bit, value = rng.randrange(config.width), rng.randint(0, 1)
+    faults = {ROWS_RL2: [stuck(config, row, bit, value, col)]}
+    settings = RunSettings(algo=ALGO_MARCH_CM, bg=0, row_first=0, row_last=LAST_ROW, select=frozenset(faults),
+                           ecc=ECC_THROUGH)
+    result, verdicts, start, seen = await run_apb(bench, repair, settings, faults)
+    fails = result.fails[ROWS_RL2]
+    bench.scoreboard.check_equal("model: info entries of class corrected with the cell's column",
+                                 bool(fails) and all(f.info and f.ecc_class == ecc.CLASS_CORRECTED and f.fail_bits == 0
+                                                     and f.syndrome == ecc.columns(config.data_width)[bit]
+                                                     for f in fails), True)
+    bench.scoreboard.check_equal("model: pass kept in through mode", result.ctrl_pass[config.ctrl], True)
+    await repair.check_analyzer(result, verdicts, start)
+
+    # the owner's reads of the faulty word and of a clean one
+    address = config.logical(row, col)
+    owner = EccWords(bench, ROWS_RL2, rng, FUNC_DATA_W, faults[ROWS_RL2])
+    clean = rng.choice([a for a in range(config.depth) if a != address])
+    data = rng.getrandbits(config.data_width)
+    while (ecc.encode(config.data_width, data) >> bit) & 1 == value:
+        data = rng.getrandbits(config.data_width)
+    await owner.write({address: data, clean: rng.getrandbits(config.data_width)})
+    reads = await owner.read([address, clean], "owner's reads")
+    bench.scoreboard.check_equal("model: the faulty word reads corrected, the clean one without a flag",
+                                 [(r.corrected, r.uncorrectable) for r in reads], [(1, 0), (0, 0)])
+    owner.check_flags("owner's reads")
+    await owner.check_record("after the owner's reads", safety=True)
 
     snapshot = await bench.tap_status()
     if seen["run_status"] is not None:
