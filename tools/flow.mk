@@ -300,9 +300,20 @@ GATESIM_TEST ?= march_cm_apb
 GATESIM_SEED ?= 26
 GATESIM_TIMEOUT ?= 14400
 
-.PHONY: gatesim gatesim-reset gatesim-test
+.PHONY: gatesim gatesim-netlist gatesim-reset gatesim-test
 
-gatesim: gatesim-reset gatesim-test
+# make gatesim synthesizes first where the netlist of pnr-synth is missing or older than a
+# file of its file list or its constraints; a netlist given by GATESIM_NETLIST is taken as it is
+GATESIM_SOURCES := $(shell sed -n '/^[^+-]/p' $(PNR_FILES) 2>/dev/null) $(PNR_SDC)
+
+gatesim: gatesim-netlist
+	$(MAKE) --no-print-directory gatesim-reset
+	$(MAKE) --no-print-directory gatesim-test
+
+gatesim-netlist:
+	@if [ "$(GATESIM_NETLIST)" = "$(PNR_NETLIST)" ] && { [ ! -s $(PNR_NETLIST) ] || \
+	  [ -n "$$(find $(GATESIM_SOURCES) -newer $(PNR_NETLIST) 2>&1)" ]; }; then \
+	  echo "gatesim: synthesizing $(PNR_NETLIST) first"; $(MAKE) --no-print-directory pnr-synth || exit 1; fi
 
 gatesim-reset:
 	@test -s $(GATESIM_NETLIST) || { echo "gatesim: no netlist $(GATESIM_NETLIST), run make pnr-synth"; exit 1; }
