@@ -2271,7 +2271,7 @@ entry and its platform macro differ in ports. It is not a shipped build.
      - 1
    * - 2
      - ``fakeram7_2048x39``
-     - 2,040 x 39, rows scrambled
+     - 2,040 x 39 raw bits, ECC entry with D = 32, rows scrambled
      - 4
      - 2
      - 0
