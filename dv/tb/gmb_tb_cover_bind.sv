@@ -56,4 +56,28 @@ bind gmb_controller gmb_tb_cover_log #(
     .log_entry(ctrl_hub_log_entry)
 );
 
+bind gmb_mem_wrap gmb_tb_cover_ecc_wrap #(
+    .CFG(CFG),
+    .MACRO_INDEX(MACRO_INDEX)
+) u_cover_ecc_wrap (
+    .clk(clk),
+    .ecc_mode(settings_q.ecc),
+    .test_mode(u_collar.test_mode_q),
+    .win_open(u_collar.win_open),
+    .mem_ce(mem_ce),
+    .mem_we(mem_we),
+    .inject(u_collar.test_inject_q)
+);
+
+bind gmb_ecc_record gmb_tb_cover_ecc_record #(
+    .CTRL_INDEX(CTRL_INDEX)
+) u_cover_ecc_record (
+    .clk(clk),
+    .rst_n(rst_n),
+    .corrected(corrected_count_q),
+    .uncorrectable(uncorrectable_count_q),
+    .clear(access_record_clear),
+    .rec(rec_q)
+);
+
 `endif

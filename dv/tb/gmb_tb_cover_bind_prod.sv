@@ -19,4 +19,9 @@ bind gmb_tb_prod gmb_tb_cover_top #(
     .mem_raddr(mem_raddr)
 );
 
+bind gmb_tb_prod gmb_tb_cover_ecc #(
+    .NUM_MACROS(NUM_MACROS),
+    .MACRO_CFG (MACRO_CFG)
+) u_cover_ecc (.clk(clk));
+
 `endif

@@ -15,6 +15,8 @@ module gmb_tb_cover_log
     gmb_tb_cover_pkg::log_write[CTRL_INDEX] <= rst_n && log_write;
     gmb_tb_cover_pkg::log_concurrent[CTRL_INDEX] <= log_entry.fail.concurrent;
     gmb_tb_cover_pkg::log_macro[CTRL_INDEX] <= log_entry.macro;
+    gmb_tb_cover_pkg::log_info[CTRL_INDEX] <= log_entry.fail.info;
+    gmb_tb_cover_pkg::log_class[CTRL_INDEX] <= log_entry.fail.ecc_class;
   end
 
 endmodule

@@ -49,6 +49,47 @@ package gmb_tb_cover_pkg;
     WINDOW_RESTORED = 1'b1
   } window_end_e;
 
+  // a test write of an ecc entry by the raw bits that its injection inverts
+  typedef enum logic [2:0] {
+    INJECT_NONE        = 3'd0,
+    INJECT1_DATA       = 3'd1,
+    INJECT1_CHECK      = 3'd2,
+    INJECT2_DATA       = 3'd3,
+    INJECT2_DATA_CHECK = 3'd4,
+    INJECT2_CHECK      = 3'd5,
+    INJECT2_WRAP       = 3'd6
+  } inject_kind_e;
+
+  // a log entry of an ecc entry by the mode of its run, its class and info
+  typedef enum logic [3:0] {
+    ENTRY_RAW                   = 4'd0,
+    ENTRY_THROUGH_NONE          = 4'd1,
+    ENTRY_THROUGH_CORRECTED     = 4'd2,
+    ENTRY_THROUGH_INFO          = 4'd3,
+    ENTRY_THROUGH_UNCORRECTABLE = 4'd4,
+    ENTRY_INJECT1_NONE          = 4'd5,
+    ENTRY_INJECT1_CORRECTED     = 4'd6,
+    ENTRY_INJECT1_UNCORRECTABLE = 4'd7,
+    ENTRY_INJECT2_NONE          = 4'd8,
+    ENTRY_INJECT2_CORRECTED     = 4'd9,
+    ENTRY_OTHER                 = 4'd10
+  } entry_kind_e;
+
+  // functional events of one controller that reach its error record in one cycle
+  typedef enum logic [2:0] {
+    EVENTS_NONE              = 3'd0,
+    EVENTS_ONE               = 3'd1,
+    EVENTS_TWO_CORRECTED     = 3'd2,
+    EVENTS_TWO_UNCORRECTABLE = 3'd3,
+    EVENTS_BOTH_CLASSES      = 3'd4
+  } event_mix_e;
+
+  typedef enum logic [1:0] {
+    RECORD_EMPTY    = 2'd0,
+    RECORD_HOLDING  = 2'd1,
+    RECORD_CLEARING = 2'd2
+  } record_state_e;
+
   // Written by the monitors bound into the design, one entry per instance, and sampled by the
   // cover groups of gmb_tb_cover_top. A cover group instantiated more than once records the
   // counts of one instance only in Verilator 5.052, so every cover group has a single instance.
@@ -76,4 +117,14 @@ package gmb_tb_cover_pkg;
   logic [CTRL_MAX-1:0] log_write = '0;
   logic [CTRL_MAX-1:0] log_concurrent = '0;
   logic [CTRL_MAX-1:0][MACRO_IDX_W-1:0] log_macro = '0;
+  logic [CTRL_MAX-1:0] log_info = '0;
+  gmb_ecc_class_e log_class[CTRL_MAX] = '{default: CLASS_NONE};
+  gmb_ecc_mode_e ecc_mode[MACRO_MAX] = '{default: ECC_RAW};
+  inject_kind_e ecc_inject[MACRO_MAX] = '{default: INJECT_NONE};
+  event_mix_e record_events[CTRL_MAX] = '{default: EVENTS_NONE};
+  record_state_e record_state[CTRL_MAX] = '{default: RECORD_EMPTY};
+  logic [CTRL_MAX-1:0] record_overflow_rise = '0;
+  record_state_e record_overflow_cause[CTRL_MAX] = '{default: RECORD_EMPTY};
+  logic [CTRL_MAX-1:0] record_corrected_full = '0;
+  logic [CTRL_MAX-1:0] record_uncorrectable_full = '0;
 endpackage

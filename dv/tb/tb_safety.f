@@ -11,5 +11,8 @@ dv/tb/gmb_tb_cover_top.sv
 dv/tb/gmb_tb_cover_sched.sv
 dv/tb/gmb_tb_cover_online.sv
 dv/tb/gmb_tb_cover_log.sv
+dv/tb/gmb_tb_cover_ecc_wrap.sv
+dv/tb/gmb_tb_cover_ecc_record.sv
+dv/tb/gmb_tb_cover_ecc.sv
 dv/tb/gmb_tb_cover_bind.sv
 dv/tb/gmb_tb_cover_bind_safety.sv
