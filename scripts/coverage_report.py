@@ -22,7 +22,8 @@ BINS_TITLE = "Bins not hit"
 
 # the cover groups that dv/tb binds under GMB_COVER; a group missing from the data fails
 COVER_GROUPS = ("fault_read_cg", "log_stop_cg", "budget_cg", "mode_change_cg", "window_cg", "log_entry_cg",
-                "cread_boundary_cg", "cread_stop_cg", "window_port_cg")
+                "cread_boundary_cg", "cread_stop_cg", "window_port_cg", "ecc_entry_cg", "ecc_inject_cg",
+                "ecc_stop_cg", "ecc_event_cg", "ecc_overflow_cg", "ecc_count_cg")
 
 POINT_RE = re.compile(r"^C '(.*)' (\d+)\s*$")
 
