@@ -447,6 +447,10 @@ module gmb_regs_log
   assign regs_hub_repair_sel = repair_sel_d;
   assign regs_fuse_cmd = fuse_cmd_q;
   assign regs_hub_ecc_sel = ecc_sel_q;
-  assign regs_hub_ecc_clear = ecc_clear_q;
+
+  // The clear leaves in its execute cycle, so that a read executed in that cycle shows exactly
+  // the events that it removes.
+  assign regs_hub_ecc_clear = (exec_valid_q && do_ecc_clear) ?
+      (exec_wdata_q[CTRL_MAX-1:0] & CTRL_MASK) : '0;
 
 endmodule
