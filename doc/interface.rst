@@ -766,7 +766,10 @@ Test reads and window reads never raise a flag.
 The flags follow a read-valid pipeline on the controller's ``func_rst_n``. A read raises
 its flags only when the synchronized ``func_rst_n[c]`` is released from the edge that
 performs it to the cycle of its data. A read in flight when ``func_rst_n[c]`` is asserted,
-or performed while it is asserted, returns undefined data and raises no flag. ``rst_n``
+or performed while it is asserted, returns undefined data and raises no flag. Because the
+reset is asynchronous, a ``func_rst_n[c]`` asserted within the cycle of the data ends the
+flag at once, so a pulse shorter than a cycle can be seen at the port. Such a read is not
+an event and does not reach the error record. ``rst_n``
 does not touch the owner's reads, whose data and flags arrive as usual while it is
 asserted (see Functional error record for the events of that time).
 
@@ -910,7 +913,8 @@ flag (events):
    * - ``VALID``
      - the record holds a first event
    * - ``CLASS``, ``MACRO``, ``ADDR``, ``SYNDROME``
-     - the first event since the last clear: its class, macro index, logical address and syndrome
+     - the first event since the last clear: its class, macro index, logical address (on a
+       two-port entry, that of the read port) and syndrome
    * - ``OVERFLOW``
      - an event was counted that the record did not take as its first event
 
