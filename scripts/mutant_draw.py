@@ -86,6 +86,27 @@ def unit_files(names):
     return {f"rtl/{module}.sv" for name in names for module in UNITS[name][0]}
 
 
+def parse_part(text):
+    """Unit and area of one draw argument: unit, or unit@file:lines[@file:lines] where lines
+    are first-last or single numbers, separated by commas."""
+    unit, *places = text.split("@")
+    if unit not in UNITS or not places:
+        return unit, None
+    area = {}
+    for place in places:
+        name, _, spans = place.rpartition(":")
+        if name not in unit_files([unit]):
+            sys.exit(f"mutant_draw: {name} is not a file of unit {unit}")
+        numbers = area.setdefault(name, set())
+        for span in spans.split(","):
+            match = re.fullmatch(r"(\d+)(?:-(\d+))?", span)
+            if not match:
+                sys.exit(f"mutant_draw: {place}: lines are first-last or single numbers")
+            first = int(match.group(1))
+            numbers.update(range(first, int(match.group(2) or first) + 1))
+    return unit, area
+
+
 # line selection
 
 CONTROL_NAME = re.compile(
@@ -344,11 +365,14 @@ def apportion(total, sizes):
 
 def draw(args):
     rows = read_table()
-    unknown = sorted(set(args.units) - set(UNITS))
+    if len(set(args.units)) != len(args.units):
+        sys.exit("mutant_draw: a unit or area is named twice")
+    parts = {part: parse_part(part) for part in args.units}
+    unknown = sorted({unit for unit, _ in parts.values()} - set(UNITS))
     if unknown:
         sys.exit(f"mutant_draw: unknown unit {unknown}, known: {sorted(UNITS)}")
     drawn = {row["unit"] for row in rows}
-    again = sorted(set(args.units) & drawn)
+    again = sorted({unit for unit, _ in parts.values()} & drawn)
     if again and not args.changed_since:
         sys.exit(f"mutant_draw: {again} drawn already; a later draw only adds units")
     BUILD.mkdir(parents=True, exist_ok=True)
@@ -363,36 +387,42 @@ def draw(args):
             print(f"mutant_draw: {name} changed since {args.changed_since} but is in no unit",
                   file=sys.stderr)
 
-    # this draw's rows are shared out by the RTL lines of its units
-    sizes = {name: unit_size(UNITS[name]) for name in args.units}
+    # this draw's rows are shared out by the RTL lines of its units; an area of a unit
+    # counts as its whole unit
+    sizes = {part: unit_size(UNITS[parts[part][0]]) for part in args.units}
     share = apportion(args.rows, sizes)
 
     # odd shares give their extra row to control and data in turn
     control_share = {}
     extra_to_control = True
-    for name in args.units:
-        control_share[name] = share[name] // 2
-        if share[name] % 2:
-            control_share[name] += int(extra_to_control)
+    for part in args.units:
+        control_share[part] = share[part] // 2
+        if share[part] % 2:
+            control_share[part] += int(extra_to_control)
             extra_to_control = not extra_to_control
 
     taken = {re.sub(r"\s+", " ", row["old"]) for row in rows}
     next_id = 1 + max((int(row["id"]) for row in rows), default=0)
     added = []
-    for name in args.units:
+    for part in args.units:
+        name, area = parts[part]
         files, test = UNITS[name]
         candidates = {"control": [], "data": []}
         for module in files:
             path = ROOT / "rtl" / f"{module}.sv"
             relative = path.relative_to(ROOT).as_posix()
+            if area is not None and relative not in area:
+                continue
             for number, text in logic_lines(path):
                 if changed is not None and number not in changed.get(relative, ()):
+                    continue
+                if area is not None and number not in area[relative]:
                     continue
                 # a line that already has a row, even under an earlier file name, is not drawn again
                 if re.sub(r"\s+", " ", text.strip()) in taken or not mutations(text):
                     continue
                 candidates[classify(text)].append((path, number, text))
-        want = {"control": control_share[name], "data": share[name] - control_share[name]}
+        want = {"control": control_share[part], "data": share[part] - control_share[part]}
         for kind in ("control", "data"):
             picked = 0
             for path, number, text in shuffled(candidates[kind], args.seed, f"{name}/{kind}"):
@@ -405,7 +435,9 @@ def draw(args):
                 if choice is None:
                     continue
                 operator, new_text = choice
+                taken.add(re.sub(r"\s+", " ", text.strip()))
                 added.append({
+                    "part": part,
                     "unit": name,
                     "class": kind,
                     "operator": operator,
@@ -418,10 +450,11 @@ def draw(args):
                 })
                 picked += 1
             if picked < want[kind]:
-                sys.exit(f"mutant_draw: {name} has {picked} {kind} lines, {want[kind]} wanted")
+                sys.exit(f"mutant_draw: {part} has {picked} {kind} lines, {want[kind]} wanted")
 
-    added.sort(key=lambda row: (args.units.index(row["unit"]), row["file"], int(row["line"])))
+    added.sort(key=lambda row: (args.units.index(row["part"]), row["file"], int(row["line"])))
     for row in added:
+        del row["part"]
         row["id"] = str(next_id)
         next_id += 1
     write_table(rows + added)
@@ -429,15 +462,17 @@ def draw(args):
         print(f"mutant {row['id']:>3} {row['unit']:<10} {row['class']:<7} "
               f"{row['file']}:{row['line']} {row['operator']}")
     since = f", lines changed since {args.changed_since}" if args.changed_since else ""
+    units = {unit: unit_size(UNITS[unit]) for unit, _ in parts.values()}
     print(f"{len(added)} rows added for {', '.join(args.units)} "
-          f"({sum(sizes.values())} lines{since})")
+          f"({sum(units.values())} lines{since})")
     return 0
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("units", nargs="+",
-                        help="units drawn for the first time, or any units with --changed-since")
+                        help="units drawn for the first time, or any units with --changed-since; "
+                        "unit@file:lines[@file:lines] draws on those lines of the unit only")
     parser.add_argument("--rows", type=int, required=True, help="rows this draw adds in all")
     parser.add_argument("--seed", default=SEED)
     parser.add_argument("--changed-since", metavar="REV",
