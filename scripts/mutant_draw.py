@@ -7,6 +7,7 @@ import csv
 import hashlib
 import os
 import re
+import shutil
 import subprocess
 import sys
 import tempfile
@@ -313,6 +314,52 @@ def syntax_ok(path, number, new_text):
     return result.returncode == 0
 
 
+# builds that elaborate a changed file, the first that lists it, with their extra sources
+ELABORATION = (
+    ("rtl/gmb_top_prod.f", "gmb_top_prod", ()),
+    ("rtl/gmb_top_safety.f", "gmb_top_safety", ()),
+    ("rtl/layout/gmb_top_layout.f", "gmb_top_layout", ("lint/fakeram7_blackbox.sv",)),
+)
+
+
+def committed_tree():
+    """A copy of the committed rtl/ and lint/ under build/, made again when HEAD moves."""
+    tree = BUILD / "draw_tree"
+    head = subprocess.run(["git", "rev-parse", "HEAD"], cwd=ROOT, capture_output=True,
+                          text=True, check=True).stdout
+    ready = tree / "ready"
+    if not ready.exists() or ready.read_text() != head:
+        shutil.rmtree(tree, ignore_errors=True)
+        tree.mkdir(parents=True)
+        archive = subprocess.run(["git", "archive", "HEAD", "rtl", "lint"], cwd=ROOT,
+                                 capture_output=True, check=True)
+        subprocess.run(["tar", "-x", "-C", str(tree)], input=archive.stdout, check=True)
+        ready.write_text(head)
+    return tree
+
+
+def elaborates(path, number, new_text):
+    """The changed file in its build: slang refuses what a simulator would not build, such as
+    a plain 0 assigned to an enum or a width check that fires."""
+    relative = path.relative_to(ROOT).as_posix()
+    tree = committed_tree()
+    build = next((build for build in ELABORATION
+                  if relative in (tree / build[0]).read_text().split()), None)
+    if build is None:
+        sys.exit(f"mutant_draw: {relative} is in no build's file list")
+    filelist, top, extra = build
+    original = committed(path)
+    lines = original.splitlines(keepends=True)
+    lines[number - 1] = new_text + "\n"
+    (tree / relative).write_text("".join(lines))
+    try:
+        result = subprocess.run(["slang", "--top", top, "-q", "-f", filelist, *extra], cwd=tree,
+                                capture_output=True)
+    finally:
+        (tree / relative).write_text(original)
+    return result.returncode == 0
+
+
 # random order: shuf with a fixed random source per seed and unit
 
 def random_source(seed, salt):
@@ -392,7 +439,8 @@ def draw(args):
     sizes = {part: unit_size(UNITS[parts[part][0]]) for part in args.units}
     share = apportion(args.rows, sizes)
 
-    # odd shares give their extra row to control and data in turn
+    # odd shares give their extra row to control and data in turn; a row drawn in place of a
+    # removed one keeps that row's class
     control_share = {}
     extra_to_control = True
     for part in args.units:
@@ -400,6 +448,8 @@ def draw(args):
         if share[part] % 2:
             control_share[part] += int(extra_to_control)
             extra_to_control = not extra_to_control
+        if args.kind:
+            control_share[part] = share[part] if args.kind == "control" else 0
 
     taken = {re.sub(r"\s+", " ", row["old"]) for row in rows}
     next_id = 1 + max((int(row["id"]) for row in rows), default=0)
@@ -431,7 +481,8 @@ def draw(args):
                 options = mutations(text)
                 order = shuffled(options, args.seed, f"{name}/{path.name}/{number}")
                 choice = next((option for option in order
-                               if syntax_ok(path, number, option[1])), None)
+                               if syntax_ok(path, number, option[1])
+                               and elaborates(path, number, option[1])), None)
                 if choice is None:
                     continue
                 operator, new_text = choice
@@ -475,6 +526,8 @@ def main():
                         "unit@file:lines[@file:lines] draws on those lines of the unit only")
     parser.add_argument("--rows", type=int, required=True, help="rows this draw adds in all")
     parser.add_argument("--seed", default=SEED)
+    parser.add_argument("--class", dest="kind", choices=("control", "data"),
+                        help="every row of this draw in one class, for rows in place of removed ones")
     parser.add_argument("--changed-since", metavar="REV",
                         help="draw only lines of rtl/ that are new or changed since this commit")
     return draw(parser.parse_args())
