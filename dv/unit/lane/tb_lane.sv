@@ -177,6 +177,7 @@ module tb_lane;
         errors++;
       end else if (mem_we) begin
         store[mem_addr] <= (store[mem_addr] & ~mem_mask) | (mem_wdata & mem_mask);
+        if (func_stall) check_test_write();
       end else if (!TWO_PORT) begin
         read_valid_q[0] <= 1'b1;
         read_data_q[0]  <= faulty(store[mem_addr], int'(mem_addr));
@@ -379,6 +380,33 @@ module tb_lane;
   } expect_t;
 
   expect_t expect_q[$];
+
+  // test writes issued and not yet seen at the pins, with the raw word each must write
+  typedef struct {
+    int unsigned addr;
+    logic [DATA_W-1:0] word;
+  } write_t;
+
+  write_t write_q[$];
+  logic writes_unchecked = 1'b0;
+
+  // A write of the test port must be the oldest test write issued and carry its own word, in
+  // injection modes the bits of its own pass.
+  function automatic void check_test_write();
+    write_t item;
+    if (window_session || writes_unchecked) return;
+    if (write_q.size() == 0) begin
+      $error("test write of address %0d not issued", mem_addr);
+      errors++;
+      return;
+    end
+    item = write_q.pop_front();
+    if (int'(mem_addr) != item.addr || (mem_wdata & WIDTH_MASK) != (item.word & WIDTH_MASK)) begin
+      $error("test write of %h at address %0d, expected %h at %0d", mem_wdata & WIDTH_MASK,
+             mem_addr, item.word & WIDTH_MASK, item.addr);
+      errors++;
+    end
+  endfunction
   int unsigned wrap_count;
   int unsigned finish_expect;
   logic last_seen;
@@ -590,6 +618,9 @@ module tb_lane;
             end
           end
           shadow[op.addr] = written_word(expect_word, int'(op.walk));
+          if (!u_dut.hub_wrap_link.run_abort) begin
+            write_q.push_back('{addr: int'(op.addr), word: shadow[op.addr]});
+          end
         end else begin
           reads++;
           read_word = faulty(shadow[op.addr], int'(op.addr));
@@ -728,6 +759,21 @@ module tb_lane;
     if (func_stall && mem_ce && mem_we && mem_mask != WIDTH_MASK) begin
       $error("test write with a partial mask %h", mem_mask);
       errors++;
+    end
+  end
+
+  // An abort drops the write held in the collar, so the writes of an aborted run are not
+  // matched to the pins.
+  always_ff @(posedge clk) begin
+    if (u_dut.hub_wrap_link.run_clear) begin
+      if (write_q.size() != 0 && !writes_unchecked) begin
+        $error("%0d test writes issued and not written", write_q.size());
+        errors++;
+      end
+      write_q.delete();
+      writes_unchecked <= 1'b0;
+    end else if (u_dut.hub_wrap_link.run_abort) begin
+      writes_unchecked <= 1'b1;
     end
   end
 
