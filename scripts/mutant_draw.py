@@ -398,6 +398,14 @@ def write_table(rows):
         writer.writerows(rows)
 
 
+def used_ids(rows):
+    """Ids of the table and of every committed version of it, since a removed id is never reused."""
+    history = subprocess.run(["git", "log", "-p", "--format=", "--", TABLE.relative_to(ROOT).as_posix()],
+                             cwd=ROOT, capture_output=True, text=True, check=True).stdout
+    ids = {int(match) for match in re.findall(r"^[+-](\d+)\t", history, re.MULTILINE)}
+    return ids | {int(row["id"]) for row in rows}
+
+
 def apportion(total, sizes):
     whole = sum(sizes.values())
     exact = {name: total * size / whole for name, size in sizes.items()}
@@ -452,7 +460,7 @@ def draw(args):
             control_share[part] = share[part] if args.kind == "control" else 0
 
     taken = {re.sub(r"\s+", " ", row["old"]) for row in rows}
-    next_id = 1 + max((int(row["id"]) for row in rows), default=0)
+    next_id = 1 + max(used_ids(rows), default=0)
     added = []
     for part in args.units:
         name, area = parts[part]
