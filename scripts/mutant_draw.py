@@ -7,6 +7,7 @@ import csv
 import hashlib
 import os
 import re
+import shutil
 import subprocess
 import sys
 import tempfile
@@ -84,6 +85,27 @@ def changed_lines(rev):
 
 def unit_files(names):
     return {f"rtl/{module}.sv" for name in names for module in UNITS[name][0]}
+
+
+def parse_part(text):
+    """Unit and area of one draw argument: unit, or unit@file:lines[@file:lines] where lines
+    are first-last or single numbers, separated by commas."""
+    unit, *places = text.split("@")
+    if unit not in UNITS or not places:
+        return unit, None
+    area = {}
+    for place in places:
+        name, _, spans = place.rpartition(":")
+        if name not in unit_files([unit]):
+            sys.exit(f"mutant_draw: {name} is not a file of unit {unit}")
+        numbers = area.setdefault(name, set())
+        for span in spans.split(","):
+            match = re.fullmatch(r"(\d+)(?:-(\d+))?", span)
+            if not match:
+                sys.exit(f"mutant_draw: {place}: lines are first-last or single numbers")
+            first = int(match.group(1))
+            numbers.update(range(first, int(match.group(2) or first) + 1))
+    return unit, area
 
 
 # line selection
@@ -292,6 +314,52 @@ def syntax_ok(path, number, new_text):
     return result.returncode == 0
 
 
+# builds that elaborate a changed file, the first that lists it, with their extra sources
+ELABORATION = (
+    ("rtl/gmb_top_prod.f", "gmb_top_prod", ()),
+    ("rtl/gmb_top_safety.f", "gmb_top_safety", ()),
+    ("rtl/layout/gmb_top_layout.f", "gmb_top_layout", ("lint/fakeram7_blackbox.sv",)),
+)
+
+
+def committed_tree():
+    """A copy of the committed rtl/ and lint/ under build/, made again when HEAD moves."""
+    tree = BUILD / "draw_tree"
+    head = subprocess.run(["git", "rev-parse", "HEAD"], cwd=ROOT, capture_output=True,
+                          text=True, check=True).stdout
+    ready = tree / "ready"
+    if not ready.exists() or ready.read_text() != head:
+        shutil.rmtree(tree, ignore_errors=True)
+        tree.mkdir(parents=True)
+        archive = subprocess.run(["git", "archive", "HEAD", "rtl", "lint"], cwd=ROOT,
+                                 capture_output=True, check=True)
+        subprocess.run(["tar", "-x", "-C", str(tree)], input=archive.stdout, check=True)
+        ready.write_text(head)
+    return tree
+
+
+def elaborates(path, number, new_text):
+    """The changed file in its build: slang refuses what a simulator would not build, such as
+    a plain 0 assigned to an enum or a width check that fires."""
+    relative = path.relative_to(ROOT).as_posix()
+    tree = committed_tree()
+    build = next((build for build in ELABORATION
+                  if relative in (tree / build[0]).read_text().split()), None)
+    if build is None:
+        sys.exit(f"mutant_draw: {relative} is in no build's file list")
+    filelist, top, extra = build
+    original = committed(path)
+    lines = original.splitlines(keepends=True)
+    lines[number - 1] = new_text + "\n"
+    (tree / relative).write_text("".join(lines))
+    try:
+        result = subprocess.run(["slang", "--top", top, "-q", "-f", filelist, *extra], cwd=tree,
+                                capture_output=True)
+    finally:
+        (tree / relative).write_text(original)
+    return result.returncode == 0
+
+
 # random order: shuf with a fixed random source per seed and unit
 
 def random_source(seed, salt):
@@ -330,6 +398,14 @@ def write_table(rows):
         writer.writerows(rows)
 
 
+def used_ids(rows):
+    """Ids of the table and of every committed version of it, since a removed id is never reused."""
+    history = subprocess.run(["git", "log", "-p", "--format=", "--", TABLE.relative_to(ROOT).as_posix()],
+                             cwd=ROOT, capture_output=True, text=True, check=True).stdout
+    ids = {int(match) for match in re.findall(r"^[+-](\d+)\t", history, re.MULTILINE)}
+    return ids | {int(row["id"]) for row in rows}
+
+
 def apportion(total, sizes):
     whole = sum(sizes.values())
     exact = {name: total * size / whole for name, size in sizes.items()}
@@ -344,11 +420,14 @@ def apportion(total, sizes):
 
 def draw(args):
     rows = read_table()
-    unknown = sorted(set(args.units) - set(UNITS))
+    if len(set(args.units)) != len(args.units):
+        sys.exit("mutant_draw: a unit or area is named twice")
+    parts = {part: parse_part(part) for part in args.units}
+    unknown = sorted({unit for unit, _ in parts.values()} - set(UNITS))
     if unknown:
         sys.exit(f"mutant_draw: unknown unit {unknown}, known: {sorted(UNITS)}")
     drawn = {row["unit"] for row in rows}
-    again = sorted(set(args.units) & drawn)
+    again = sorted({unit for unit, _ in parts.values()} & drawn)
     if again and not args.changed_since:
         sys.exit(f"mutant_draw: {again} drawn already; a later draw only adds units")
     BUILD.mkdir(parents=True, exist_ok=True)
@@ -363,36 +442,45 @@ def draw(args):
             print(f"mutant_draw: {name} changed since {args.changed_since} but is in no unit",
                   file=sys.stderr)
 
-    # this draw's rows are shared out by the RTL lines of its units
-    sizes = {name: unit_size(UNITS[name]) for name in args.units}
+    # this draw's rows are shared out by the RTL lines of its units; an area of a unit
+    # counts as its whole unit
+    sizes = {part: unit_size(UNITS[parts[part][0]]) for part in args.units}
     share = apportion(args.rows, sizes)
 
-    # odd shares give their extra row to control and data in turn
+    # odd shares give their extra row to control and data in turn; a row drawn in place of a
+    # removed one keeps that row's class
     control_share = {}
     extra_to_control = True
-    for name in args.units:
-        control_share[name] = share[name] // 2
-        if share[name] % 2:
-            control_share[name] += int(extra_to_control)
+    for part in args.units:
+        control_share[part] = share[part] // 2
+        if share[part] % 2:
+            control_share[part] += int(extra_to_control)
             extra_to_control = not extra_to_control
+        if args.kind:
+            control_share[part] = share[part] if args.kind == "control" else 0
 
     taken = {re.sub(r"\s+", " ", row["old"]) for row in rows}
-    next_id = 1 + max((int(row["id"]) for row in rows), default=0)
+    next_id = 1 + max(used_ids(rows), default=0)
     added = []
-    for name in args.units:
+    for part in args.units:
+        name, area = parts[part]
         files, test = UNITS[name]
         candidates = {"control": [], "data": []}
         for module in files:
             path = ROOT / "rtl" / f"{module}.sv"
             relative = path.relative_to(ROOT).as_posix()
+            if area is not None and relative not in area:
+                continue
             for number, text in logic_lines(path):
                 if changed is not None and number not in changed.get(relative, ()):
+                    continue
+                if area is not None and number not in area[relative]:
                     continue
                 # a line that already has a row, even under an earlier file name, is not drawn again
                 if re.sub(r"\s+", " ", text.strip()) in taken or not mutations(text):
                     continue
                 candidates[classify(text)].append((path, number, text))
-        want = {"control": control_share[name], "data": share[name] - control_share[name]}
+        want = {"control": control_share[part], "data": share[part] - control_share[part]}
         for kind in ("control", "data"):
             picked = 0
             for path, number, text in shuffled(candidates[kind], args.seed, f"{name}/{kind}"):
@@ -401,11 +489,14 @@ def draw(args):
                 options = mutations(text)
                 order = shuffled(options, args.seed, f"{name}/{path.name}/{number}")
                 choice = next((option for option in order
-                               if syntax_ok(path, number, option[1])), None)
+                               if syntax_ok(path, number, option[1])
+                               and elaborates(path, number, option[1])), None)
                 if choice is None:
                     continue
                 operator, new_text = choice
+                taken.add(re.sub(r"\s+", " ", text.strip()))
                 added.append({
+                    "part": part,
                     "unit": name,
                     "class": kind,
                     "operator": operator,
@@ -418,10 +509,11 @@ def draw(args):
                 })
                 picked += 1
             if picked < want[kind]:
-                sys.exit(f"mutant_draw: {name} has {picked} {kind} lines, {want[kind]} wanted")
+                sys.exit(f"mutant_draw: {part} has {picked} {kind} lines, {want[kind]} wanted")
 
-    added.sort(key=lambda row: (args.units.index(row["unit"]), row["file"], int(row["line"])))
+    added.sort(key=lambda row: (args.units.index(row["part"]), row["file"], int(row["line"])))
     for row in added:
+        del row["part"]
         row["id"] = str(next_id)
         next_id += 1
     write_table(rows + added)
@@ -429,17 +521,21 @@ def draw(args):
         print(f"mutant {row['id']:>3} {row['unit']:<10} {row['class']:<7} "
               f"{row['file']}:{row['line']} {row['operator']}")
     since = f", lines changed since {args.changed_since}" if args.changed_since else ""
+    units = {unit: unit_size(UNITS[unit]) for unit, _ in parts.values()}
     print(f"{len(added)} rows added for {', '.join(args.units)} "
-          f"({sum(sizes.values())} lines{since})")
+          f"({sum(units.values())} lines{since})")
     return 0
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("units", nargs="+",
-                        help="units drawn for the first time, or any units with --changed-since")
+                        help="units drawn for the first time, or any units with --changed-since; "
+                        "unit@file:lines[@file:lines] draws on those lines of the unit only")
     parser.add_argument("--rows", type=int, required=True, help="rows this draw adds in all")
     parser.add_argument("--seed", default=SEED)
+    parser.add_argument("--class", dest="kind", choices=("control", "data"),
+                        help="every row of this draw in one class, for rows in place of removed ones")
     parser.add_argument("--changed-since", metavar="REV",
                         help="draw only lines of rtl/ that are new or changed since this commit")
     return draw(parser.parse_args())
