@@ -11,7 +11,8 @@ module gmb_ecc_record_chk
     input logic access_record_clear,
     input gmb_ecc_record_t rec_q,
     input logic record_fault_valid,
-    input logic [MACRO_IDX_W-1:0] record_fault_macro
+    input logic [MACRO_IDX_W-1:0] record_fault_macro,
+    input logic [ADDR_W-1:0] record_fault_addr
 );
 
   localparam int unsigned EVENT_CNT_W = $clog2(MACRO_MAX + 1);
@@ -23,6 +24,8 @@ module gmb_ecc_record_chk
   logic [EVENT_CNT_W-1:0] uncorrectable_count;
   logic [MACRO_IDX_W-1:0] lowest_uncorrectable;
   logic [MACRO_IDX_W-1:0] lowest_corrected;
+  gmb_ecc_event_t first_uncorrectable;
+  gmb_ecc_event_t first_corrected;
   gmb_ecc_record_t base;
   gmb_ecc_record_t expect_rec;
   gmb_ecc_record_t expect_q;
@@ -36,6 +39,12 @@ module gmb_ecc_record_chk
   logic [EVENT_CNT_W-1:0] events_q;
   logic [MACRO_IDX_W-1:0] lowest_uncorrectable_q;
   logic [MACRO_IDX_W-1:0] lowest_corrected_q;
+  gmb_ecc_event_t first_uncorrectable_q;
+  gmb_ecc_event_t first_corrected_q;
+  logic cleared_q;
+  logic reset_q;
+  logic [EVENT_CNT_W-1:0] arrived_corrected_q;
+  logic [EVENT_CNT_W-1:0] arrived_uncorrectable_q;
   logic [$bits(gmb_ecc_class_e)+MACRO_IDX_W+ADDR_W+SYND_W-1:0] first_event;
   logic [$bits(gmb_ecc_class_e)+MACRO_IDX_W+ADDR_W+SYND_W-1:0] first_event_q;
 
@@ -56,12 +65,16 @@ module gmb_ecc_record_chk
   always_comb begin
     lowest_uncorrectable = '0;
     lowest_corrected = '0;
+    first_uncorrectable = '0;
+    first_corrected = '0;
     for (int macro = NUM_MACROS - 1; macro >= 0; macro--) begin
       if (in_uncorrectable[macro]) begin
         lowest_uncorrectable = MACRO_IDX_W'(macro);
+        first_uncorrectable  = wrap_record_event[macro];
       end
       if (in_corrected[macro]) begin
         lowest_corrected = MACRO_IDX_W'(macro);
+        first_corrected  = wrap_record_event[macro];
       end
     end
   end
@@ -76,12 +89,16 @@ module gmb_ecc_record_chk
       uncorrectable_q <= '0;
       lowest_uncorrectable_q <= '0;
       lowest_corrected_q <= '0;
+      first_uncorrectable_q <= '0;
+      first_corrected_q <= '0;
     end else begin
       primed_q <= {primed_q[0], 1'b1};
       corrected_q <= corrected_count;
       uncorrectable_q <= uncorrectable_count;
       lowest_uncorrectable_q <= lowest_uncorrectable;
       lowest_corrected_q <= lowest_corrected;
+      first_uncorrectable_q <= first_uncorrectable;
+      first_corrected_q <= first_corrected;
     end
   end
 
@@ -99,6 +116,9 @@ module gmb_ecc_record_chk
       expect_rec.valid = 1'b1;
       expect_rec.ecc_class = (uncorrectable_q != 0) ? CLASS_UNCORRECTABLE : CLASS_CORRECTED;
       expect_rec.macro = (uncorrectable_q != 0) ? lowest_uncorrectable_q : lowest_corrected_q;
+      expect_rec.addr = (uncorrectable_q != 0) ? first_uncorrectable_q.addr : first_corrected_q.addr;
+      expect_rec.syndrome = (uncorrectable_q != 0) ?
+          first_uncorrectable_q.syndrome : first_corrected_q.syndrome;
     end
   end
 
@@ -124,12 +144,20 @@ module gmb_ecc_record_chk
       empty_q <= 1'b0;
       kept_q <= 1'b0;
       first_event_q <= '0;
+      cleared_q <= 1'b0;
+      reset_q <= 1'b1;
+      arrived_corrected_q <= '0;
+      arrived_uncorrectable_q <= '0;
     end else begin
       checked_q <= primed;
       expect_q <= expect_rec;
       empty_q <= !base.valid;
       kept_q <= rec_q.valid && !access_record_clear;
       first_event_q <= first_event;
+      cleared_q <= access_record_clear;
+      reset_q <= 1'b0;
+      arrived_corrected_q <= corrected_q;
+      arrived_uncorrectable_q <= uncorrectable_q;
     end
   end
 
@@ -157,6 +185,25 @@ module gmb_ecc_record_chk
       checked_q && empty_q && rec_q.valid |->
       rec_q.ecc_class == expect_q.ecc_class && rec_q.macro == expect_q.macro);
 
+  first_event_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      checked_q && empty_q && rec_q.valid |->
+      rec_q.addr == expect_q.addr && rec_q.syndrome == expect_q.syndrome);
+
+  // A clear empties the record under the events that reach it in its own cycle, so those are
+  // counted from 0 and one of them becomes the first event.
+  clear_keeps_events :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      checked_q && cleared_q |->
+      rec_q.corrected == ECC_COUNT_W'(arrived_corrected_q) &&
+      rec_q.uncorrectable == ECC_COUNT_W'(arrived_uncorrectable_q) &&
+      rec_q.valid == (arrived_corrected_q + arrived_uncorrectable_q != 0) &&
+      rec_q.overflow == (arrived_corrected_q + arrived_uncorrectable_q > 1));
+
+  // empty in the cycle after a reset
+  reset_empty :
+  assert property (@(posedge clk) reset_q |-> rec_q == '0 && !record_fault_valid);
+
   // the first event stays until a clear
   first_event_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -177,7 +224,8 @@ module gmb_ecc_record_chk
 
   fault_macro :
   assert property (@(posedge clk) disable iff (!rst_n)
-      record_fault_valid |-> record_fault_macro == lowest_uncorrectable_q);
+      record_fault_valid |-> record_fault_macro == lowest_uncorrectable_q &&
+      record_fault_addr == first_uncorrectable_q.addr);
 
 endmodule
 
@@ -192,5 +240,6 @@ bind gmb_ecc_record gmb_ecc_record_chk #(
     .access_record_clear(access_record_clear),
     .rec_q(rec_q),
     .record_fault_valid(record_fault_valid),
-    .record_fault_macro(record_fault_macro)
+    .record_fault_macro(record_fault_macro),
+    .record_fault_addr(record_fault_addr)
 );
