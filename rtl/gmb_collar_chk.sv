@@ -100,10 +100,32 @@ module gmb_collar_chk
   localparam column_table_t COLUMNS = ECC ? column_table() : '0;
   localparam int unsigned CHECK_BITS = ECC ? ecc_check_bits(DATA_BITS) : 0;
 
+  // columns of every raw bit, check bits included
+  typedef logic [DATA_W-1:0][SYND_W-1:0] raw_column_table_t;
+
+  function automatic raw_column_table_t raw_column_table();
+    raw_column_table_t columns = '0;
+    for (int unsigned bit_index = 0; bit_index < DATA_BITS + CHECK_BITS; bit_index++) begin
+      columns[bit_index] = ecc_column(DATA_BITS, bit_index);
+    end
+    return columns;
+  endfunction
+
+  localparam raw_column_table_t RAW_COLUMNS = ECC ? raw_column_table() : '0;
+
+  function automatic logic [SYND_W-1:0] syndrome_of(logic [DATA_W-1:0] raw);
+    logic [SYND_W-1:0] syndrome;
+    syndrome = '0;
+    for (int unsigned bit_index = 0; bit_index < DATA_BITS + CHECK_BITS; bit_index++) begin
+      if (raw[bit_index]) syndrome = syndrome ^ RAW_COLUMNS[bit_index];
+    end
+    return syndrome;
+  endfunction
+
   function automatic logic [DATA_W-1:0] encode(logic [DATA_W-1:0] data);
     logic [DATA_W-1:0] raw;
     logic [SYND_W-1:0] check;
-    raw = '0;
+    raw   = '0;
     check = '0;
     for (int unsigned bit_index = 0; bit_index < DATA_BITS; bit_index++) begin
       raw[bit_index] = data[bit_index];
@@ -421,6 +443,108 @@ module gmb_collar_chk
         ecc_event.valid |-> ecc_event.addr == func_read_addr_q[TEST_LAT-1] &&
         ecc_event.syndrome == decode_syndrome_q)
     else $error("ecc event does not carry the read's address and syndrome");
+
+    // Code words of the collar's encoder, decoded here at the falling edge, when the owner's
+    // pins have settled. A word with no inject bit decodes as class none with its data, one
+    // inject bit is corrected at that bit, and two are uncorrectable.
+    localparam logic [DATA_W-1:0] RAW_MASK = DATA_W'({(DATA_BITS + CHECK_BITS) {1'b1}});
+
+    logic func_write;
+    logic test_write;
+    logic [DATA_W-1:0] write_data;
+    logic [DATA_W-1:0] write_inject;
+    logic write_known;
+    logic [DATA_W-1:0] write_decode_data;
+    logic [SYND_W-1:0] write_decode_syndrome;
+    gmb_ecc_class_e write_decode_class;
+
+    assign func_write   = !func_stall && func_ce && func_we;
+    assign test_write   = func_stall && !win_collar.open && mem_ce && mem_we && ecc_mode != ECC_RAW;
+    assign write_data   = (func_write ? func_wdata : test_wdata_q) & DATA_MASK;
+    assign write_inject = func_write ? '0 : test_inject_q & RAW_MASK;
+    assign write_known  = !$isunknown({write_data, write_inject, mem_wdata & RAW_MASK});
+
+    gmb_ecc_dec #(
+        .DATA_BITS(DATA_BITS)
+    ) u_write_dec (
+        .raw(mem_wdata),
+        .dec_data(write_decode_data),
+        .dec_syndrome(write_decode_syndrome),
+        .dec_class(write_decode_class)
+    );
+
+    code_write_clean :
+    assert property (@(negedge clk)
+        (func_write || test_write) && write_known && write_inject == '0 |->
+        write_decode_class == CLASS_NONE && write_decode_syndrome == '0 &&
+        write_decode_data == write_data)
+    else $error("encoded word %h does not decode as class none", mem_wdata);
+
+    code_write_single :
+    assert property (@(negedge clk) test_write && write_known && $onehot(
+        write_inject
+    ) |-> write_decode_class == CLASS_CORRECTED && write_decode_syndrome == syndrome_of(
+        write_inject
+    ) && write_decode_data == write_data)
+    else $error("encoded word with inject mask %h is not corrected at its bit", write_inject);
+
+    code_write_double :
+    assert property (@(negedge clk) test_write && write_known && $countones(
+        write_inject
+    ) == 2 |-> write_decode_class == CLASS_UNCORRECTABLE &&
+        write_decode_data == (mem_wdata & DATA_MASK))
+    else $error("encoded word with inject mask %h is not uncorrectable", write_inject);
+
+    // Owner's reads against a reference of the code: the syndrome from the columns and the
+    // raw bit whose column it equals. A word one bit from a code word is corrected at that
+    // bit, and a nonzero syndrome that is no column, as every two-bit difference gives, is
+    // uncorrectable.
+    logic [SYND_W-1:0] read_syndrome;
+    logic [DATA_W-1:0] read_flip;
+    logic [DATA_W-1:0] read_raw_q;
+    logic [SYND_W-1:0] read_syndrome_q;
+    logic [DATA_W-1:0] read_flip_q;
+    logic read_known_q;
+
+    always_comb begin
+      read_syndrome = syndrome_of(mem_rdata);
+      read_flip = '0;
+      for (int unsigned bit_index = 0; bit_index < DATA_BITS + CHECK_BITS; bit_index++) begin
+        if (read_syndrome != '0 && read_syndrome == RAW_COLUMNS[bit_index]) begin
+          read_flip[bit_index] = 1'b1;
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      read_raw_q <= mem_rdata & RAW_MASK;
+      read_syndrome_q <= read_syndrome;
+      read_flip_q <= read_flip;
+      read_known_q <= !$isunknown(mem_rdata & RAW_MASK);
+    end
+
+    code_read_clean :
+    assert property (@(posedge clk) disable iff (!func_rst_n)
+        func_read_q[TEST_LAT-1] && read_known_q && read_syndrome_q == '0 |->
+        !any_flag && func_rdata == (read_raw_q & DATA_MASK))
+    else $error("code word %h read back with a flag or changed data", read_raw_q);
+
+    code_read_single :
+    assert property (@(posedge clk) disable iff (!func_rst_n)
+        func_read_q[TEST_LAT-1] && read_known_q && read_flip_q != '0 |->
+        $onehot(
+        read_flip_q
+    ) && func_ecc_corrected && !func_ecc_uncorrectable && func_rdata ==
+        ((read_raw_q ^ read_flip_q) & DATA_MASK) && ecc_event.syndrome == read_syndrome_q)
+    else
+      $error("read %h one bit from a code word not corrected at bit %h", read_raw_q, read_flip_q);
+
+    code_read_double :
+    assert property (@(posedge clk) disable iff (!func_rst_n)
+        func_read_q[TEST_LAT-1] && read_known_q && read_syndrome_q != '0 && read_flip_q == '0 |->
+        func_ecc_uncorrectable && !func_ecc_corrected &&
+        func_rdata == (read_raw_q & DATA_MASK) && ecc_event.syndrome == read_syndrome_q)
+    else $error("read %h with syndrome %h not uncorrectable", read_raw_q, read_syndrome_q);
 
     // test returns: raw words in raw mode, corrected data bits otherwise
     assert property (@(posedge clk) disable iff (!rst_n)

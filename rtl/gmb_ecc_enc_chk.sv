@@ -164,6 +164,33 @@ module gmb_ecc_enc_chk
     end
   end
 
+  // check bits of the specification's worked example at 8 data bits, written out
+  if (DATA_BITS == 8) begin : g_example
+    localparam logic [7:0][4:0] EXAMPLE_COLUMN = {
+      5'b11001, 5'b10110, 5'b10101, 5'b10011, 5'b01110, 5'b01101, 5'b01011, 5'b00111
+    };
+
+    logic [4:0] example_check;
+
+    always_comb begin
+      example_check = '0;
+      for (int unsigned bit_index = 0; bit_index < 8; bit_index++) begin
+        if (data[bit_index]) example_check = example_check ^ EXAMPLE_COLUMN[bit_index];
+      end
+    end
+
+    always_comb begin
+      if (!$isunknown(data[7:0])) begin
+        enc_example :
+        assert final (enc_raw[12:8] == example_check)
+        else
+          $error(
+              "check bits %b of data %h differ from the worked example", enc_raw[12:8], data[7:0]
+          );
+      end
+    end
+  end
+
 endmodule
 
 bind gmb_ecc_enc gmb_ecc_enc_chk #(
