@@ -96,8 +96,6 @@ module gmb_collar
   logic test_re;
   logic win_write_ce;
 
-  logic [DATA_W-1:0] test_write_word;
-  logic [DATA_W-1:0] func_write_word;
   logic [DATA_W-1:0] func_write_mask;
 
   logic [TEST_LAT-1:0] read_pend_q;
@@ -260,25 +258,22 @@ module gmb_collar
     assign mem_raddr = '0;
   end
 
-  // write port mux, the only port of a single-port macro
+  // write port mux, the only port of a single-port macro; the data follow below
   always_comb begin
     if (win_open) begin
-      mem_ce = win_write_ce;
-      mem_we = win_collar.we;
+      mem_ce   = win_write_ce;
+      mem_we   = win_collar.we;
       mem_addr = win_collar.addr & ADDR_MASK;
-      mem_wdata = win_collar.wdata & WIDTH_MASK;
       mem_mask = WIDTH_MASK;
     end else if (func_stall) begin
-      mem_ce = test_write_ce;
-      mem_we = test_we_q;
+      mem_ce   = test_write_ce;
+      mem_we   = test_we_q;
       mem_addr = test_addr_q;
-      mem_wdata = test_write_word;
       mem_mask = WIDTH_MASK;
     end else begin
-      mem_ce = func_ce;
-      mem_we = func_we;
+      mem_ce   = func_ce;
+      mem_we   = func_we;
       mem_addr = func_addr & ADDR_MASK;
-      mem_wdata = func_write_word;
       mem_mask = func_write_mask;
     end
   end
@@ -289,13 +284,15 @@ module gmb_collar
     logic test_raw;
     logic [DATA_W-1:0] encode_data;
     logic [DATA_W-1:0] encode_word;
+    logic code_select;
+    logic [DATA_W-1:0] code_other;
     logic return_raw;
     logic [DATA_W-1:0] decode_data;
     logic [SYND_W-1:0] decode_syndrome;
     gmb_ecc_class_e decode_class;
     logic [WIDTH-1:0] decode_data_q;
     logic [CHECK_BITS-1:0] decode_syndrome_q;
-    gmb_ecc_class_e decode_class_q;
+    gmb_ecc_class_e syndrome_class;
     logic func_read;
     logic func_collision;
     logic func_read_now;
@@ -303,6 +300,9 @@ module gmb_collar
     logic [TEST_LAT-1:0] func_read_q;
     logic [TEST_LAT-1:0][ADDR_BITS-1:0] func_read_addr_q;
     logic unused_code;
+
+    // syndromes of a single flipped raw bit
+    localparam logic [(2**SYND_W)-1:0] CORRECTABLE = correctable_syndromes(DATA_BITS, WIDTH);
 
     if (WIDTH != DATA_BITS + CHECK_BITS) begin : g_bad_width
       $error(
@@ -331,8 +331,21 @@ module gmb_collar
         .enc_raw(encode_word)
     );
 
-    assign test_write_word = test_raw ? test_wdata_q : encode_word ^ test_inject_q;
-    assign func_write_word = encode_word;
+    // The owner's data reach the pins through the encoder and two gates. Every other source
+    // of the word arrives early, so it is folded into one operand of the last XOR.
+    assign code_select = ~win_open & ~(func_stall & test_raw);
+
+    always_comb begin
+      if (win_open) begin
+        code_other = win_collar.wdata & WIDTH_MASK;
+      end else if (func_stall) begin
+        code_other = test_raw ? test_wdata_q : test_inject_q;
+      end else begin
+        code_other = '0;
+      end
+    end
+
+    assign mem_wdata = (encode_word & {DATA_W{code_select}}) ^ code_other;
     assign func_write_mask = WIDTH_MASK;
 
     // decode register
@@ -352,10 +365,22 @@ module gmb_collar
     always_ff @(posedge clk) begin
       decode_data_q <= return_raw ? mem_rdata[WIDTH-1:0] : decode_data[WIDTH-1:0];
       decode_syndrome_q <= return_raw ? '0 : decode_syndrome[CHECK_BITS-1:0];
-      decode_class_q <= return_raw ? CLASS_NONE : decode_class;
     end
 
-    assign return_in = {decode_class_q, decode_syndrome_q, decode_data_q};
+    // The class is taken from the registered syndrome, not registered itself. After the
+    // syndrome tree, the match against every column does not fit ahead of the register at
+    // D = 135, and a syndrome of 0 (raw mode included) still gives class none.
+    always_comb begin
+      if (decode_syndrome_q == '0) begin
+        syndrome_class = CLASS_NONE;
+      end else if (CORRECTABLE[SYND_W'(decode_syndrome_q)]) begin
+        syndrome_class = CLASS_CORRECTED;
+      end else begin
+        syndrome_class = CLASS_UNCORRECTABLE;
+      end
+    end
+
+    assign return_in = {syndrome_class, decode_syndrome_q, decode_data_q};
     assign collar_lane_syndrome = SYND_W'(return_word[WIDTH+:CHECK_BITS]);
     assign collar_lane_class = gmb_ecc_class_e'(return_word[WIDTH+CHECK_BITS+:CLASS_W]);
     assign func_rdata = DATA_W'(decode_data_q);
@@ -397,9 +422,9 @@ module gmb_collar
       end
     end
 
-    assign func_ecc_corrected = func_read_q[TEST_LAT-1] & (decode_class_q == CLASS_CORRECTED);
+    assign func_ecc_corrected = func_read_q[TEST_LAT-1] & (syndrome_class == CLASS_CORRECTED);
     assign func_ecc_uncorrectable = func_read_q[TEST_LAT-1] &
-        (decode_class_q == CLASS_UNCORRECTABLE);
+        (syndrome_class == CLASS_UNCORRECTABLE);
 
     always_comb begin
       collar_wrap_ecc_event = '0;
@@ -411,15 +436,23 @@ module gmb_collar
       end
     end
 
-    assign unused_code = ^{func_mask, decode_data, decode_syndrome};
+    assign unused_code = ^{func_mask, decode_data, decode_syndrome, decode_class};
   end else begin : g_no_code
     logic unused_code;
 
     assign unused_code = ^{func_rst_n, wrap_collar_ecc_mode, lane_collar_inject, test_inject_q};
     assign test_inject_q = '0;
-    assign test_write_word = test_wdata_q;
-    assign func_write_word = func_wdata & WIDTH_MASK;
     assign func_write_mask = func_mask & WIDTH_MASK;
+
+    always_comb begin
+      if (win_open) begin
+        mem_wdata = win_collar.wdata & WIDTH_MASK;
+      end else if (func_stall) begin
+        mem_wdata = test_wdata_q;
+      end else begin
+        mem_wdata = func_wdata & WIDTH_MASK;
+      end
+    end
     assign func_rdata = mem_rdata & WIDTH_MASK;
     assign return_in = mem_rdata[WIDTH-1:0];
     assign collar_lane_syndrome = '0;
@@ -483,5 +516,14 @@ module gmb_collar
 
   assign return_word = (return_count_q == '0) ? return_in : return_q[return_rd_ptr_q];
   assign collar_lane_rdata = DATA_W'(return_word[WIDTH-1:0]);
+
+  function automatic logic [(2**SYND_W)-1:0] correctable_syndromes(int unsigned data_bits,
+                                                                   int unsigned raw_bits);
+    logic [(2**SYND_W)-1:0] columns = '0;
+    for (int unsigned bit_index = 0; bit_index < raw_bits; bit_index++) begin
+      columns[ecc_column(data_bits, bit_index)] = 1'b1;
+    end
+    return columns;
+  endfunction
 
 endmodule

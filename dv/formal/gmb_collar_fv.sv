@@ -215,8 +215,6 @@ module gmb_collar_fv
         assume (g_copy[0].u_collar.g_code.decode_data_q == g_copy[1].u_collar.g_code.decode_data_q);
         assume (g_copy[0].u_collar.g_code.decode_syndrome_q ==
                 g_copy[1].u_collar.g_code.decode_syndrome_q);
-        assume (g_copy[0].u_collar.g_code.decode_class_q ==
-                g_copy[1].u_collar.g_code.decode_class_q);
       end
     end
   end
