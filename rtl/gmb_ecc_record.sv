@@ -164,11 +164,21 @@ module gmb_ecc_record
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (pick_any) begin
-      pick_macro_q <= pick_macro;
-      pick_addr_q <= pick_addr;
-      pick_syndrome_q <= pick_syndrome;
+  // a controller without ecc entries never takes an event, so its pick is tied off
+  if (LANES == 0) begin : g_no_pick
+    logic unused_pick;
+
+    assign unused_pick = ^{pick_macro, pick_addr, pick_syndrome};
+    assign pick_macro_q = '0;
+    assign pick_addr_q = '0;
+    assign pick_syndrome_q = '0;
+  end else begin : g_pick
+    always_ff @(posedge clk) begin
+      if (pick_any) begin
+        pick_macro_q <= pick_macro;
+        pick_addr_q <= pick_addr;
+        pick_syndrome_q <= pick_syndrome;
+      end
     end
   end
 
