@@ -13,6 +13,7 @@ module gmb_diag_group
     input logic [GROUP_LANES-1:0] slot_group_next_inf,
     input logic [GROUP_LANES-1:0][STAMP_W-1:0] slot_group_next_stamp,
     input logic [GROUP_LANES-1:0] merge_group_pop,
+    input logic merge_group_popped,
     output logic group_merge_entry_q,
     output logic group_merge_inf_q,
     output logic [STAMP_W-1:0] group_merge_stamp_q,
@@ -133,10 +134,11 @@ module gmb_diag_group
     end
   end
 
-  // choice taken by this cycle's pop
+  // Choice taken by this cycle's pop. The choice without a pop reads the group's own pop
+  // from the merge, not an OR of the lane pops, because the pop is the latest input here.
   always_comb begin
     choice_select = '0;
-    choice_select[CHOICE_NONE] = !(|merge_group_pop);
+    choice_select[CHOICE_NONE] = !merge_group_popped;
     for (int lane = 0; lane < GROUP_LANES; lane++) begin
       choice_select[lane] = merge_group_pop[lane];
     end

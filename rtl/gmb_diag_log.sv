@@ -164,6 +164,7 @@ module gmb_diag_log
         .slot_group_next_inf(slot_next_inf[FIRST+:GROUP_LANES]),
         .slot_group_next_stamp(slot_next_stamp[FIRST+:GROUP_LANES]),
         .merge_group_pop(merge_slot_pop[FIRST+:GROUP_LANES]),
+        .merge_group_popped(merge_group_pop[group]),
         .group_merge_entry_q(group_merge_entry_q[group]),
         .group_merge_inf_q(group_merge_inf_q[group]),
         .group_merge_stamp_q(group_merge_stamp_q[group]),
