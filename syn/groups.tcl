@@ -12,6 +12,7 @@ set report_groups {
   {compare            {*.u_compare.*} 0}
   {fail_fifo          {*.u_fail_fifo.*} 0}
   {lane               {*.u_lane.*} 0}
+  {codec              {*.u_collar.g_code.*} 0}
   {collar             {*.u_collar.*} 0}
   {analyzer           {*.u_bira.*} 0}
   {repair_segment     {*.u_repair_seg.*} 0}
@@ -34,6 +35,7 @@ set report_groups {
   {powerup            {*.u_powerup.*} 0}
   {fault_report       {*.u_fault_report.*} 0}
   {online             {*.u_online.*} 0}
+  {ecc_record         {*.u_ecc_record.*} 0}
   {hub                {u_core.u_hub.*} 0}
   {top                {*} 0}
 }
