@@ -103,7 +103,7 @@ module gmb_collar_chk
   function automatic logic [DATA_W-1:0] encode(logic [DATA_W-1:0] data);
     logic [DATA_W-1:0] raw;
     logic [SYND_W-1:0] check;
-    raw = '0;
+    raw   = '0;
     check = '0;
     for (int unsigned bit_index = 0; bit_index < DATA_BITS; bit_index++) begin
       raw[bit_index] = data[bit_index];
