@@ -754,7 +754,8 @@ The collar of an ECC entry holds one encoder and one decoder, which the owner's 
 and the test share. The owner writes D-bit words on ``func_wdata[D-1:0]``, and higher bits
 are ignored. The encoder forms the raw word on ``mem_wdata``, and ``mem_mask`` has every
 bit below W set, because ``func_mask`` is not used: every functional write of an ECC entry
-writes a whole word. The decoder's outputs are registered. A functional read performed on
+writes a whole word. The decoder's data and syndrome are registered, and the class is
+decoded from the registered syndrome. A functional read performed on
 edge k returns its corrected data on ``func_rdata[D-1:0]`` (higher bits 0) after edge
 k + RL, one cycle later than ``mem_rdata``, together with ``func_ecc_corrected`` (class
 corrected) or ``func_ecc_uncorrectable`` (class uncorrectable), for one cycle. Both flags
