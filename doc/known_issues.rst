@@ -16,6 +16,8 @@ No target is missed in the release runs on commit ``427910a`` (``README.rst``, M
 results). March C- at read latency 2 is checked against 10N + 32
 at link stages 0, 1 and 3, also in the worst ends of run (suites ``cycles``,
 ``cycles_end``, ``two_port_cycles`` and their ``_l0`` and ``_l3`` configurations).
+On the ECC entries, which are not yet released, the worst end of run at three link
+stages is one cycle over 10N + 32 (see ECC-protected macros).
 
 Checks not run or waived
 ------------------------
@@ -176,9 +178,11 @@ ECC-protected macros
 
 The ECC entries of the full table, their collars, lanes, analyzer verdict and functional
 error record are built and wired into both shipped tops, and run by the suites ``ecc``,
-``ecc_log_stop``, ``ecc_powerup``, ``ecc_func`` and ``ecc_func_safety`` and the unit
+``ecc_cycles``, ``ecc_l0``, ``ecc_l3``, ``ecc_log_stop``, ``ecc_powerup``, ``ecc_func``,
+``ecc_func_safety``, ``ecc_record``, ``ecc_record_safety``, ``cover_ecc``,
+``cover_ecc_stop`` and ``cover_ecc_func``, the layout and gate suites, and the unit
 benches ``unit_ecc``, ``unit_collar_ecc``, ``unit_ecc_record``, ``unit_lane_ecc`` and
-``unit_lane_ecc_rtl``. The items below remain open.
+``unit_lane_ecc_rtl``. They are not yet part of a release. The items below remain open.
 
 .. list-table::
    :header-rows: 1
@@ -186,46 +190,54 @@ benches ``unit_ecc``, ``unit_collar_ecc``, ``unit_ecc_record``, ``unit_lane_ecc`
 
    * - Item
      - Reason and state
-   * - Implementation
-     - No ECC entry has been synthesized, placed, routed, checked for equivalence or
-       simulated at gate level. The owner's write path through the encoder and the widest
-       decoder are therefore untimed. The layout build still has no ECC entry, and the
-       gate-level netlist of ``make gatesim`` predates the ports ``func_ecc_corrected`` and
-       ``func_ecc_uncorrectable``.
-   * - Whole runs on the current tree
-     - ``make lint`` and ``make format-check`` pass on the tree that holds the ECC work, and
-       ``make test`` was run on it (see Failing tests). ``make coverage``, ``make formal``,
-       ``make mutants`` and ``.ci/run`` have not yet been run on it, so the coverage figure
-       with the ECC lines counted is not known. The ECC figures of ``README.rst`` were
-       measured by the named suites on earlier commits of the same work.
-   * - Code proofs
-     - The formal tasks of the encoder and decoder prove their properties at D = 8, 32 and
-       64 only, in runs on earlier commits of the ECC work. The proof at D = 135 did not
-       finish within 300 s. The codec checkers are deferred immediate
-       assertions, because the codec has no clock, and not concurrent assertions.
    * - End of run at three link stages
-     - An ECC entry's finish is one cycle later than a plain entry's, so by reasoning its
-       worst end of run at three link stages and N = 64 would be about 673 ``clk`` cycles
-       against the limit of 672. This has not been measured.
+     - An ECC entry's lane finishes at e + RL + 7, one run cycle after a plain entry's, and
+       every end-of-run event of the lane follows one cycle later. At three link stages
+       March C- at read latency 2 takes 672, 10,272 and 163,872 ``clk`` cycles with no fail
+       (N = 64, 1,024 and 16,384), exactly at 10N + 32, and 673, 10,273 and 163,873 where the
+       last read logs, one above the target (suite ``ecc_l3``, whose two worst-end tests are
+       marked as known issues). At zero and one link stages the worst ends are 667 and 669
+       at N = 64 (suites ``ecc_l0``, ``ecc_cycles``). Taking the compare's first register out
+       of an ECC lane, whose decode register already holds the read data, would bring every
+       such event one cycle earlier. That change reshapes the lane pipeline and its fail FIFO
+       margin and has not been made.
+   * - Implementation
+     - Both tops with the full table were synthesized at seed 0 only, after the class of a
+       read was moved behind the decode register, the owner's write word was rebuilt around
+       one late operand and a merge group's pop select was shortened. Every ``clk`` group met
+       its margin, but the synthesis tool's layout estimate met the clock by 0.5 ps (safety)
+       and 2.2 ps (production), on the owner's write path from ``func_wdata`` through the
+       shared encoder to ``mem_wdata``, which the specification keeps combinational. Seeds 1
+       and 2 have not been run. The layout build with its ECC entry was placed, routed,
+       checked for equivalence and simulated at gate level on commits before those RTL
+       changes (``make pnr``, ``make equivalence``, ``make equivalence-bugs``,
+       ``make gatesim``), and its hold slack at the fast corner fell to 14.5 ps, on a link
+       path outside the ECC logic.
+   * - Code proofs
+     - The encoder and decoder are proved at D = 8, 32 and 64. The proof at D = 135 did not
+       finish within 300 s. The codec has no clock, so its own checkers are deferred
+       immediate assertions, and the same rules run as concurrent assertions of the collar
+       checker on the collar's words. The collar's code words are proved at 8 data bits
+       only (``gmb_collar_code``), because the two-collar harness with the code properties did
+       not finish within 300 s. The error record is proved at two ECC lanes, and its
+       saturation only from any start state, since 32,768 events are needed from reset.
    * - Lane unit bench
      - The ECC builds of the lane bench do not check the functional flags, and no build of
-       it has the safety build's ECC configuration.
+       it has the safety build's ECC configuration. Mutant row 54 (the injected position of
+       a test write) is seen only by the lane bench's check of the words at the macro pins,
+       because the next pass rewrites the word before any read.
    * - Error record
-     - A clear of the record in the cycle of a new event is checked only by a sweep of the
-       clear's cycle, and the bound of L + 4 cycles from a flag to the record is not measured
-       at the registers.
+     - In the production build the cycle in which a TAP access executes is tied to no pin,
+       so suite ``ecc_record`` checks a clear against a stream of events only, and the bound
+       from a flag to the registers is measured in the safety build (suite
+       ``ecc_record_safety``).
    * - Log entry
      - A log entry does not hold the run's ``ECC`` mode, so software reading the log must keep
        the mode of the run.
-   * - Failing tests
-     - A ``make test`` of this tree passed 1,130 tests and failed 31. The 30 cases of the unit
-       bench ``unit_diag_log`` fail on load word 8, whose bit 15 now carries the run's
-       ``ECC`` mode while the bench still expects it clear. Suite ``full`` ended with the
-       four-state simulator's exit code 1 before writing its results, and the cause has not
-       yet been read. Both passed before the ECC work and must pass again.
-   * - Mutant row 53
-     - The row of ``dv/mutants/mutants.tsv`` on the fault report's cause priority has not yet
-       been run against suite ``powerup``.
+   * - Gate-level simulation
+     - The gate test runs the ECC entry in raw and through mode over rows 0 to 15, not in the
+       injection modes, and the reset bench makes no functional read, so it shows the flags
+       known after reset only while no read is in flight.
 
 Weaknesses
 ----------
@@ -346,3 +358,20 @@ Weaknesses
      - On the full table one ``clk`` cycle costs about 5 to 8 ms of simulation with the
        design idle, so ``full`` takes most of its time in the TAP traffic of its setup and
        log drain.
+   * - Deliberate ECC netlist bugs
+     - A deliberate bug of ``dv/gate/rtl_bugs.tsv`` that leaves a register unread cannot be
+       checked, because the paired reference of the copy drops that register and the job
+       stops without a verdict. The ECC rows therefore plant their bugs at a register's
+       input. Row ``ecc_decode_gate`` lands on whatever gate the router put two levels up
+       the cone of a decode register, so a later layout may move it.
+   * - Cover monitors
+     - The ECC cover monitors read internal signals of the collar, the wrapper and the
+       record by name (for example ``test_inject_q``, ``settings_q`` and ``rec_q``), so a
+       rename stops the coverage build until they follow it. The mode a bin counts comes
+       from the wrapper's own settings register, so the bins cannot catch a wrong mode, which
+       the model comparison of every test does.
+   * - Flag monitor
+     - Stopping the testbench's ECC flag monitor (``FlagMonitor.stop`` in ``dv/env/ecc.py``)
+       after flags have risen failed a layout test with a cancelled task that kept running,
+       so the layout suite leaves the monitor to the end of the test. The cause has not been
+       found.
