@@ -31,7 +31,7 @@ LIST_TIMEOUT = 120
 UNIT_TIMEOUT = 900
 CXX_OPT = "-O1"
 
-# wall seconds of each run of make test at two jobs, for the order of a fresh build folder;
+# wall seconds of each four-state run at two jobs, for the order of a fresh build folder;
 # later runs go by <build>/test/times.json
 EXPECTED_SECONDS = {
     "full": 1713, "powerup": 627, "unit_repair": 590, "unit_bira": 374, "march": 242,
@@ -41,6 +41,9 @@ EXPECTED_SECONDS = {
     "review": 34, "apb": 31, "unit_issue": 30, "functional": 16, "model": 6, "sram_model": 5,
     "repair_stall": 3,
 }
+# the same for the Verilator runs of make test on two cores, suites with coverage and unit
+# benches
+EXPECTED_SECONDS_VERILATOR = {}
 TIMES_FILE = Path("test") / "times.json"
 
 SUITE_DEFAULTS = {
@@ -687,35 +690,55 @@ class Runner:
 
     # order of the runs
 
+    def times_prefix(self):
+        """Four-state runs keep their bare names in times.json, the others a prefix of their own."""
+        if self.simulator == "poppy":
+            return ""
+        return f"{self.simulator}{'-coverage' if self.args.coverage else ''}:"
+
     def load_times(self):
         try:
             times = json.loads((self.build / TIMES_FILE).read_text())
         except (OSError, ValueError):
             return {}
-        return {name: float(seconds) for name, seconds in times.items() if isinstance(seconds, (int, float))}
+        prefix = self.times_prefix()
+        return {name[len(prefix):]: float(seconds) for name, seconds in times.items()
+                if isinstance(seconds, (int, float)) and name.startswith(prefix)
+                and (prefix or ":" not in name)}
 
     def save_times(self, walls):
-        if self.simulator != "poppy" or self.args.coverage or self.args.testcase or not walls:
+        if self.args.testcase or not walls:
             return
         path = self.build / TIMES_FILE
-        times = dict(self.load_times(), **{name: round(seconds, 1) for name, seconds in walls.items()})
+        try:
+            times = json.loads(path.read_text())
+        except (OSError, ValueError):
+            times = {}
+        if not isinstance(times, dict):
+            times = {}
+        prefix = self.times_prefix()
+        times.update({prefix + name: round(seconds, 1) for name, seconds in walls.items()})
+        # make test runs several runners side by side, so a reader never sees half a file
+        scratch = path.with_name(f"{path.name}.{os.getpid()}")
         try:
             path.parent.mkdir(parents=True, exist_ok=True)
-            path.write_text(json.dumps(times, indent=1, sort_keys=True) + "\n")
+            scratch.write_text(json.dumps(times, indent=1, sort_keys=True) + "\n")
+            os.replace(scratch, path)
         except OSError as error:
             print(f"run_tests: {rel(path)} not written: {error}")
 
     def order(self, tasks):
         """Longest first, so that the parallel jobs end together: the wall time of the last run
         in this build folder, else the expected time, else a quarter of the time-out."""
-        measured = self.load_times() if self.simulator == "poppy" else {}
+        measured = self.load_times()
+        expected = EXPECTED_SECONDS if self.simulator == "poppy" else EXPECTED_SECONDS_VERILATOR
 
         def weight(item):
             name = task_name(item)
             if name in measured:
                 return measured[name]
-            if name in EXPECTED_SECONDS:
-                return EXPECTED_SECONDS[name]
+            if name in expected:
+                return expected[name]
             kind, what = item
             if kind == "suite":
                 return what.timeout / 4
