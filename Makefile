@@ -92,7 +92,8 @@ elab: $(BUILDS:%=elab-%) elab-layout
 # make test runs every suite on Verilator with coverage, one model per configuration, and
 # make coverage reads that data. The four-state simulator takes the suites of
 # FOUR_STATE_SUITES, whose Verilator builds would cost more than their runs, and the tests
-# that need X, side by side with the Verilator runs.
+# that need X, side by side with the Verilator runs from the start, so that none of them is
+# left to run alone after the Verilator pool.
 TEST_DIR := $(BUILD_DIR)/test
 FOUR_STATE_SUITES := full layout gate
 FOUR_STATE_TESTS := sram_model:read_latency_and_x,random_faults_repaired \
@@ -107,14 +108,14 @@ test:
 	  $(SIM_RUN) --suite $$suite --jobs 1 --build-dir $(BUILD_DIR) --summary $(TEST_DIR)/part-$$suite.txt \
 	    > $(TEST_DIR)/$$suite.log 2>&1 & \
 	done; \
-	$(SIM_RUN) --model --units --sim verilator --coverage $(VERILATOR_EXCLUDE:%=--exclude %) \
-	  --jobs $(JOBS) --build-dir $(BUILD_DIR) --summary $(TEST_DIR)/part-verilator.txt || true; \
 	for item in $(FOUR_STATE_TESTS); do \
 	  $(SIM_RUN) --suite $${item%%:*} --testcase $${item#*:} --jobs 1 --build-dir $(BUILD_DIR) \
 	    --summary $(TEST_DIR)/part-$${item%%:*}.txt || true; \
-	done; \
+	done > $(TEST_DIR)/four_state_tests.log 2>&1 & \
+	$(SIM_RUN) --model --units --sim verilator --coverage $(VERILATOR_EXCLUDE:%=--exclude %) \
+	  --jobs $(JOBS) --build-dir $(BUILD_DIR) --summary $(TEST_DIR)/part-verilator.txt || true; \
 	wait || true; \
-	for suite in $(FOUR_STATE_SUITES); do cat $(TEST_DIR)/$$suite.log; done; \
+	for log in $(FOUR_STATE_SUITES) four_state_tests; do cat $(TEST_DIR)/$$log.log; done; \
 	$(PYTHON) scripts/test_summary.py $(TEST_DIR)/summary.txt $(TEST_DIR)/part-verilator.txt \
 	  $(FOUR_STATE_SUITES:%=$(TEST_DIR)/part-%.txt) \
 	  $(foreach item,$(FOUR_STATE_TESTS),$(TEST_DIR)/part-$(firstword $(subst :, ,$(item))).txt)
