@@ -3,9 +3,11 @@
 
 import argparse
 import csv
+import json
 import re
 import shutil
 import sys
+import threading
 import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
@@ -16,6 +18,7 @@ from run_tests import run_command  # noqa: E402
 ROOT = Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 BUILD = ROOT / "build" / "mutants"
+TIMES = BUILD / "times.json"
 COLUMNS = ("id", "unit", "class", "operator", "file", "line", "old", "new", "test", "note")
 
 # unit benches: a build step, a run step, the line by which the run names a failed test, and
@@ -81,6 +84,10 @@ SUITE_BUILD_ERROR = re.compile(r"^FAIL .*\(suite\): (set-up|compile exit code)",
 SUITE_TIMEOUT = re.compile(r"^FAIL .*\(suite\): (compile )?timed out", re.MULTILINE)
 SUITE_FAIL = re.compile(r"^FAIL(?: \(known issue\))? +\S+: (?P<name>\S+)(?:: (?P<detail>.*))?$",
                         re.MULTILINE)
+
+# wall seconds of the clean build and run of each test at two jobs, for the order of a fresh
+# build folder
+EXPECTED_SECONDS = {}
 
 # a test runner's own wall-clock limit
 TIMEOUT_EXIT = 124
@@ -262,40 +269,106 @@ def run(args):
         verdict, seconds = run_one(None, test, BUILD / "base" / re.sub(r"\W", "_", test), args.timeout)
         took = f" in {seconds:.0f} s" if verdict == "survived" else ""
         print(f"test {test}: {'passes' if verdict == 'survived' else verdict} on rtl/{took}", flush=True)
-        return test, (verdict, seconds)
+        return verdict, seconds
 
-    jobs = max(1, args.jobs)
-    with ThreadPoolExecutor(max_workers=jobs) as pool:
-        baseline = dict(pool.map(clean, sorted({row["test"] for row in rows})))
-
-    def one(row):
-        state, seconds = baseline[row["test"]]
+    def one(row, state, seconds):
         if state != "survived":
-            return row, f"not run, {row['test']} does not pass on rtl/", 0.0
+            return f"not run, {row['test']} does not pass on rtl/", 0.0
         # other jobs share the machine, so a mutant gets twenty times the clean run, at least
         # five minutes, before a time-out is called
         limit = max(300, int(20 * seconds))
         start = time.monotonic()
         verdict, _ = run_one(row, row["test"], BUILD / f"m{row['id']}", limit, args.timeout)
-        return row, verdict, time.monotonic() - start
+        return verdict, time.monotonic() - start
 
-    # the longest clean runs start first, so that none of them is left to run alone at the end
-    rows.sort(key=lambda row: -baseline[row["test"]][1])
-    with ThreadPoolExecutor(max_workers=jobs) as pool:
-        for row, verdict, seconds in pool.map(one, rows):
-            passed = verdict.startswith("killed") or (verdict == "survived" and accounted(row))
-            if verdict == "survived" and accounted(row):
-                verdict = "survived, " + row["note"].split(":", 1)[0]
-            # a survivor listed in doc/known_issues.rst is reported and does not fail the run
-            known = not passed and row.get("note", "").startswith("known issue")
-            results.append(passed or known)
-            state = "PASS" if passed else ("KNOWN" if known else "FAIL")
-            print(f"mutant {row['id']:>3} {row['unit']:<10} {row['test']:<18} {state} {verdict} "
-                  f"({seconds:.0f} s)", flush=True)
+    def record(row, verdict, seconds):
+        passed = verdict.startswith("killed") or (verdict == "survived" and accounted(row))
+        if verdict == "survived" and accounted(row):
+            verdict = "survived, " + row["note"].split(":", 1)[0]
+        # a survivor listed in doc/known_issues.rst is reported and does not fail the run
+        known = not passed and row.get("note", "").startswith("known issue")
+        results.append(passed or known)
+        state = "PASS" if passed else ("KNOWN" if known else "FAIL")
+        print(f"mutant {row['id']:>3} {row['unit']:<10} {row['test']:<18} {state} {verdict} "
+              f"({seconds:.0f} s)", flush=True)
 
+    schedule(rows, clean, one, record, max(1, args.jobs), expected_times())
     failed = len(results) - sum(results)
     print(f"{sum(results)} passed, {failed} failed")
     return 0 if failed == 0 else 1
+
+
+def expected_times():
+    """Wall seconds of the clean build and run of each test in the last run in this build folder,
+    else of the table above."""
+    try:
+        times = json.loads(TIMES.read_text())
+    except (OSError, ValueError):
+        times = {}
+    times = {test: float(seconds) for test, seconds in times.items() if isinstance(seconds, (int, float))}
+    return dict(EXPECTED_SECONDS, **times)
+
+
+def schedule(rows, clean, one, record, jobs, expected):
+    """Run the clean copy of each test, then the rows of that test, on jobs workers. A row starts
+    as soon as its own test has passed on the clean copy, not after every clean run. The clean
+    runs start in the order of the work that hangs on them, the test's time (build and run) once
+    for the clean run and once for each row, and the rows in the order of their tests' times."""
+    tests = {}
+    for row in rows:
+        tests.setdefault(row["test"], []).append(row)
+    # a test of unknown time starts early, since it may be a long one
+    unknown = max(expected.values(), default=600.0)
+    ready = [(-expected.get(test, unknown) * (1 + len(members)), "clean", test)
+             for test, members in tests.items()]
+    waiting = len(ready)
+    measured = {}
+    lock = threading.Condition()
+
+    def worker():
+        nonlocal waiting
+        while True:
+            with lock:
+                while not ready and waiting:
+                    lock.wait()
+                if not ready:
+                    return
+                ready.sort(key=lambda item: item[0])
+                _, kind, what = ready.pop(0)
+            if kind == "clean":
+                start = time.monotonic()
+                try:
+                    state, seconds = clean(what)
+                except Exception as error:  # the test's rows then fail, and the others go on
+                    state, seconds = f"error {error}", 0.0
+                took = time.monotonic() - start
+                with lock:
+                    if state == "survived":
+                        measured[what] = took
+                    ready.extend((-took, "row", (row, state, seconds)) for row in tests[what])
+                    waiting -= 1
+                    lock.notify_all()
+            else:
+                row, state, seconds = what
+                try:
+                    verdict, took = one(row, state, seconds)
+                except Exception as error:  # counts as failed
+                    verdict, took = f"not run, error {error}", 0.0
+                with lock:
+                    record(row, verdict, took)
+
+    threads = [threading.Thread(target=worker) for _ in range(jobs)]
+    for thread in threads:
+        thread.start()
+    for thread in threads:
+        thread.join()
+    times = dict(expected_times(), **{test: round(seconds, 1) for test, seconds in measured.items()
+                                      if seconds is not None})
+    try:
+        TIMES.parent.mkdir(parents=True, exist_ok=True)
+        TIMES.write_text(json.dumps(times, indent=1, sort_keys=True) + "\n")
+    except OSError as error:
+        print(f"mutants: {TIMES} not written: {error}")
 
 
 def design_files(rtl):
