@@ -3,6 +3,7 @@
 
 import argparse
 import concurrent.futures
+import json
 import os
 import re
 import shutil
@@ -15,6 +16,10 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[2]
 FORMAL_DIR = ROOT / "dv" / "formal"
 RTL_DIR = ROOT / "rtl"
+
+# wall seconds of the slowest tasks at two jobs, for the order of a fresh build folder; later
+# runs go by formal/times.json in the build folder
+EXPECTED_SECONDS = {}
 
 
 def read_tasks(sby_path):
@@ -103,6 +108,31 @@ def proof_jobs(selected):
     return jobs
 
 
+def load_times(build_dir):
+    try:
+        times = json.loads((build_dir / "times.json").read_text())
+    except (OSError, ValueError):
+        return {}
+    return {name: float(seconds) for name, seconds in times.items() if isinstance(seconds, (int, float))}
+
+
+def save_times(build_dir, results):
+    times = dict(load_times(build_dir))
+    times.update({name: round(result[1], 1) for name, result in results.items() if result[1] > 0})
+    try:
+        (build_dir / "times.json").write_text(json.dumps(times, indent=1, sort_keys=True) + "\n")
+    except OSError as error:
+        print(f"formal: {build_dir / 'times.json'} not written: {error}")
+
+
+def longest_first(jobs, build_dir):
+    """The tasks of the last run in this build folder, else the expected ones, start in order of
+    their run time, and a task known to neither starts first, so that no long task is left to
+    run alone at the end."""
+    times = dict(EXPECTED_SECONDS, **load_times(build_dir))
+    return sorted(jobs, key=lambda job: -times.get(job[0], float("inf")))
+
+
 def run_proofs(args, build_dir):
     jobs = proof_jobs(args.only)
     if not jobs:
@@ -112,7 +142,7 @@ def run_proofs(args, build_dir):
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = {
             pool.submit(run_task, sby_path, task, build_dir / name, RTL_DIR, args.timeout): name
-            for name, sby_path, task in jobs
+            for name, sby_path, task in longest_first(jobs, build_dir)
         }
         for future in concurrent.futures.as_completed(futures):
             name = futures[future]
@@ -122,6 +152,7 @@ def run_proofs(args, build_dir):
                 results[name] = ("ERROR", 0.0, None, str(error))
             status, seconds, log_path, detail = results[name]
             print(f"{status:8s} {name:36s} {seconds:7.1f} s  {detail}", flush=True)
+    save_times(build_dir, results)
     failed = [name for name, result in results.items() if result[0] != "PASS"]
     summary = [f"{results[name][0]:8s} {name:36s} {results[name][1]:7.1f} s  {results[name][3]}"
                for name, _, _ in jobs]
