@@ -41,9 +41,22 @@ EXPECTED_SECONDS = {
     "review": 34, "apb": 31, "unit_issue": 30, "functional": 16, "model": 6, "sram_model": 5,
     "repair_stall": 3,
 }
-# the same for the Verilator runs of make test on two cores, suites with coverage and unit
-# benches
-EXPECTED_SECONDS_VERILATOR = {}
+# the same for the Verilator runs of make test, suites with coverage and unit benches, held to
+# two cores, and for the runs that it did not reach, the older figures above
+EXPECTED_SECONDS_VERILATOR = {
+    "ecc": 918, "powerup": 764, "ctrl1_safety": 747, "two_port_powerup_l3": 578,
+    "two_port_powerup_l0": 502, "two_port_powerup": 490, "unit_repair": 289, "ctrl1": 287,
+    "two_port": 267, "two_port_l0": 261, "two_port_l3": 258, "march": 242, "unit_access": 235,
+    "two_port_system_l3": 228, "two_port_cycles": 219, "two_port_system": 218, "unit_online": 180,
+    "two_port_system_safety": 174, "two_port_system_safety_l0": 170, "unit_bira": 166, "bira": 166,
+    "unit_diag_log": 146, "ecc_func_safety": 142, "ctrl3_safety": 141, "two_port_cycles_l0": 132,
+    "sched": 131, "log_stop": 124, "two_port_cycles_l3": 117, "ecc_func": 111, "programs": 103,
+    "two_port_stall": 102, "two_port_stall_l0": 96, "cycles_long": 96, "faults": 93, "repair": 92,
+    "run_control": 80, "online": 73, "two_port_deep": 69, "two_port_deep_l0": 68,
+    "two_port_deep_l3": 68, "unit_lane": 60, "tap_regs": 58, "cycles": 54, "resets": 44,
+    "review": 34, "apb": 31, "unit_issue": 30, "functional": 16, "model": 6, "sram_model": 5,
+    "repair_stall": 3,
+}
 TIMES_FILE = Path("test") / "times.json"
 
 SUITE_DEFAULTS = {
