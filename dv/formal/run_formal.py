@@ -17,9 +17,36 @@ ROOT = Path(__file__).resolve().parents[2]
 FORMAL_DIR = ROOT / "dv" / "formal"
 RTL_DIR = ROOT / "rtl"
 
-# wall seconds of the slowest tasks at two jobs, for the order of a fresh build folder; later
-# runs go by formal/times.json in the build folder
-EXPECTED_SECONDS = {}
+# wall seconds of each task in a make formal held to two cores, for the order of a fresh build
+# folder; later runs go by formal/times.json in the build folder
+EXPECTED_SECONDS = {
+    "gmb_bira_queue_prove_r1c2": 300, "gmb_ecc_prove_d64": 51, "gmb_cread_order_bmc_6x2": 45,
+    "gmb_scheduler_flags_cover_3x2_link3": 30, "gmb_cread_order_bmc_3x4": 24,
+    "gmb_cread_order_bmc_4x1": 22, "gmb_collar_prove_safety_ecc": 20,
+    "gmb_collar_prove_prod_2p_ecc": 19, "gmb_log_fifo_prove_depth4": 9,
+    "gmb_log_fifo_prove_depth5": 8, "gmb_fail_fifo_prove_full_log_link3": 8, "gmb_ecc_prove_d32": 8,
+    "gmb_addr_order_cover_12x4": 7, "gmb_bira_queue_prove_r2c2": 7, "gmb_fail_fifo_prove_link3": 7,
+    "gmb_fail_fifo_prove_ecc_link1": 6, "gmb_scheduler_flags_cover_3x2_link1": 6,
+    "gmb_bira_queue_cover_r2c2": 6, "gmb_scheduler_flags_prove_16x3_link3": 6,
+    "gmb_cread_order_bmc_6x2_single": 5, "gmb_cread_next_prove_6x2": 4,
+    "gmb_fail_fifo_prove_link1": 4, "gmb_bira_queue_prove_r2c1": 4, "gmb_cread_next_prove_3x4": 4,
+    "gmb_collar_prove_safety": 3, "gmb_collar_prove_safety_2p": 3, "gmb_access_rsp_cover_safety": 3,
+    "gmb_fail_fifo_prove_link0": 3, "gmb_scheduler_flags_prove_3x2_link3": 3,
+    "gmb_collar_prove_prod_2p": 3, "gmb_fail_fifo_prove_full_log_link0": 3,
+    "gmb_bira_queue_prove_r2c0": 2, "gmb_collar_prove_prod": 2, "gmb_bira_queue_prove_r0c0": 2,
+    "gmb_scheduler_flags_prove_3x2_link0": 2, "gmb_access_rsp_prove_safety": 2,
+    "gmb_fail_fifo_cover_link3": 2, "gmb_addr_order_cover_6x2": 2,
+    "gmb_scheduler_flags_prove_3x2_link1": 2, "gmb_collar_cover_safety_ecc": 2,
+    "gmb_bira_queue_prove_r0c2": 2, "gmb_cread_order_cover_3x4": 2, "gmb_regs_rsp_cover_safety": 2,
+    "gmb_regs_rsp_prove_prod": 2, "gmb_bira_queue_prove_r1c1": 2, "gmb_cread_next_prove_4x1": 2,
+    "gmb_cread_order_cover_6x2": 2, "gmb_ecc_prove_d8": 2, "gmb_fail_fifo_cover_link1": 2,
+    "gmb_addr_order_prove_6x2": 1, "gmb_collar_cover_safety_2p": 1,
+    "gmb_regs_rsp_prove_safety_small": 1, "gmb_bira_queue_prove_r0c1": 1,
+    "gmb_collar_cover_safety": 1, "gmb_cread_order_cover_4x1": 1, "gmb_addr_order_prove_12x4": 1,
+    "gmb_bira_queue_prove_r1c0": 1, "gmb_regs_rsp_prove_safety": 1, "gmb_cread_next_cover_3x4": 1,
+    "gmb_collar_cover_prod": 1, "gmb_cread_next_cover_6x2": 1, "gmb_cread_next_cover_4x1": 1,
+    "gmb_cread_order_cover_6x2_single": 1, "gmb_ecc_cover_d8": 1, "gmb_log_fifo_cover_depth4": 1,
+}
 
 
 def read_tasks(sby_path):
