@@ -85,9 +85,34 @@ SUITE_TIMEOUT = re.compile(r"^FAIL .*\(suite\): (compile )?timed out", re.MULTIL
 SUITE_FAIL = re.compile(r"^FAIL(?: \(known issue\))? +\S+: (?P<name>\S+)(?:: (?P<detail>.*))?$",
                         re.MULTILINE)
 
-# wall seconds of the clean build and run of each test at two jobs, for the order of a fresh
-# build folder
-EXPECTED_SECONDS = {}
+# wall seconds of the clean build and run of each test in a make mutants held to two cores,
+# for the order of a fresh build folder
+EXPECTED_SECONDS = {
+    "suite:powerup": 239,
+    "unit:lane:BUILDS=5:3 6:1 7:3 8:0 5:1;FAULTS=0 1 2 3 4": 152,
+    "unit:ecc": 80,
+    "unit:lane": 63,
+    "suite:fail_credit": 56,
+    "unit:access:clk10_tck50": 52,
+    "unit:issue": 51,
+    "unit:repair:CONFIGS=small:1:4;SEEDS=1": 46,
+    "unit:repair:CONFIGS=geom:2:3;SEEDS=1": 36,
+    "suite:sched:budgets": 36,
+    "unit:lane:BUILDS=3:3 4:1;SEEDS=1": 36,
+    "unit:online:LINKS=1;TESTS=basic": 34,
+    "unit:lane:BUILDS=3:2:1 4:0:1;SEEDS=1": 34,
+    "suite:two_port:march_algorithms": 30,
+    "unit:diag_log:CONFIGS=4_0;SEEDS=1": 30,
+    "unit:bira:r0_c1_w144": 28,
+    "unit:shell": 25,
+    "unit:lane:BUILDS=0:3;SEEDS=1": 20,
+    "suite:repair:wafer_sort_flow": 16,
+    "suite:powerup:start_while_held_in_reset": 12,
+    "unit:online:LINKS=1;TESTS=resets": 12,
+    "suite:powerup:rst_n_alone_keeps_owners_running": 10,
+    "unit:ecc_record": 10,
+    "unit:bira:r1_c0_w32": 9,
+}
 
 # a test runner's own wall-clock limit
 TIMEOUT_EXIT = 124
