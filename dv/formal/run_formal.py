@@ -3,6 +3,7 @@
 
 import argparse
 import concurrent.futures
+import json
 import os
 import re
 import shutil
@@ -15,6 +16,37 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[2]
 FORMAL_DIR = ROOT / "dv" / "formal"
 RTL_DIR = ROOT / "rtl"
+
+# wall seconds of each task in a make formal held to two cores, for the order of a fresh build
+# folder; later runs go by formal/times.json in the build folder
+EXPECTED_SECONDS = {
+    "gmb_bira_queue_prove_r1c2": 300, "gmb_ecc_prove_d64": 51, "gmb_cread_order_bmc_6x2": 45,
+    "gmb_scheduler_flags_cover_3x2_link3": 30, "gmb_cread_order_bmc_3x4": 24,
+    "gmb_cread_order_bmc_4x1": 22, "gmb_collar_prove_safety_ecc": 20,
+    "gmb_collar_prove_prod_2p_ecc": 19, "gmb_log_fifo_prove_depth4": 9,
+    "gmb_log_fifo_prove_depth5": 8, "gmb_fail_fifo_prove_full_log_link3": 8, "gmb_ecc_prove_d32": 8,
+    "gmb_addr_order_cover_12x4": 7, "gmb_bira_queue_prove_r2c2": 7, "gmb_fail_fifo_prove_link3": 7,
+    "gmb_fail_fifo_prove_ecc_link1": 6, "gmb_scheduler_flags_cover_3x2_link1": 6,
+    "gmb_bira_queue_cover_r2c2": 6, "gmb_scheduler_flags_prove_16x3_link3": 6,
+    "gmb_cread_order_bmc_6x2_single": 5, "gmb_cread_next_prove_6x2": 4,
+    "gmb_fail_fifo_prove_link1": 4, "gmb_bira_queue_prove_r2c1": 4, "gmb_cread_next_prove_3x4": 4,
+    "gmb_collar_prove_safety": 3, "gmb_collar_prove_safety_2p": 3, "gmb_access_rsp_cover_safety": 3,
+    "gmb_fail_fifo_prove_link0": 3, "gmb_scheduler_flags_prove_3x2_link3": 3,
+    "gmb_collar_prove_prod_2p": 3, "gmb_fail_fifo_prove_full_log_link0": 3,
+    "gmb_bira_queue_prove_r2c0": 2, "gmb_collar_prove_prod": 2, "gmb_bira_queue_prove_r0c0": 2,
+    "gmb_scheduler_flags_prove_3x2_link0": 2, "gmb_access_rsp_prove_safety": 2,
+    "gmb_fail_fifo_cover_link3": 2, "gmb_addr_order_cover_6x2": 2,
+    "gmb_scheduler_flags_prove_3x2_link1": 2, "gmb_collar_cover_safety_ecc": 2,
+    "gmb_bira_queue_prove_r0c2": 2, "gmb_cread_order_cover_3x4": 2, "gmb_regs_rsp_cover_safety": 2,
+    "gmb_regs_rsp_prove_prod": 2, "gmb_bira_queue_prove_r1c1": 2, "gmb_cread_next_prove_4x1": 2,
+    "gmb_cread_order_cover_6x2": 2, "gmb_ecc_prove_d8": 2, "gmb_fail_fifo_cover_link1": 2,
+    "gmb_addr_order_prove_6x2": 1, "gmb_collar_cover_safety_2p": 1,
+    "gmb_regs_rsp_prove_safety_small": 1, "gmb_bira_queue_prove_r0c1": 1,
+    "gmb_collar_cover_safety": 1, "gmb_cread_order_cover_4x1": 1, "gmb_addr_order_prove_12x4": 1,
+    "gmb_bira_queue_prove_r1c0": 1, "gmb_regs_rsp_prove_safety": 1, "gmb_cread_next_cover_3x4": 1,
+    "gmb_collar_cover_prod": 1, "gmb_cread_next_cover_6x2": 1, "gmb_cread_next_cover_4x1": 1,
+    "gmb_cread_order_cover_6x2_single": 1, "gmb_ecc_cover_d8": 1, "gmb_log_fifo_cover_depth4": 1,
+}
 
 
 def read_tasks(sby_path):
@@ -103,6 +135,31 @@ def proof_jobs(selected):
     return jobs
 
 
+def load_times(build_dir):
+    try:
+        times = json.loads((build_dir / "times.json").read_text())
+    except (OSError, ValueError):
+        return {}
+    return {name: float(seconds) for name, seconds in times.items() if isinstance(seconds, (int, float))}
+
+
+def save_times(build_dir, results):
+    times = dict(load_times(build_dir))
+    times.update({name: round(result[1], 1) for name, result in results.items() if result[1] > 0})
+    try:
+        (build_dir / "times.json").write_text(json.dumps(times, indent=1, sort_keys=True) + "\n")
+    except OSError as error:
+        print(f"formal: {build_dir / 'times.json'} not written: {error}")
+
+
+def longest_first(jobs, build_dir):
+    """The tasks of the last run in this build folder, else the expected ones, start in order of
+    their run time, and a task known to neither starts first, so that no long task is left to
+    run alone at the end."""
+    times = dict(EXPECTED_SECONDS, **load_times(build_dir))
+    return sorted(jobs, key=lambda job: -times.get(job[0], float("inf")))
+
+
 def run_proofs(args, build_dir):
     jobs = proof_jobs(args.only)
     if not jobs:
@@ -112,7 +169,7 @@ def run_proofs(args, build_dir):
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = {
             pool.submit(run_task, sby_path, task, build_dir / name, RTL_DIR, args.timeout): name
-            for name, sby_path, task in jobs
+            for name, sby_path, task in longest_first(jobs, build_dir)
         }
         for future in concurrent.futures.as_completed(futures):
             name = futures[future]
@@ -122,6 +179,7 @@ def run_proofs(args, build_dir):
                 results[name] = ("ERROR", 0.0, None, str(error))
             status, seconds, log_path, detail = results[name]
             print(f"{status:8s} {name:36s} {seconds:7.1f} s  {detail}", flush=True)
+    save_times(build_dir, results)
     failed = [name for name, result in results.items() if result[0] != "PASS"]
     summary = [f"{results[name][0]:8s} {name:36s} {results[name][1]:7.1f} s  {results[name][3]}"
                for name, _, _ in jobs]
