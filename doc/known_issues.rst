@@ -276,14 +276,18 @@ Weaknesses
        commit ``427910a``).
    * - CI time on two cores
      - One whole ``.ci/run`` held to two cores (``taskset -c 0,1``) took 5,433 s (90.6
-       minutes) on commit ``427910a``, against about 90 minutes aimed at and the two-hour
-       limit, while the other six cores ran the release's synthesis, layout and equivalence
-       runs. The run of commit ``9e889f7`` took 83 minutes, and the suites added since
-       (``cycles_l0``, ``cycles_l3``, ``cycles_end_l0``, ``cycles_end_l3``,
-       ``two_port_system_safety``, ``two_port_system_safety_l0`` and ``two_port_meet``) took
-       the rest. The Verilator builds, one per suite configuration, take most of the time, so
-       every new suite configuration must share a build or be paid for elsewhere. On all eight cores
-       a whole run took 1,739 s (29 minutes).
+       minutes) on commit ``427910a`` of release 1.1. The ECC work adds suites, unit benches,
+       proofs and mutant rows, and from parts measured on two cores while other work loaded
+       the machine (``make -k -j 2 lint elab`` 252 s, ``make mutants`` 1,135 s,
+       ``make formal`` 357 s, and 27 of the 75 Verilator runs of ``make test``) a whole run
+       of the tree is estimated at 125 to 130 minutes, over the 90 minutes aimed at and over
+       the two-hour limit. It has not been measured whole. The 43 Verilator builds, one per
+       suite configuration with coverage, take most of it (the 32-macro safety builds of the
+       power-up suites 450 s to 720 s each), and no two of them can share a build because
+       every configuration differs in its table or its defines. The run order of the tests,
+       mutants and proofs now goes by their measured times, which gains under a minute per
+       target. On two cores the proof ``gmb_bira_queue_prove_r1c2`` reached its 300 s limit
+       once with nothing else on those cores.
    * - Layout build
      - The platform macros have no write mask, so the layout top has no ``func_mask`` port
        and every functional write stores the whole word. The two-port entry's shell sets
