@@ -22,6 +22,7 @@ rtl/gmb_repair_seg_chk.sv
 rtl/gmb_mem_wrap_bind.sv
 rtl/gmb_apb_chk.sv
 rtl/gmb_powerup_chk.sv
+rtl/gmb_fault_report_chk.sv
 rtl/gmb_safety_bind.sv
 rtl/gmb_online_chk.sv
 rtl/gmb_online_bind.sv

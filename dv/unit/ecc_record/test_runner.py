@@ -17,7 +17,8 @@ if COVERAGE_DIR:
 BENCHES = {
     "tb_ecc_record": (["gmb_pkg.sv", "gmb_ecc_record.sv", "gmb_ecc_record_chk.sv"],
                       "test_ecc_record"),
-    "tb_fault_report": (["gmb_pkg.sv", "gmb_fault_report.sv"], "test_fault_report"),
+    "tb_fault_report": (["gmb_pkg.sv", "gmb_fault_report.sv", "gmb_fault_report_chk.sv"],
+                        "test_fault_report"),
 }
 
 
