@@ -1,9 +1,7 @@
 module gmb_fault_report
   import gmb_pkg::*;
 #(
-    parameter int unsigned NUM_MACROS = 1,
-    parameter int unsigned NUM_CTRLS = 1,
-    parameter gmb_macro_cfg_t [NUM_MACROS-1:0] MACRO_CFG = '0
+    parameter int unsigned NUM_CTRLS = 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -28,9 +26,6 @@ module gmb_fault_report
   logic [NUM_CTRLS-1:0] fault_valid;
   logic [NUM_CTRLS-1:0] rec_valid;
   logic [NUM_CTRLS-1:0] record;
-  logic unused_cfg;
-
-  assign unused_cfg = ^{NUM_MACROS, MACRO_CFG};
 
   // A power-up fail is the controller's log write during a power-up run. Faults of one cycle
   // are taken in cause order: power-up, online, then an uncorrectable functional read.

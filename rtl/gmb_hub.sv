@@ -421,9 +421,7 @@ module gmb_hub
     end
 
     gmb_fault_report #(
-        .NUM_MACROS(NUM_MACROS),
-        .NUM_CTRLS (NUM_CTRLS),
-        .MACRO_CFG (MACRO_CFG)
+        .NUM_CTRLS(NUM_CTRLS)
     ) u_fault_report (
         .clk(clk),
         .rst_n(hub_rst_n),

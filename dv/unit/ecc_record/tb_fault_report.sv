@@ -40,8 +40,7 @@ module tb_fault_report
   end
 
   gmb_fault_report #(
-      .NUM_MACROS(1),
-      .NUM_CTRLS (NUM_CTRLS)
+      .NUM_CTRLS(NUM_CTRLS)
   ) u_fault_report (
       .clk(clk),
       .rst_n(rst_n),
