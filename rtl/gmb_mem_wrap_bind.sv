@@ -10,6 +10,7 @@ bind gmb_mem_wrap gmb_mem_wrap_chk #(
     .pool_held_q(pool_held_q),
     .lane_wrap_push(lane_wrap_push),
     .lane_wrap_push_entry(lane_wrap_push_entry),
+    .run_clear(run_clear),
     .run_not_analysed(run_not_analysed),
     .collar_wrap_ecc_event(collar_wrap_ecc_event)
 );

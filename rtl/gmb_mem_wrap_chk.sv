@@ -15,6 +15,7 @@ module gmb_mem_wrap_chk
     input logic pool_held_q,
     input logic lane_wrap_push,
     input gmb_fail_t lane_wrap_push_entry,
+    input logic run_clear,
     input logic run_not_analysed,
     input gmb_ecc_event_t collar_wrap_ecc_event
     // verilator lint_on UNUSEDSIGNAL
@@ -106,6 +107,16 @@ module gmb_mem_wrap_chk
   ))
   else $error("lane_fail raised without a fail entry");
 
+  lane_fail_on_push :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lane_wrap_push && !lane_wrap_push_entry.info && !run_clear |=> wrap_hub_link.lane_fail)
+  else $error("fail entry pushed without raising lane_fail");
+
+  lane_fail_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wrap_hub_link.lane_fail && !run_clear |=> wrap_hub_link.lane_fail)
+  else $error("lane_fail fell within a run");
+
   assert property (@(posedge clk) disable iff (!rst_n)
       wrap_hub_link.bira.not_analysed |->
       wrap_hub_link.bira.done && !wrap_hub_link.bira.repairable &&
@@ -127,5 +138,13 @@ module gmb_mem_wrap_chk
       collar_wrap_ecc_event
   ))
   else $error("ecc event on the link is not the collar's of the cycle before");
+
+  ecc_event_forwarded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      collar_wrap_ecc_event.valid |=>
+      wrap_hub_link.ecc_event.valid && wrap_hub_link.ecc_event == $past(
+      collar_wrap_ecc_event
+  ))
+  else $error("ecc event of the collar dropped or changed on its way to the link");
 
 endmodule
