@@ -96,6 +96,8 @@ module gmb_controller
   logic ctrl_load_send;
   logic [LOAD_IDX_W-1:0] ctrl_load_send_index;
   logic [LOAD_DATA_W-1:0] ctrl_load_send_data;
+  gmb_load_settings_t ctrl_load_settings;
+  gmb_load_range_t ctrl_load_range;
   logic ctrl_load_active_q;
   logic [LOAD_IDX_W-1:0] ctrl_load_index_q;
   logic ctrl_load_valid_q;
@@ -143,17 +145,26 @@ module gmb_controller
   assign ctrl_load_send_index = sched_ctrl_run_clear ? '0 : ctrl_load_index_q;
 
   always_comb begin
-    ctrl_load_send_data = '0;
+    ctrl_load_settings = '0;
+    ctrl_load_settings.elem_count = ctrl_load_prog.elem_count;
+    ctrl_load_settings.bg = sched_ctrl_settings.bg;
+    ctrl_load_settings.col_fast = sched_ctrl_settings.col_fast;
+    ctrl_load_settings.either_down = sched_ctrl_settings.either_down;
+    ctrl_load_settings.ecc = sched_ctrl_settings.ecc;
+    ctrl_load_settings.walk_passes = sched_ctrl_settings.walk_passes;
+  end
+
+  always_comb begin
+    ctrl_load_range = '0;
+    ctrl_load_range.row_first = sched_ctrl_settings.row_first;
+    ctrl_load_range.row_last = sched_ctrl_settings.row_last;
+  end
+
+  always_comb begin
     if (ctrl_load_send_index == LOAD_IDX_SETTINGS) begin
-      ctrl_load_send_data[3:0] = ctrl_load_prog.elem_count;
-      ctrl_load_send_data[6:4] = sched_ctrl_settings.bg;
-      ctrl_load_send_data[7] = sched_ctrl_settings.col_fast;
-      ctrl_load_send_data[8] = sched_ctrl_settings.either_down;
-      ctrl_load_send_data[15:14] = sched_ctrl_settings.ecc;
-      ctrl_load_send_data[23:16] = sched_ctrl_settings.walk_passes;
+      ctrl_load_send_data = ctrl_load_settings;
     end else if (ctrl_load_send_index == LOAD_IDX_RANGE) begin
-      ctrl_load_send_data[13:0]  = sched_ctrl_settings.row_first;
-      ctrl_load_send_data[29:16] = sched_ctrl_settings.row_last;
+      ctrl_load_send_data = ctrl_load_range;
     end else begin
       ctrl_load_send_data = ctrl_load_prog.elems[ctrl_load_send_index[ELEM_IDX_W-1:0]];
     end

@@ -61,25 +61,6 @@ module gmb_mem_wrap
   localparam int unsigned UNITS = 6;
   localparam int unsigned START_UNITS = 2;
 
-  // load word layouts
-  typedef struct packed {
-    logic [7:0] reserved_hi;
-    logic [WALK_W-1:0] walk_passes;
-    gmb_ecc_mode_e ecc;
-    logic [4:0] reserved_lo;
-    logic either_down;
-    logic col_fast;
-    gmb_bg_e bg;
-    logic [ELEM_CNT_W-1:0] elem_count;
-  } load_settings_t;
-
-  typedef struct packed {
-    logic [1:0] reserved_hi;
-    logic [ROW_W-1:0] row_last;
-    logic [1:0] reserved_lo;
-    logic [ROW_W-1:0] row_first;
-  } load_range_t;
-
   gmb_link_down_t hub_wrap_link;
   gmb_run_ctl_t run_next;
   logic start_next;
@@ -95,8 +76,8 @@ module gmb_mem_wrap
 
   logic load_open_q;
   logic load_en;
-  load_settings_t load_settings;
-  load_range_t load_range;
+  gmb_load_settings_t load_settings;
+  gmb_load_range_t load_range;
   gmb_prog_t prog_q;
   gmb_settings_t settings_q;
   logic run_not_analysed;
@@ -206,8 +187,8 @@ module gmb_mem_wrap
   end
 
   assign load_en = load_open_q & hub_wrap_link.load_valid;
-  assign load_settings = load_settings_t'(hub_wrap_link.load_data);
-  assign load_range = load_range_t'(hub_wrap_link.load_data);
+  assign load_settings = gmb_load_settings_t'(hub_wrap_link.load_data);
+  assign load_range = gmb_load_range_t'(hub_wrap_link.load_data);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

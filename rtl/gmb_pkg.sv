@@ -162,6 +162,33 @@ package gmb_pkg;
     gmb_bg_e bg;
   } gmb_settings_t;
 
+  // settings and range words of the program load
+  localparam int unsigned LOAD_ECC_LSB = 14;
+  localparam int unsigned LOAD_WALK_LSB = 16;
+  localparam int unsigned LOAD_ROW_LAST_LSB = 16;
+  localparam int unsigned LOAD_SETTINGS_PAD_LO_W = LOAD_ECC_LSB - ELEM_CNT_W - $bits(gmb_bg_e) - 2;
+  localparam int unsigned LOAD_SETTINGS_PAD_HI_W = LOAD_DATA_W - LOAD_WALK_LSB - WALK_W;
+  localparam int unsigned LOAD_RANGE_PAD_LO_W = LOAD_ROW_LAST_LSB - ROW_W;
+  localparam int unsigned LOAD_RANGE_PAD_HI_W = LOAD_DATA_W - LOAD_ROW_LAST_LSB - ROW_W;
+
+  typedef struct packed {
+    logic [LOAD_SETTINGS_PAD_HI_W-1:0] reserved_hi;
+    logic [WALK_W-1:0] walk_passes;
+    gmb_ecc_mode_e ecc;
+    logic [LOAD_SETTINGS_PAD_LO_W-1:0] reserved_lo;
+    logic either_down;
+    logic col_fast;
+    gmb_bg_e bg;
+    logic [ELEM_CNT_W-1:0] elem_count;
+  } gmb_load_settings_t;
+
+  typedef struct packed {
+    logic [LOAD_RANGE_PAD_HI_W-1:0] reserved_hi;
+    logic [ROW_W-1:0] row_last;
+    logic [LOAD_RANGE_PAD_LO_W-1:0] reserved_lo;
+    logic [ROW_W-1:0] row_first;
+  } gmb_load_range_t;
+
   typedef struct packed {
     logic [SCR_ROW_BITS_W-1:0] row_bits;
     logic [SCR_ROW_BITS_MAX-1:0][SCR_ROW_SEL_W-1:0] row_sel;
