@@ -87,6 +87,8 @@ module gmb_regs_log
   logic [MACRO_IDX_W-1:0] repair_sel_q;
   logic [MACRO_IDX_W-1:0] repair_sel_d;
   gmb_repair_view_t repair_view_q;
+  gmb_repair_status_word_t repair_status_word;
+  gmb_ecc_event_word_t ecc_event_word;
   gmb_fuse_cmd_e fuse_cmd_q;
   logic [CTRL_IDX_W-1:0] ecc_sel_q;
   logic [CTRL_MAX-1:0] ecc_clear_q;
@@ -282,6 +284,29 @@ module gmb_regs_log
     end
   end
 
+  always_comb begin
+    repair_status_word = '0;
+    repair_status_word.done = repair_view_q.bira.done;
+    repair_status_word.repairable = repair_view_q.bira.repairable;
+    repair_status_word.row_new = repair_view_q.bira.row_new;
+    repair_status_word.col_new = repair_view_q.bira.col_new;
+    repair_status_word.row_en = repair_view_q.bira.alloc.row_en;
+    repair_status_word.col_en = repair_view_q.bira.alloc.col_en;
+    repair_status_word.loaded = repair_view_q.loaded;
+    repair_status_word.not_analysed = repair_view_q.bira.not_analysed;
+    repair_status_word.spare_rows = repair_view_q.spare_rows;
+    repair_status_word.spare_cols = repair_view_q.spare_cols;
+  end
+
+  always_comb begin
+    ecc_event_word = '0;
+    ecc_event_word.valid = hub_regs_ecc.valid;
+    ecc_event_word.overflow = hub_regs_ecc.overflow;
+    ecc_event_word.ecc_class = hub_regs_ecc.ecc_class;
+    ecc_event_word.macro = hub_regs_ecc.macro;
+    ecc_event_word.syndrome = hub_regs_ecc.syndrome;
+  end
+
   // read data, an and-or of the decoded registers
   always_comb begin
     read_data = '0;
@@ -312,19 +337,7 @@ module gmb_regs_log
       read_data = read_data | REG_DATA_W'(repair_sel_q);
     end
     if (exec_decode_q.repair_status) begin
-      read_data = read_data | {
-        16'd0,
-        repair_view_q.spare_cols,
-        repair_view_q.spare_rows,
-        repair_view_q.bira.not_analysed,
-        repair_view_q.loaded,
-        repair_view_q.bira.alloc.col_en,
-        repair_view_q.bira.alloc.row_en,
-        repair_view_q.bira.col_new,
-        repair_view_q.bira.row_new,
-        repair_view_q.bira.repairable,
-        repair_view_q.bira.done
-      };
+      read_data = read_data | repair_status_word;
     end
     if (exec_decode_q.repair_rows) begin
       read_data = read_data | {
@@ -367,15 +380,7 @@ module gmb_regs_log
       read_data = read_data | {hub_regs_ecc.uncorrectable, hub_regs_ecc.corrected};
     end
     if (exec_decode_q.ecc_event) begin
-      read_data = read_data | {
-        7'd0,
-        hub_regs_ecc.syndrome,
-        5'd0,
-        hub_regs_ecc.macro,
-        hub_regs_ecc.ecc_class,
-        hub_regs_ecc.overflow,
-        hub_regs_ecc.valid
-      };
+      read_data = read_data | ecc_event_word;
     end
     if (exec_decode_q.ecc_addr) begin
       read_data = read_data | REG_DATA_W'(hub_regs_ecc.addr);
