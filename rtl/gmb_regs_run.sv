@@ -36,7 +36,6 @@ module gmb_regs_run
     input logic hub_regs_powerup_due
 );
 
-  localparam int unsigned RUN_CFG_W = 17;
   localparam int unsigned ELEM_OP_COUNT_LSB = 5;
   localparam int unsigned START_GUARD = 3;
   localparam int unsigned GUARD_W = 2;
@@ -56,6 +55,8 @@ module gmb_regs_run
     gmb_bg_e bg;
     gmb_algo_e algo;
   } gmb_run_cfg_t;
+
+  localparam int unsigned RUN_CFG_W = $bits(gmb_run_cfg_t);
 
   // one bit per register, or per word of a register array
   typedef struct packed {
