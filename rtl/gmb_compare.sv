@@ -168,8 +168,8 @@ module gmb_compare
 
   always_comb begin
     group_c1 = '0;
-    for (int unsigned bit_idx = 0; bit_idx < WIDTH; bit_idx++) begin
-      group_c1[bit_idx/GROUP_W] = group_c1[bit_idx/GROUP_W] | diff_c1[bit_idx];
+    for (int unsigned bit_index = 0; bit_index < WIDTH; bit_index++) begin
+      group_c1[bit_index/GROUP_W] = group_c1[bit_index/GROUP_W] | diff_c1[bit_index];
     end
   end
 
