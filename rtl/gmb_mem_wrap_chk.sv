@@ -109,7 +109,7 @@ module gmb_mem_wrap_chk
 
   lane_fail_on_push :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lane_wrap_push && !lane_wrap_push_entry.info && !run_clear |=> wrap_hub_link.lane_fail)
+      rst_n && lane_wrap_push && !lane_wrap_push_entry.info && !run_clear |=> wrap_hub_link.lane_fail)
   else $error("fail entry pushed without raising lane_fail");
 
   lane_fail_held :
@@ -139,9 +139,11 @@ module gmb_mem_wrap_chk
   ))
   else $error("ecc event on the link is not the collar's of the cycle before");
 
+  // Leave out an event sampled on the reset release edge, which the reset flops drop. The
+  // disable condition reads the current rst_n, already high after that edge.
   ecc_event_forwarded :
   assert property (@(posedge clk) disable iff (!rst_n)
-      collar_wrap_ecc_event.valid |=>
+      rst_n && collar_wrap_ecc_event.valid |=>
       wrap_hub_link.ecc_event.valid && wrap_hub_link.ecc_event == $past(
       collar_wrap_ecc_event
   ))
