@@ -827,3 +827,23 @@ runs every test named, the unit benches ``unit_lane_ecc``, ``unit_collar_ecc`` a
        no event.
      - suite ``ecc_func_safety`` (``two_port_collision``), the collar checker's assertion
        on reads that meet a write of their address
+   * - ``ECC_CLEAR`` left the register block one cycle after the cycle in which it was
+       executed. A read of ``ECC_COUNT``, ``ECC_EVENT`` or ``ECC_ADDR`` executed in that
+       cycle did not yet show an event that the clear then removed, so software could lose
+       an event it had never read.
+     - medium
+     - The clear leaves the register block in its execute cycle, and the record applies it
+       under the events of that cycle, so a read executed in the clear's cycle shows
+       exactly the events that the clear removes.
+     - suite ``ecc_record_safety`` (``read_and_clear_agree``,
+       ``clear_in_the_cycle_of_an_event``, ``record_bound_at_the_registers``)
+   * - At D = 135 the column match of the syndrome did not fit between the syndrome tree
+       and the decode register, and the owner's write path through the shared encoder to
+       ``mem_wdata`` missed the synthesis tool's layout estimate by 15 ps.
+     - medium
+     - The class is decoded from the registered syndrome, and the write word is formed as
+       the encoder's output under an early select, XORed with one early operand (the
+       window word, the raw test word or the inject word).
+     - ``make synth`` of both tops at seed 0 (``README.rst``), suites ``ecc``, ``ecc_func``
+       and ``ecc_func_safety``, unit benches ``unit_collar_ecc`` and ``unit_lane_ecc_rtl``,
+       the collar's ECC proofs
