@@ -751,7 +751,9 @@ repair segment RTL, and suites ``bira`` and ``repair`` and the tests ``raw_mode_
 ``through_mode_single_cells_pass`` and ``cycle_target_worst_end`` of suite ``ecc`` on the
 merged RTL of the ECC work. The other tests named below had not been run. ``make test``
 runs every test named, the unit benches ``unit_lane_ecc``, ``unit_collar_ecc`` and
-``unit_ecc_record`` included.
+``unit_ecc_record`` included. The last two rows were found later, by a reading of the ECC
+RTL against the specification and by the first synthesis of the full table with its ECC
+entries.
 
 .. list-table::
    :header-rows: 1
