@@ -220,7 +220,7 @@ module gmb_collar_code_fv
       if (!read_bypass_q) begin
         assert (u_collar.g_code.decode_syndrome_q == read_syndrome);
         assert (u_collar.g_code.decode_data_q[7:0] == (read_raw_q[7:0] ^ read_flip[7:0]));
-        assert (u_collar.g_code.decode_class_q == (read_syndrome == '0 ? CLASS_NONE :
+        assert (u_collar.g_code.syndrome_class == (read_syndrome == '0 ? CLASS_NONE :
             read_flip != '0 ? CLASS_CORRECTED : CLASS_UNCORRECTABLE));
       end
 
