@@ -213,6 +213,15 @@ benches ``unit_ecc``, ``unit_collar_ecc``, ``unit_ecc_record``, ``unit_lane_ecc`
        changes (``make pnr``, ``make equivalence``, ``make equivalence-bugs``,
        ``make gatesim``), and its hold slack at the fast corner fell to 14.5 ps, on a link
        path outside the ECC logic.
+   * - Whole runs
+     - ``.ci/run`` from a clean clone with an empty ``HOME`` on eight cores took 2,217 s on
+       commit ``50a293f``: 1,181 tests passed and none failed (two known-issue tests of
+       ``ecc_l3``), ``make mutants`` passed 48 of 48, ``make coverage`` passed, and
+       ``make formal`` failed three tasks of ``gmb_collar_code``, whose harness still named
+       the class register that the collar no longer holds. The harness and deliberate proof
+       bugs 4 and 24 were brought up to date on the next commit, where ``make formal``
+       passed 73 of 73 tasks and ``make formal-bugs`` caught 24 of 24, but the whole
+       ``.ci/run`` has not been repeated on it.
    * - Code proofs
      - The encoder and decoder are proved at D = 8, 32 and 64. The proof at D = 135 did not
        finish within 300 s. The codec has no clock, so its own checkers are deferred
