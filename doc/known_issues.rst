@@ -220,7 +220,8 @@ benches ``unit_ecc``, ``unit_collar_ecc``, ``unit_ecc_record``, ``unit_lane_ecc`
        ``make formal`` failed three tasks of ``gmb_collar_code``, whose harness still named
        the class register that the collar no longer holds. The harness and deliberate proof
        bugs 4 and 24 were brought up to date on the next commit, where ``make formal``
-       passed 73 of 73 tasks and ``make formal-bugs`` caught 24 of 24, but the whole
+       passed 73 of 73 tasks and ``make formal-bugs`` caught each of its 24 bugs (bugs 4 and 24
+       in a second run, after the fix), but the whole
        ``.ci/run`` has not been repeated on it.
    * - Code proofs
      - The encoder and decoder are proved at D = 8, 32 and 64. The proof at D = 135 did not
