@@ -91,6 +91,7 @@ module gmb_regs_log
   gmb_ecc_event_word_t ecc_event_word;
   gmb_fuse_cmd_e fuse_cmd_q;
   logic [CTRL_IDX_W-1:0] ecc_sel_q;
+  logic [CTRL_MAX-1:0] ecc_clear;
   logic [CTRL_MAX-1:0] ecc_clear_q;
   logic [REG_DATA_W-1:0] rdata_q;
 
@@ -428,6 +429,10 @@ module gmb_regs_log
     end
   end
 
+  // The clear leaves in its execute cycle, so that a read executed in that cycle shows exactly
+  // the events that it removes. Its registered copy only holds off the next access.
+  assign ecc_clear = (exec_valid_q && do_ecc_clear) ? (exec_wdata_q[CTRL_MAX-1:0] & CTRL_MASK) : '0;
+
   // side effects, one cycle each
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -437,7 +442,7 @@ module gmb_regs_log
     end else begin
       log_pop_q <= (exec_valid_q && do_log_pop) ? (CTRL_MAX'(1) << pop_ctrl) : '0;
       fuse_cmd_q <= (exec_valid_q && do_fuse_cmd) ? gmb_fuse_cmd_e'(exec_wdata_q[2:0]) : FUSE_CMD_NONE;
-      ecc_clear_q <= (exec_valid_q && do_ecc_clear) ? (exec_wdata_q[CTRL_MAX-1:0] & CTRL_MASK) : '0;
+      ecc_clear_q <= ecc_clear;
     end
   end
 
@@ -452,10 +457,6 @@ module gmb_regs_log
   assign regs_hub_repair_sel = repair_sel_d;
   assign regs_fuse_cmd = fuse_cmd_q;
   assign regs_hub_ecc_sel = ecc_sel_q;
-
-  // The clear leaves in its execute cycle, so that a read executed in that cycle shows exactly
-  // the events that it removes.
-  assign regs_hub_ecc_clear = (exec_valid_q && do_ecc_clear) ?
-      (exec_wdata_q[CTRL_MAX-1:0] & CTRL_MASK) : '0;
+  assign regs_hub_ecc_clear = ecc_clear;
 
 endmodule
