@@ -48,8 +48,9 @@ The macro table is a constant written by ``scripts/gmb_table.py`` from a macro l
 The list gives ``ports`` (default 1) and may give ``weight_concurrent``, which defaults to
 twice the weight, at most 255, for a two-port macro.
 Its package gives ``NUM_MACROS``, ``MACRO_CFG``, ``BUDGET_RESET`` and ``NUM_CTRLS``, the
-highest ``ctrl`` of its entries plus one. The block builds controllers 0 to
-``NUM_CTRLS`` - 1, each with its program store, fail log and, in the safety build, online
+highest ``ctrl`` of its entries plus one. The generator also writes each table, ranks
+included, as JSON (``rtl/cfg`` for the shipped tables, ``dv/tables`` for the test
+tables). The block builds controllers 0 to ``NUM_CTRLS`` - 1, each with its program store, fail log and, in the safety build, online
 engine. A controller below ``NUM_CTRLS`` that serves no macro is still built, so a table
 with macros on controllers 0, 1, 3 and 5 builds six controllers. A controller at or above
 ``NUM_CTRLS`` is absent (see Registers). Elaboration fails when ``NUM_CTRLS`` is outside
@@ -106,11 +107,14 @@ Every entry holds the fields below.
 Top-level ports
 ---------------
 
-All ports are on ``clk`` except the TAP, which is on ``tck``. ``rst_n``, ``trst_n`` and
+All ports are on ``clk`` except the TAP, which is on ``tck``. ``rst_n`` and
 ``func_rst_n`` are asserted asynchronously and released synchronously inside the block.
-Per-macro buses are packed arrays indexed by macro, ``DATA_W`` = 144 and ``ADDR_W`` = 14
-bits wide for every macro. Bits above a macro's own width or address range are ignored
-on inputs and driven 0 on outputs.
+``trst_n`` is not synchronized, so it must be released with ``tms`` high, synchronously to
+the falling edge of ``tck`` or while ``tck`` is stopped. Per-macro buses are packed arrays
+indexed by macro, ``DATA_W`` = 144 and ``ADDR_W`` = 14 bits wide for every macro. Bits
+above a macro's own width or address range are ignored on inputs, and driven 0 on outputs
+wherever the output is defined (the macro pins in a cycle with a request, ``func_rdata``
+in the cycle of its data).
 
 .. list-table::
    :header-rows: 1
@@ -371,8 +375,9 @@ With k = ``row_bits`` (0 to 8, 2^k divides R) and m = log2(M):
 * the logical address is logical row x M + logical column.
 
 ``row_sel`` (first k entries) and ``col_sel`` (first m entries) are permutations, so the
-map is a bijection on the range of any depth. The 1,536-word macro at column mux 8 has
-192 rows and scrambles in blocks of 64 (k = 6).
+map is a bijection on the range of any depth. A 1,536-word macro at column mux 8 has 192
+rows, so k is at most 6. In a macro list ``row_inv`` and ``col_inv`` are masks (bit j for
+logical bit j), and an absent ``row_sel`` or ``col_sel`` is the identity.
 
 Backgrounds
 -----------
@@ -444,10 +449,13 @@ for ``LINK_STAGES``.
 
 ``RUN_CYCLES`` reads the run cycle count, which stops at E.
 
-Besides a stop (see Stop and resume), the scheduler holds the run clock enable low for
-two ``clk`` cycles at each weight return and, while a selected macro is still pending, for
-two ``clk`` cycles after each start, so that its next decision sees the new free budget.
-These cycles cost no run cycle, and the ``clk`` figures of Targets include them.
+Besides a stop (see Stop and resume), the scheduler holds the run clock enable low
+between run cycles r and r + 1 for k + 1 ``clk`` cycles when k weights (k >= 1) return in
+run cycle r + 1, and, while a selected macro is still pending, for two more ``clk`` cycles
+when a macro starts in run cycle r or a weight returns in run cycle r + 1, so that its next
+decision sees the new free budget. An operation issued in run cycle i is on the macro pins
+in the ``clk`` cycle of run cycle i + 1. These cycles cost no run cycle, and the ``clk``
+figures of Targets include them.
 
 The run starts when a write of ``RUN_CTRL.START`` is accepted. Each controller then
 loads its program and the run settings into its selected wrappers before run cycle 0.
@@ -478,7 +486,8 @@ Fail log
 
 Every failing read produces one fail entry. Each controller keeps a log of
 ``LOG_DEPTH`` entries. Entries enter a controller's log in (stamp, macro index) order,
-which fully defines the log. Nothing is lost or repeated.
+which fully defines the log. Nothing is lost or repeated. START does not clear the log, so
+a run's entries follow those not yet popped.
 
 .. list-table::
    :header-rows: 1
@@ -1070,7 +1079,7 @@ whole register, and reserved bits read 0.
      - ``REPAIR_STATUS``
      - RO
      - live
-     - [0] ``DONE``, [1] ``REPAIRABLE``, [3:2] ``ROW_NEW``, [5:4] ``COL_NEW``, [7:6] ``ROW_EN``, [9:8] ``COL_EN``, [10] ``LOADED``, [11] ``NOT_ANALYSED``, [13:12] spare rows of the macro, [15:14] spare columns
+     - [0] ``DONE``, [1] ``REPAIRABLE``, [3:2] ``ROW_NEW``, [5:4] ``COL_NEW``, [7:6] ``ROW_EN``, [9:8] ``COL_EN``, [10] ``LOADED``, [11] ``NOT_ANALYSED``, [13:12] spare rows of the macro, [15:14] spare columns. ``ROW_NEW``, ``COL_NEW``, ``ROW_EN`` and ``COL_EN`` hold one bit per spare, bit k for spare k.
    * - 0x0C8
      - ``REPAIR_ROWS``
      - RO
@@ -2000,8 +2009,10 @@ absent), and the generated package holds it as ``BUDGET_RESET`` for the testbenc
 
 A ``powerup`` macro of controller c keeps ``func_stall`` high from the assertion of
 ``func_rst_n[c]`` until its own test in the power-up run has returned its weight,
-including the time it waits for the run and for the scheduler. ABORT of a power-up
-run releases every macro it held. A ``func_rst_n[c]`` asserted during a power-up run
+including the time it waits for the run and for the scheduler. ``func_stall[m]`` falls
+L + 3 ``clk`` cycles (L for ``LINK_STAGES``) after the macro's weight returns, so L + 2
+cycles after ``ctrl_done[c]`` rises when it is the last macro of controller c to return.
+ABORT of a power-up run releases every macro it held. A ``func_rst_n[c]`` asserted during a power-up run
 that includes controller c holds its macros again and keeps the controller due after
 the run, and the run releases none of them after it. ``rst_n`` during a power-up run
 ends it without clearing any due flag or hold, so the run starts again after the
@@ -2086,7 +2097,9 @@ it. Without a grant ``win_req[m]`` stays high for exactly ``ONLINE_TIMEOUT`` cyc
 and for one cycle when ``ONLINE_TIMEOUT`` is 0. The interval starts three cycles after
 ``ENABLE`` is set, with the value that ``ONLINE_INTERVAL`` holds in the cycle before, and
 again when ``win_req`` falls. The next ``win_req`` rises two cycles after the interval has
-run out.
+run out. So the first ``win_req`` rises ``ONLINE_INTERVAL`` + 5 cycles after the response
+to the write that sets ``ENABLE``, and ``win_req`` stays low for exactly
+``ONLINE_INTERVAL`` + 2 cycles between two requests.
 When the engine takes a window while none of its macros is enabled and free, it raises
 no request and takes again two cycles later.
 
@@ -2183,8 +2196,10 @@ mode, and a functional request in between is performed.
    * - ``rst_n`` alone or ``func_rst_n[c]`` alone during an open window
      - the engine stops the test, writes back from the buffer every word it has written
        in this window, then releases the window. It reports no fault and does not count
-       the window. The owner stays stalled until the release. The registers still follow
-       ``rst_n``, so after ``rst_n`` the engine is disabled once the window is released.
+       the window. The owner stays stalled until the release. ``win_req[m]`` can fall
+       before ``func_stall[m]``, and the window is released when ``func_stall[m]`` falls.
+       The registers still follow ``rst_n``, so after ``rst_n`` the engine is disabled once
+       the window is released.
    * - ``rst_n`` alone while the online registers are written or a request waits
      - a request not yet granted is withdrawn and not counted. The window's registered
        settings stay as they were taken until the release. After the reset the engine is
