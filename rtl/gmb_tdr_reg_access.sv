@@ -34,6 +34,7 @@ module gmb_tdr_reg_access
   gmb_tdr_reg_access_t shift_value;
   gmb_tdr_reg_access_t capture_value;
   logic wait_q;
+  logic captured_busy_q;
   gmb_acc_status_e status_q;
   logic [REG_DATA_W-1:0] rdata_q;
   logic busy;
@@ -62,7 +63,19 @@ module gmb_tdr_reg_access
     capture_value.addr[1:0] = tdr_reg_status;
   end
 
-  assign tdr_bridge_reg_go = tdr_select && tap_tdr_update && shift_value.go && !busy;
+  // the host reads a GO of a scan that captured BUSY as dropped, so it is dropped here too
+  always_ff @(posedge tck or negedge trst_n) begin
+    if (!trst_n) begin
+      captured_busy_q <= 1'b1;
+    end else if (tap_tdr_reset) begin
+      captured_busy_q <= 1'b1;
+    end else if (tdr_select && tap_tdr_capture) begin
+      captured_busy_q <= (tdr_reg_status == ACC_BUSY);
+    end
+  end
+
+  assign tdr_bridge_reg_go = tdr_select && tap_tdr_update && shift_value.go && !busy
+      && !captured_busy_q;
   assign tdr_bridge_reg_write = shift_value.write;
   assign tdr_bridge_reg_addr = shift_value.addr;
   assign tdr_bridge_reg_wdata = shift_value.data;

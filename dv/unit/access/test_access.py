@@ -624,9 +624,10 @@ async def test_aborted(dut):
     bench = await setup(dut)
     bridge = dut.u_access.u_bridge
     for _ in range(3):
-        # GO, then tck stops with the request high; the system side performs it and
-        # raises the acknowledge, which the tck side cannot see yet
-        await bench.reg_go(True, LOG_SEL, 5)
+        # GO once the status is not BUSY, then tck stops with the request high; the system
+        # side performs it and raises the acknowledge, which the tck side cannot see yet
+        await bench.reg_poll()
+        assert await bench.reg_go(True, LOG_SEL, 5) != BUSY
         await bench.run_tck_until(
             lambda: int(bridge.tck_sys_req_q.value) == 1 and int(bridge.tck_owner_q.value) == 1)
         await bench.clk_cycles(20)
@@ -644,6 +645,31 @@ async def test_aborted(dut):
         status = await finish_after_reset(bench)
         assert status == ABORTED
         await bench.read(LOG_SEL, 0)
+
+
+@cocotb.test()
+async def test_go_captured_busy(dut):
+    """A GO whose scan captured BUSY is dropped, even when the status is no longer BUSY at
+    its Update-DR, so that a host following the polling rule performs the access once."""
+    bench = await setup(dut)
+    for first, second in ((0x1111, 0x2222), (0x3333, 0x4444), (0x5555, 0x6666)):
+        await bench.write(BUDGET, 0)
+        assert await bench.reg_go(True, BUDGET, first) != BUSY
+        captured = await bench.reg_go(True, BUDGET, second)
+        assert captured == BUSY, f"second GO captured status {captured}"
+        status, _ = await bench.reg_poll()
+        assert status == READY
+        await bench.read(BUDGET, first)
+
+    # after trst_n the status reads BUSY until the bridge has completed a transfer
+    for value in (0x0A0A, 0x0B0B):
+        await bench.write(BUDGET, 0)
+        await bench.jtag.set_reset(2)
+        captured = await bench.reg_go(True, BUDGET, value)
+        assert captured == BUSY, f"GO after trst_n captured status {captured}"
+        status, _ = await bench.reg_poll()
+        assert status == READY
+        await bench.read(BUDGET, 0)
 
 
 @cocotb.test()
