@@ -59,12 +59,14 @@ module gmb_tck_bridge
     TCK_FLUSH,
     TCK_RELEASE,
     TCK_IDLE,
-    TCK_BUSY
+    TCK_BUSY,
+    TCK_DONE
   } gmb_tck_state_e;
 
   typedef enum logic [2:0] {
     SYS_SETTLE,
     SYS_IDLE,
+    SYS_DECIDE,
     SYS_ISSUE,
     SYS_RESPONSE,
     SYS_SAMPLE,
@@ -85,8 +87,9 @@ module gmb_tck_bridge
     logic [CTRL_IDX_W-1:0] ctrl;
   } gmb_bridge_req_t;
 
+  // the abort flag travels beside this, as the only bit that rst_n changes
   typedef struct packed {
-    gmb_acc_status_e status;
+    logic error;
     logic [REG_DATA_W-1:0] rdata;
     logic [SNAPSHOT_W-1:0] snapshot;
     logic head_valid;
@@ -101,11 +104,13 @@ module gmb_tck_bridge
   logic tck_sys_req_q;
   gmb_bridge_req_t tck_sys_req_data;
   logic sys_tck_ack_q;
+  logic sys_tck_abort_q;
   gmb_bridge_rsp_t sys_tck_rsp_q;
 
   // tck side
 
   logic tck_sys_rst_n;
+  logic tck_sys_up_q;
   logic tck_ack_sync;
   gmb_tck_state_e tck_state_q;
   gmb_owner_e tck_owner_q;
@@ -123,6 +128,9 @@ module gmb_tck_bridge
   logic [CTRL_IDX_W-1:0] tck_req_ctrl_q;
   logic tck_issue;
   logic tck_complete;
+  logic tck_done;
+  logic tck_rsp_abort_q;
+  gmb_bridge_rsp_t tck_rsp_q;
   gmb_owner_e tck_owner_next;
   gmb_bridge_req_t tck_req_next;
   logic tck_snapshot_valid_q;
@@ -138,6 +146,16 @@ module gmb_tck_bridge
       .rst_n(rst_n),
       .sync_rst_n(tck_sys_rst_n)
   );
+
+  // every tck decision reads the system reset through this one flop, because the
+  // synchronizer output falls asynchronously and flops sampling it directly could disagree
+  always_ff @(posedge tck or negedge trst_n) begin
+    if (!trst_n) begin
+      tck_sys_up_q <= 1'b0;
+    end else begin
+      tck_sys_up_q <= tck_sys_rst_n;
+    end
+  end
 
   // reads high until the real level arrives, so the settle state waits for it
   gmb_sync #(
@@ -155,7 +173,7 @@ module gmb_tck_bridge
   always_ff @(posedge tck or negedge trst_n) begin
     if (!trst_n) begin
       tck_reg_pending_q <= 1'b0;
-    end else if (!tck_sys_rst_n) begin
+    end else if (!tck_sys_up_q) begin
       tck_reg_pending_q <= 1'b0;
     end else if (tdr_bridge_reg_go) begin
       tck_reg_pending_q <= 1'b1;
@@ -165,7 +183,7 @@ module gmb_tck_bridge
   end
 
   always_ff @(posedge tck) begin
-    if (!tck_sys_rst_n) begin
+    if (!tck_sys_up_q) begin
       tck_reg_write_q <= 1'b0;
       tck_reg_addr_q  <= '0;
       tck_reg_wdata_q <= '0;
@@ -182,7 +200,7 @@ module gmb_tck_bridge
       tck_log_pending_q <= 1'b0;
       tck_log_pop_q <= 1'b0;
       tck_log_ctrl_q <= '0;
-    end else if (!tck_sys_rst_n) begin
+    end else if (!tck_sys_up_q) begin
       tck_log_pending_q <= 1'b0;
       tck_log_pop_q <= 1'b0;
     end else if (tdr_bridge_log_go && !(tck_log_pending_q && tck_log_pop_q)) begin
@@ -214,8 +232,9 @@ module gmb_tck_bridge
     end
   end
 
-  assign tck_issue = (tck_state_q == TCK_IDLE) && !tck_ack_sync && tck_sys_rst_n;
+  assign tck_issue = (tck_state_q == TCK_IDLE) && !tck_ack_sync && tck_sys_up_q;
   assign tck_complete = (tck_state_q == TCK_BUSY) && tck_ack_sync;
+  assign tck_done = (tck_state_q == TCK_DONE);
 
   // handshake, tck side
   always_ff @(posedge tck or negedge trst_n) begin
@@ -251,9 +270,12 @@ module gmb_tck_bridge
         end
         TCK_BUSY: begin
           if (tck_ack_sync) begin
-            tck_state_q   <= TCK_RELEASE;
+            tck_state_q   <= TCK_DONE;
             tck_sys_req_q <= 1'b0;
           end
+        end
+        TCK_DONE: begin
+          tck_state_q <= TCK_RELEASE;
         end
         default: begin
           tck_state_q   <= TCK_SETTLE;
@@ -276,7 +298,7 @@ module gmb_tck_bridge
   end
 
   always_ff @(posedge tck) begin
-    if (!tck_sys_rst_n && !tck_sys_req_q) begin
+    if (!tck_sys_up_q && !tck_sys_req_q) begin
       tck_req_write_q <= 1'b0;
       tck_req_addr_q  <= '0;
       tck_req_wdata_q <= '0;
@@ -297,7 +319,23 @@ module gmb_tck_bridge
           ctrl: tck_req_ctrl_q
       };
 
-  // responses
+  // raw copy of the held response, one flop per bit. an rst_n edge at the completion
+  // changes only the abort flag, so the copy is the response or the same one aborted.
+  always_ff @(posedge tck or negedge trst_n) begin
+    if (!trst_n) begin
+      tck_rsp_abort_q <= 1'b1;
+    end else if (tck_complete) begin
+      tck_rsp_abort_q <= sys_tck_abort_q;
+    end
+  end
+
+  always_ff @(posedge tck) begin
+    if (tck_complete) begin
+      tck_rsp_q <= sys_tck_rsp_q;
+    end
+  end
+
+  // responses, decoded from the copy in the cycle after the completion
   always_ff @(posedge tck or negedge trst_n) begin
     if (!trst_n) begin
       tck_snapshot_valid_q <= 1'b0;
@@ -305,26 +343,37 @@ module gmb_tck_bridge
       tck_head_valid_q <= 1'b0;
       tck_head_q <= '0;
       tck_head_ctrl_q <= '0;
-    end else if (!tck_sys_rst_n) begin
+    end else if (!tck_sys_up_q) begin
       tck_snapshot_valid_q <= 1'b0;
       tck_head_valid_q <= 1'b0;
-    end else if (tck_complete) begin
+    end else if (tck_done) begin
       tck_snapshot_valid_q <= 1'b1;
-      tck_snapshot_q <= sys_tck_rsp_q.snapshot;
-      tck_head_valid_q <= sys_tck_rsp_q.head_valid;
-      tck_head_q <= sys_tck_rsp_q.head;
-      tck_head_ctrl_q <= sys_tck_rsp_q.ctrl;
+      tck_snapshot_q <= tck_rsp_q.snapshot;
+      tck_head_valid_q <= tck_rsp_q.head_valid && !tck_rsp_abort_q;
+      tck_head_q <= tck_rsp_q.head;
+      tck_head_ctrl_q <= tck_rsp_q.ctrl;
+    end
+  end
+
+  always_comb begin
+    if (tck_rsp_abort_q) begin
+      bridge_tdr_status = ACC_ABORTED;
+    end else if (tck_rsp_q.error) begin
+      bridge_tdr_status = ACC_ERROR;
+    end else begin
+      bridge_tdr_status = ACC_READY;
     end
   end
 
   // up only once a transfer has completed after either reset, so no access meets the settle wait
-  assign bridge_tdr_sys_up = tck_sys_rst_n && tck_snapshot_valid_q;
-  assign bridge_tdr_reg_busy = tck_reg_pending_q || (tck_state_q == TCK_BUSY && tck_owner_q == OWNER_REG);
-  assign bridge_tdr_log_busy = tck_log_pending_q || (tck_state_q == TCK_BUSY && tck_owner_q == OWNER_LOG);
-  assign bridge_tdr_reg_done = tck_complete && (tck_owner_q == OWNER_REG);
-  assign bridge_tdr_log_done = tck_complete && (tck_owner_q == OWNER_LOG);
-  assign bridge_tdr_status = sys_tck_rsp_q.status;
-  assign bridge_tdr_rdata = sys_tck_rsp_q.rdata;
+  assign bridge_tdr_sys_up = tck_sys_up_q && tck_snapshot_valid_q;
+  assign bridge_tdr_reg_busy = tck_reg_pending_q
+      || ((tck_state_q == TCK_BUSY || tck_done) && tck_owner_q == OWNER_REG);
+  assign bridge_tdr_log_busy = tck_log_pending_q
+      || ((tck_state_q == TCK_BUSY || tck_done) && tck_owner_q == OWNER_LOG);
+  assign bridge_tdr_reg_done = tck_done && (tck_owner_q == OWNER_REG);
+  assign bridge_tdr_log_done = tck_done && (tck_owner_q == OWNER_LOG);
+  assign bridge_tdr_rdata = tck_rsp_abort_q ? '0 : tck_rsp_q.rdata;
   assign bridge_tdr_snapshot = tck_snapshot_q;
   assign bridge_tdr_snapshot_valid = tck_snapshot_valid_q;
   assign bridge_tdr_head_valid = tck_head_valid_q;
@@ -357,7 +406,9 @@ module gmb_tck_bridge
   assign sys_sample = (sys_wait_q == '0)
       && ((sys_state_q == SYS_SETTLE && sys_req_sync) || sys_state_q == SYS_SAMPLE);
 
-  // after reset, let the request synchronizer fill, then answer a request still high aborted
+  // after reset, let the request synchronizer fill, then answer a request still high aborted.
+  // a taken request is decided from its registered copy in the next cycle, so trst_n cutting
+  // the kind in the take edge reaches one flop per bit.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sys_state_q <= SYS_SETTLE;
@@ -377,9 +428,12 @@ module gmb_tck_bridge
         end
         SYS_IDLE: begin
           if (sys_req_sync) begin
-            sys_state_q <= (tck_sys_req_data.kind == XFER_NONE) ? SYS_SAMPLE : SYS_ISSUE;
+            sys_state_q <= SYS_DECIDE;
             sys_wait_q  <= '0;
           end
+        end
+        SYS_DECIDE: begin
+          sys_state_q <= (sys_req_q.kind == XFER_NONE) ? SYS_SAMPLE : SYS_ISSUE;
         end
         SYS_ISSUE: begin
           if (regs_bridge_ready) begin
@@ -415,19 +469,14 @@ module gmb_tck_bridge
     end
   end
 
+  // the request copy is the only flop that samples the request bits
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sys_req_q <= '0;
-    end else if (sys_take) begin
-      sys_req_q <= tck_sys_req_data;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+      sys_req_q   <= '0;
       sys_error_q <= 1'b0;
       sys_rdata_q <= '0;
     end else if (sys_take) begin
+      sys_req_q   <= tck_sys_req_data;
       sys_error_q <= 1'b0;
       sys_rdata_q <= '0;
     end else if (sys_state_q == SYS_RESPONSE && regs_bridge_rsp_valid) begin
@@ -436,20 +485,21 @@ module gmb_tck_bridge
     end
   end
 
-  // held response. it resets to aborted, so a transfer that the tck side completes while
-  // this side is in reset ends aborted.
+  // held response. only the abort flag is reset, so an rst_n edge changes one bit of what
+  // the tck side samples, and a transfer that the tck side completes while this side is in
+  // reset ends aborted.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sys_tck_rsp_q <= '0;
-      sys_tck_rsp_q.status <= ACC_ABORTED;
+      sys_tck_abort_q <= 1'b1;
     end else if (sys_sample) begin
-      if (sys_state_q == SYS_SETTLE) begin
-        sys_tck_rsp_q.status <= ACC_ABORTED;
-        sys_tck_rsp_q.rdata  <= '0;
-      end else begin
-        sys_tck_rsp_q.status <= sys_error_q ? ACC_ERROR : ACC_READY;
-        sys_tck_rsp_q.rdata  <= sys_rdata_q;
-      end
+      sys_tck_abort_q <= (sys_state_q == SYS_SETTLE);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sys_sample) begin
+      sys_tck_rsp_q.error <= sys_error_q;
+      sys_tck_rsp_q.rdata <= sys_rdata_q;
       sys_tck_rsp_q.snapshot <= access_bridge_snapshot;
       sys_tck_rsp_q.head_valid <= access_bridge_log_valid;
       sys_tck_rsp_q.head <= access_bridge_log_valid ? access_bridge_log_entry : '0;

@@ -639,9 +639,8 @@ async def test_aborted(dut):
         await bench.clk_cycles(20)
         # the request still high after the reset is acknowledged ABORTED, not performed, and
         # the capture shows that answer
-        rsp = int(bridge.sys_tck_rsp_q.value)
         assert int(bridge.sys_tck_ack_q.value) == 1
-        assert rsp >> (len(bridge.sys_tck_rsp_q) - 2) == ABORTED
+        assert int(bridge.sys_tck_abort_q.value) == 1
         status = await finish_after_reset(bench)
         assert status == ABORTED
         await bench.read(LOG_SEL, 0)
