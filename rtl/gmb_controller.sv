@@ -27,6 +27,7 @@ module gmb_controller
     input gmb_link_up_t [NUM_MACROS-1:0] wrap_ctrl_link,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic ctrl_sched_drained,
+    output logic ctrl_sched_log_blocked,
     input gmb_prog_wr_t access_ctrl_prog_wr,
     input logic [PROG_IDX_W-1:0] access_ctrl_prog_sel_index,
     output logic [PROG_WORD_W-1:0] ctrl_access_prog_rdata,
@@ -278,6 +279,7 @@ module gmb_controller
       .log_wrap_pool_grant(log_wrap_pool_grant),
       .log_wrap_pool_wait(log_wrap_pool_wait),
       .log_sched_drained(ctrl_sched_drained),
+      .log_sched_blocked(ctrl_sched_log_blocked),
       .access_log_pop(access_ctrl_log_pop),
       .log_access_head(ctrl_access_log_head),
       .log_hub_write(ctrl_hub_log_write),

@@ -24,6 +24,7 @@ module gmb_diag_log
     output logic [LANES_PER_CTRL-1:0] log_wrap_pool_grant,
     output logic [LANES_PER_CTRL-1:0] log_wrap_pool_wait,
     output logic log_sched_drained,
+    output logic log_sched_blocked,
     input logic access_log_pop,
     output gmb_log_head_t log_access_head,
     output logic log_hub_write,
@@ -84,6 +85,7 @@ module gmb_diag_log
   logic merge_fifo_write_q;
   gmb_log_t merge_fifo_entry_q;
   logic [LANES_PER_CTRL-1:0] log_wrap_credit_q;
+  logic log_sched_blocked_q;
 
   for (genvar lane = 0; lane < LANES_PER_CTRL; lane++) begin : g_lane
     if (LANE_USED[lane]) begin : g_used
@@ -278,6 +280,17 @@ module gmb_diag_log
   always_comb begin
     log_sched_drained = !merge_fifo_write_q && (&slot_drained);
   end
+
+  // entries held back by a full log, none while the clear drops them
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      log_sched_blocked_q <= 1'b0;
+    end else begin
+      log_sched_blocked_q <= fifo_merge_full && (|slot_key_entry) && !merge_clear_q;
+    end
+  end
+
+  assign log_sched_blocked = log_sched_blocked_q;
 
   assign log_hub_write = merge_fifo_write_q;
   assign log_hub_entry = merge_fifo_entry_q;

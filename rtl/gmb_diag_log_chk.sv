@@ -21,7 +21,8 @@ module gmb_diag_log_chk
     input logic merge_write,
     input gmb_log_t merge_entry,
     input logic [LANES_PER_CTRL-1:0] log_wrap_credit_q,
-    input logic [LANES_PER_CTRL-1:0] log_wrap_fail_credit
+    input logic [LANES_PER_CTRL-1:0] log_wrap_fail_credit,
+    input logic log_sched_blocked
 );
 
   localparam int unsigned KEY_W = STAMP_W + LANE_IDX_W;
@@ -157,6 +158,18 @@ module gmb_diag_log_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       merge_write && last_valid_q |-> (write_key >= last_key_q));
 
+  // full log level for the scheduler's stopped flag
+  full_log_takes_nothing :
+  assert property (@(posedge clk) disable iff (!rst_n) fifo_merge_full |-> !merge_write);
+
+  blocked_on_held_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (fifo_merge_full && (slot_key_entry != '0) && !sched_log_clear) |=> log_sched_blocked);
+
+  blocked_only_on_held_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(fifo_merge_full && (slot_key_entry != '0) && !sched_log_clear) |=> !log_sched_blocked);
+
   credit_for_write :
   assert property (@(posedge clk) disable iff (!rst_n) (log_wrap_credit_q == $past(
       merge_slot_pop
@@ -188,5 +201,6 @@ bind gmb_diag_log gmb_diag_log_chk #(
     .merge_write(merge_write),
     .merge_entry(merge_entry),
     .log_wrap_credit_q(log_wrap_credit_q),
-    .log_wrap_fail_credit(log_wrap_fail_credit)
+    .log_wrap_fail_credit(log_wrap_fail_credit),
+    .log_sched_blocked(log_sched_blocked)
 );

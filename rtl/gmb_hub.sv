@@ -227,6 +227,7 @@ module gmb_hub
   logic [NUM_CTRLS-1:0] ctrl_sched_load_done;
   logic [NUM_CTRLS-1:0] ctrl_sched_drained;
   logic [NUM_CTRLS-1:0] ctrl_sched_prog_concurrent;
+  logic [NUM_CTRLS-1:0] ctrl_sched_log_blocked;
   gmb_run_cmd_t powerup_sched_cmd;
   logic sched_powerup_run;
   logic online_sched_busy;
@@ -257,6 +258,7 @@ module gmb_hub
       .ctrl_sched_load_done(ctrl_sched_load_done),
       .ctrl_sched_drained(ctrl_sched_drained),
       .ctrl_sched_prog_concurrent(ctrl_sched_prog_concurrent),
+      .ctrl_sched_log_blocked(ctrl_sched_log_blocked),
       .sched_hub_ctrl_done(ctrl_done),
       .sched_hub_ctrl_pass(ctrl_pass)
   );
@@ -295,6 +297,7 @@ module gmb_hub
         .ctrl_wrap_pool_wait(ctrl_wrap_pool_wait[ctrl]),
         .wrap_ctrl_link(wrap_hub_link),
         .ctrl_sched_drained(ctrl_sched_drained[ctrl]),
+        .ctrl_sched_log_blocked(ctrl_sched_log_blocked[ctrl]),
         .access_ctrl_prog_wr(access_ctrl_prog_wr),
         .access_ctrl_prog_sel_index(access_ctrl_prog_sel_index),
         .ctrl_access_prog_rdata(ctrl_prog_rdata[ctrl]),

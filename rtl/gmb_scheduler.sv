@@ -32,6 +32,7 @@ module gmb_scheduler
     input logic [NUM_CTRLS-1:0] ctrl_sched_load_done,
     input logic [NUM_CTRLS-1:0] ctrl_sched_drained,
     input logic [NUM_CTRLS-1:0] ctrl_sched_prog_concurrent,
+    input logic [NUM_CTRLS-1:0] ctrl_sched_log_blocked,
 
     output logic [NUM_CTRLS-1:0] sched_hub_ctrl_done,
     output logic [NUM_CTRLS-1:0] sched_hub_ctrl_pass
@@ -194,6 +195,7 @@ module gmb_scheduler
   logic [NUM_CTRLS-1:0] ctrl_verdict;
   logic results_open;
   logic fails_open;
+  logic log_stop;
 
   // link inputs
   always_comb begin
@@ -531,6 +533,10 @@ module gmb_scheduler
     end
   end
 
+  // A full log that holds back fail entries of the run also reads as stopped, in the drain
+  // as well, where no lane fifo fills behind it. An abort drops those entries.
+  assign log_stop = fails_open && !abort_take && !aborted_q && (|ctrl_sched_log_blocked);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       macro_fail_q <= '0;
@@ -540,7 +546,7 @@ module gmb_scheduler
       stopped_q <= 1'b0;
       abort_q <= 1'b0;
     end else begin
-      stopped_q <= (state_q == RUN_CYCLE) && stop_seen;
+      stopped_q <= ((state_q == RUN_CYCLE) && stop_seen) || log_stop;
       abort_q   <= abort_take;
       if ((state_q == RUN_CLEAR) || wait_enter) begin
         macro_fail_q <= '0;

@@ -37,8 +37,12 @@ module gmb_scheduler_chk
     input logic [NUM_CTRLS-1:0] ctrl_done,
     input logic active,
     input logic running,
+    input logic draining,
+    input logic abort_take,
     input logic aborted,
-    input logic powerup
+    input logic powerup,
+    input logic [NUM_CTRLS-1:0] log_blocked,
+    input logic stopped
 );
 
   typedef logic [NUM_MACROS-1:0][NUM_MACROS-1:0] macro_sets_t;
@@ -103,6 +107,22 @@ module gmb_scheduler_chk
   // run clock stop
   run_en_low_on_stop :
   assert property (@(posedge clk) disable iff (!rst_n) stop_seen |-> !run_en);
+
+  // stopped flag: a stop of the run clock, or a full log that holds back fail entries of a
+  // run that is not aborted
+  logic stop_cause;
+
+  assign stop_cause = (running && stop_seen) ||
+      ((running || draining) && !abort_take && !aborted && (|log_blocked));
+
+  stopped_on_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) stop_cause |=> stopped);
+
+  stopped_only_on_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) !stop_cause |=> !stopped);
+
+  stopped_in_active_run :
+  assert property (@(posedge clk) disable iff (!rst_n) stopped |-> active);
 
   // registered ORs that the run clock enable reads
   pending_any_equal :
@@ -239,6 +259,10 @@ bind gmb_scheduler gmb_scheduler_chk #(
     .ctrl_done(ctrl_done_q),
     .active(sched_access_status.active),
     .running(state_q == RUN_CYCLE),
+    .draining(state_q == RUN_DRAIN),
+    .abort_take(abort_take),
     .aborted(aborted_q),
-    .powerup(powerup_q)
+    .powerup(powerup_q),
+    .log_blocked(ctrl_sched_log_blocked),
+    .stopped(stopped_q)
 );
