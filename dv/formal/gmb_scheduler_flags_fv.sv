@@ -13,7 +13,8 @@ module gmb_scheduler_flags_fv
     input gmb_link_up_t [NUM_MACROS-1:0] link,
     input logic [NUM_CTRLS-1:0] load_done,
     input logic [NUM_CTRLS-1:0] drained,
-    input logic [NUM_CTRLS-1:0] prog_concurrent
+    input logic [NUM_CTRLS-1:0] prog_concurrent,
+    input logic [NUM_CTRLS-1:0] log_blocked
 );
 
   typedef gmb_macro_cfg_t [NUM_MACROS-1:0] macro_table_t;
@@ -81,6 +82,7 @@ module gmb_scheduler_flags_fv
       .ctrl_sched_load_done(load_done),
       .ctrl_sched_drained(drained),
       .ctrl_sched_prog_concurrent(prog_concurrent),
+      .ctrl_sched_log_blocked(log_blocked),
       .sched_hub_ctrl_done(ctrl_done),
       .sched_hub_ctrl_pass(ctrl_pass)
   );
@@ -141,7 +143,7 @@ module gmb_scheduler_flags_fv
   end
 
   // every other input is free: commands and aborts of both ports, budget, selection,
-  // online window, fifo_low, fails, verdicts, loads and drains
+  // online window, fifo_low, fails, verdicts, loads, drains and full logs
   always_comb begin
     for (int unsigned macro = 0; macro < NUM_MACROS; macro++) begin
       if (link[macro].lane_finish) assume (finish_timed[macro]);
@@ -206,6 +208,39 @@ module gmb_scheduler_flags_fv
     end
   end
 
+  // STOPPED reads a stop of the run clock enable, or a full log that holds back entries
+  // of a run that is neither over nor aborted, in the next cycle
+  localparam logic [2:0] STATE_RUN_CYCLE = 3'd3;
+  localparam logic [2:0] STATE_RUN_DRAIN = 3'd4;
+
+  logic stop_cause;
+  logic stop_cause_q;
+
+  always_comb begin
+    stop_cause = 1'b0;
+    for (int unsigned macro = 0; macro < NUM_MACROS; macro++) begin
+      if (link[macro].fifo_low && (u_sched.state_q == STATE_RUN_CYCLE)) stop_cause = 1'b1;
+    end
+    if ((log_blocked != '0) && !access_cmd.run_abort && !status.aborted &&
+        ((u_sched.state_q == STATE_RUN_CYCLE) || (u_sched.state_q == STATE_RUN_DRAIN))) begin
+      stop_cause = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stop_cause_q <= 1'b0;
+    end else begin
+      stop_cause_q <= stop_cause;
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      assert (status.stopped == stop_cause_q);
+    end
+  end
+
   // reachable states
   logic run_en_q;
 
@@ -226,6 +261,7 @@ module gmb_scheduler_flags_fv
       cover ((u_sched.charged_q & (u_sched.charged_q - 1'b1)) != '0);
       cover ((u_sched.charged_q & u_sched.concurrent_q) != '0);
       cover ((&ctrl_done) && (&status.macro_done[NUM_MACROS-1:0]) && !status.aborted);
+      cover (status.stopped && (u_sched.state_q == STATE_RUN_DRAIN));
     end
   end
 
