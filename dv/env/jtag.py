@@ -92,7 +92,7 @@ class JtagPort:
 class JtagReg(Reg):
     """Register access over the REG_ACCESS TDR through cocotbext-jtag. The driver cannot take
     GO from the bits a scan has just captured, so GO is always shifted in: Update-DR drops an
-    access while the status is BUSY, and a scan that captured BUSY is repeated."""
+    access whose scan captured BUSY, and a scan that captured BUSY is repeated."""
 
     def __init__(self, port, poll_limit=64):
         super().__init__(tap=None, poll_limit=poll_limit)
