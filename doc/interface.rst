@@ -543,6 +543,13 @@ arrive, the run clock enable is held low for the whole block and ``RUN_STATUS.ST
 reads 1. Operations in flight and time in run cycles stop together. As entries are popped
 from the log, the run clock resumes with the operation after the last one issued.
 
+``RUN_STATUS.STOPPED`` also reads 1 while a controller's log is full and fail entries of
+the run wait at that controller for room, whether or not lanes still run. This holds
+after every lane has finished as well, when the run waits for pops with ``ACTIVE`` 1 and
+the controller's ``ctrl_done`` low. In this case the flag follows the condition (log
+full and an entry waiting) two ``clk`` cycles later. It reads 0 from the cycle after an
+abort is taken, because the abort drops those entries.
+
 A stopped run is the unbroken run with time stopped. It issues the same operations in
 the same run cycles and gives the same log, entry by entry, the same stamps and the same
 ``RUN_CYCLES`` as a run with an unbounded log. Only ``clk`` time differs, so a retention
@@ -1415,8 +1422,9 @@ REG_ACCESS
      - ``GO``
      - 0
 
-Update-DR with ``GO`` = 1 queues one register access when the access status is not
-BUSY. When it is BUSY, the access is dropped and nothing changes. Update-DR with ``GO``
+Update-DR with ``GO`` = 1 queues one register access when the same scan captured a
+status other than BUSY and the status is still not BUSY at Update-DR. Otherwise the
+access is dropped and nothing changes. Update-DR with ``GO``
 = 0 does nothing, so a scan with ``GO`` = 0 is the polling scan.
 
 STATUS
@@ -1496,6 +1504,12 @@ held from the rising request until the acknowledge has been seen, and the respon
 acknowledge until the next request is taken. Both buses must reach their destination
 flops within one period of the faster clock (a maximum delay constraint, not a false
 path).
+
+The ``clk`` side registers the request in the cycle in which it sees the request level
+and decides from that copy in the next cycle whether to perform it. The ``tck`` side
+copies the held response in the ``tck`` cycle in which it sees the acknowledge and
+decodes the status, read data, snapshot and head from that copy one ``tck`` cycle later.
+The status reads BUSY until then.
 
 Transfers
 ^^^^^^^^^
@@ -1627,9 +1641,11 @@ An access or log transfer cut by ``rst_n`` ends ABORTED, whether it was queued o
 flight. A queued one is dropped on the ``tck`` side. One in flight keeps its request high
 across the reset. After its own reset the ``clk`` side waits two cycles for the request
 synchronizer to fill, then acknowledges a request that is already high with ABORTED and
-does not perform it. The held response resets to ABORTED, so an access that the ``clk``
-side acknowledged just before the reset, and whose acknowledge the ``tck`` side sees only
-during the reset, also ends ABORTED. An access that the ``clk`` side took shortly before
+does not perform it. Of the held response only an abort flag is reset, which then
+reads ABORTED, and its data keep their value. An ``rst_n`` edge at the ``tck`` edge that
+copies the response therefore gives either the response or ABORTED, never a mixture.
+An access that the ``clk`` side acknowledged just before the reset, and whose acknowledge
+the ``tck`` side sees only during the reset, also ends ABORTED. An access that the ``clk`` side took shortly before
 the reset may have reached the register block. ABORTED therefore means that at most the
 effects kept by ``rst_n`` remain (see Resets), and software repeats the access.
 
@@ -1642,8 +1658,9 @@ carries an access.
 
 After ``trst_n`` the request data register keeps its value and only the transfer kind is
 reset, to an empty transfer. The kinds are encoded so that an empty transfer differs from
-a register access or a pop in one bit. A request cut by ``trst_n`` that the ``clk`` side
-still takes is therefore performed as it was shifted or not at all. The request data
+a register access or a pop in one bit, and the ``clk`` side samples that bit into one
+register of its request copy, from which alone it decides. A request cut by ``trst_n``
+that the ``clk`` side still takes is therefore performed as it was shifted or not at all. The request data
 register is cleared instead while the system side is in reset and no request is high.
 
 Resets
