@@ -38,6 +38,7 @@ module gmb_tdr_reg_access
   gmb_acc_status_e status_q;
   logic [REG_DATA_W-1:0] rdata_q;
   logic busy;
+  logic go_cut;
 
   gmb_tdr_shift #(
       .WIDTH(REG_ACCESS_W)
@@ -76,12 +77,14 @@ module gmb_tdr_reg_access
 
   assign tdr_bridge_reg_go = tdr_select && tap_tdr_update && shift_value.go && !busy
       && !captured_busy_q;
+  assign go_cut = tdr_select && tap_tdr_update && shift_value.go && busy && !captured_busy_q;
   assign tdr_bridge_reg_write = shift_value.write;
   assign tdr_bridge_reg_addr = shift_value.addr;
   assign tdr_bridge_reg_wdata = shift_value.data;
 
-  // an access cut by rst_n ends ABORTED. one in flight is answered aborted by the bridge, and
-  // one still queued leaves the bridge with no answer.
+  // an access cut by rst_n ends ABORTED. one in flight is answered aborted by the bridge, one
+  // still queued leaves the bridge with no answer, and a GO whose scan captured no BUSY but
+  // that meets the reset at Update-DR is never queued.
   always_ff @(posedge tck or negedge trst_n) begin
     if (!trst_n) begin
       wait_q   <= 1'b0;
@@ -101,6 +104,9 @@ module gmb_tdr_reg_access
       rdata_q  <= '0;
     end else if (tdr_bridge_reg_go) begin
       wait_q <= 1'b1;
+    end else if (go_cut) begin
+      status_q <= ACC_ABORTED;
+      rdata_q  <= '0;
     end
   end
 
