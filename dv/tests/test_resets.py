@@ -8,13 +8,14 @@ from cocotb.triggers import FallingEdge, RisingEdge, Timer  # noqa: E402
 
 from env import Bench, Reg, RegStatus  # noqa: E402
 from env.faults import Fault, FaultKind  # noqa: E402
-from env.regs import IR_IDCODE  # noqa: E402
+from env.regs import IR_IDCODE, IR_REG_ACCESS, REG_ACCESS_LEN  # noqa: E402
 from env.resets import check_cut_register_write, cut_register_write, set_func_rst  # noqa: E402
 from model import RunSettings  # noqa: E402
 
 TABLE = "small"
 ALL = frozenset({0, 1, 2})
 IDCODE = 0x1B150001
+REG_ID_VALUE = 0x474D4231
 
 
 async def bring_up(dut):
@@ -209,4 +210,40 @@ async def trst_n_in_a_transfer(dut):
         bench.log.info("trst_n %d ps after Update-DR: BUDGET %#x -> %#x (written %#x)", delay_ps, before, after, value)
         if after not in (before, value):
             bench.scoreboard.error(f"BUDGET {after:#x} after a cut write of {value:#x} over {before:#x}")
+    bench.finish()
+
+
+@cocotb.test()
+async def rst_n_during_a_go_scan(dut):
+    """rst_n asserted during the shift of a REG_ACCESS GO scan whose capture was not BUSY: the
+    host takes that GO as queued, so the access must end ABORTED with zero data once the
+    status leaves BUSY, and it is not performed. A GO scan whose capture was BUSY, shifted
+    while the system side is still in reset, is dropped and leaves that status as it is."""
+    bench = await bring_up(dut)
+    for index in (4, 20, 44):
+        bench.scoreboard.check_equal("ID before the cut scan", await bench.reg.read(Reg.ID), REG_ID_VALUE)
+        await bench.reg.poll()
+        what = f"GO scan with rst_n from shift bit {index}"
+
+        def hook(bit, captured, index=index):
+            if bit == index:
+                dut.rst_n.value = 0
+            return None
+
+        captured = await bench.tap.shift_dr(
+            REG_ACCESS_LEN, bench.reg.word(Reg.BUDGET, True, 0x0BAD, True), hook=hook, ir=IR_REG_ACCESS
+        )
+        bench.scoreboard.check_equal(f"{what}: capture", RegStatus((captured >> 32) & 3), RegStatus.READY)
+        await bench.clk_cycles(6)
+        status, _ = await bench.reg.scan()
+        bench.scoreboard.check_equal(f"{what}: status while rst_n is low", status, RegStatus.BUSY)
+        dropped, _ = await bench.reg.scan(Reg.BUDGET, True, 0x0BAD, go=True)
+        bench.scoreboard.check_equal(f"{what}: capture of a GO scan in the reset", dropped, RegStatus.BUSY)
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+        bench.forget_settings()
+        status, rdata = await bench.reg.poll()
+        bench.scoreboard.check_equal(f"{what}: status", status, RegStatus.ABORTED)
+        bench.scoreboard.check_equal(f"{what}: read data", rdata, 0)
+        bench.scoreboard.check_equal(f"{what}: BUDGET", await bench.reg.read(Reg.BUDGET), 0xFFFF)
     bench.finish()
