@@ -1619,9 +1619,11 @@ Resets of the access path
 
 The ``tck`` side of the bridge and the TDRs are reset by ``trst_n``. The ``clk`` side and
 the register block are reset by the synchronized ``rst_n``. The ``tck`` side also sees
-``rst_n`` through a reset synchronizer (asynchronous assertion), so it reports BUSY at
-once, even while ``tck`` is stopped. It goes on reporting BUSY after the reset until the
-bridge has completed a transfer, which is when the STATUS snapshot becomes valid again.
+``rst_n`` through a reset synchronizer (asynchronous assertion) and one more flop, so it
+reports BUSY from the first rising edge of ``tck`` after ``rst_n`` is asserted, even when
+``tck`` was stopped over the assertion. A capture on that edge still shows the status from
+before. The ``tck`` side goes on reporting BUSY after the reset until the bridge has
+completed a transfer, which is when the STATUS snapshot becomes valid again.
 
 .. list-table::
    :header-rows: 1
@@ -1631,7 +1633,7 @@ bridge has completed a transfer, which is when the STATUS snapshot becomes valid
    * - ``rst_n`` with an access or log transfer queued or in flight
      - BUSY until the bridge has completed a transfer after the reset, then ABORTED. The access is not performed after the reset. The next access completes normally.
    * - ``GO`` shifted while the system side is in reset or before the bridge has completed a transfer after it
-     - BUSY at Update-DR, so the access is dropped and the status is unchanged
+     - BUSY at Update-DR, so the access is dropped. When the same scan captured BUSY, the status is unchanged. When it captured another status (``rst_n`` asserted during the scan), the access ends ABORTED with read data 0.
    * - ``trst_n``
      - the TDRs and their results return to reset (status READY). A transfer already taken by the system side completes there, one not yet taken never starts, and its response is dropped. The ``tck`` side first waits for the acknowledge to be low, then completes one empty transfer that carries the previous request data unchanged, then resumes. The status reads BUSY until that transfer has completed.
    * - Test-Logic-Reset by ``tms``
