@@ -347,9 +347,9 @@ SLOW_CLK_RATIOS = (4, 8, 16)
 async def aborted_after_rst_n(dut):
     """rst_n released at every tck edge over the end of a GO scan of a BUDGET write, with clk
     4, 8 and 16 times slower than tck so that the tck side can see the reset end before the system
-    side has left it. The TDR reports BUSY until the bridge has completed a transfer after the
-    reset, so the write either is dropped (BUSY at Update-DR, not performed, status unchanged)
-    or completes READY and is performed. A write whose request a parked tck leaves high
+    side has left it. rst_n is asserted before the scan, so the scan captures BUSY and the
+    write is dropped wherever the reset ends: BUDGET keeps its reset value and the status
+    reads READY once the bridge has completed a transfer. A write whose request a parked tck leaves high
     across a whole rst_n pulse, taken by the system side before the pulse or not, ends ABORTED
     at the REG_ACCESS capture and is not performed after the reset; the ABORTED answer must be
     seen at least once. The next access completes every time."""
@@ -369,13 +369,13 @@ async def aborted_after_rst_n(dut):
             await ClockCycles(dut.tck, GO_SCAN_UPDATE_EDGE - before)
             await Timer(3000, unit="ps")
             dut.rst_n.value = 1
-            await scan
+            captured, _ = await scan
             status, _ = await bench.reg.poll()
             budget = await bench.reg.read(Reg.BUDGET)
             outcomes[(ratio, before)] = (status.name, budget)
-            performed = budget in (value, 0xFFFF)
             what = f"clk {ratio} times slower than tck, rst_n released {before} tck edges before Update-DR"
-            if status != RegStatus.READY or not performed:
+            bench.scoreboard.check_equal(f"{what}: capture of the GO scan", captured, RegStatus.BUSY)
+            if status != RegStatus.READY or budget != 0xFFFF:
                 bench.scoreboard.error(f"{what}: {status.name}, BUDGET {budget:#x} (written {value:#x})")
             bench.scoreboard.check_equal(f"{what}: next access", bench.reg.last_status, RegStatus.READY)
         kinds = [("performed" if budget != 0xFFFF else "dropped") if status == "READY" else status
