@@ -171,7 +171,12 @@ module gmb_tck_bridge_chk #(
 
   // rst_n changes only the abort flag of the held response, and the tck side copies the
   // response bit for bit at the completion and reads an aborted copy as ABORTED with no data
-  assert property (@(posedge clk) sys_rsp_seen_q && !$past(sys_sample) |-> $stable(sys_rsp_body));
+  // off while both resets are low, as at power-up, where the flag and the past values are unknown
+  assert property (@(posedge clk) disable iff (!rst_n && !trst_n) sys_rsp_seen_q && !$past(
+      sys_sample
+  ) |-> $stable(
+      sys_rsp_body
+  ));
   assert property (@(posedge tck) disable iff (!trst_n) tck_live_q && $past(
       tck_complete
   ) |-> tck_rsp_copy == $past(
