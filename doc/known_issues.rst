@@ -258,6 +258,15 @@ Weaknesses
 
    * - Item
      - Reason and state
+   * - ``rst_n`` right after a GO with ``tck`` stopped
+     - A REG_ACCESS read of ``RUN_RANGE`` shifted through cocotbext-jtag, whose ``tck`` stops
+       when its scan returns, and ``rst_n`` asserted 1 ps after that return for four ``clk``
+       cycles, ends READY with 0x3FFF0000, the reset value. The read is performed after the
+       reset, where Resets of the access path requires ABORTED and no access after the
+       reset, and the bridge checker's assertion that a completion reads ABORTED exactly
+       when the reset cut the access fails. ``rst_n`` 295 ps or more after the return ends
+       ABORTED. Suite ``access_resets`` marks the test
+       ``rst_n_after_a_read_through_cocotbext_jtag`` as a known issue, on both simulators.
    * - Interrupted fuse program
      - The bits of a fuse record are programmed lowest first and its parity bit last, so a
        PROGRAM cut by ``rst_n`` or a loss of power can leave a record whose parity passes
