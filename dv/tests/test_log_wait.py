@@ -59,8 +59,8 @@ async def bring_up_prod(dut):
     return bench
 
 
-def run_status(active, stopped, done, passed, busy):
-    return int(active) | (int(stopped) << 1) | (done << 8) | (passed << 16) | (busy << 24)
+def run_status(active, stopped, done, passed, busy, aborted=False):
+    return int(active) | (int(stopped) << 1) | (int(aborted) << 2) | (done << 8) | (passed << 16) | (busy << 24)
 
 
 def log_status(level, depth):
@@ -120,6 +120,39 @@ async def lane_end(bench, macro, limit):
         elif seen_high and stall == 0:
             return bench.cycle()
     return None
+
+
+async def start_and_wait(bench, case, start, limit):
+    """Starts the run and waits for the lane of the case to finish, then lets the entries
+    settle behind the full log."""
+    watch = cocotb.start_soon(lane_end(bench, case.macro, limit=limit))
+    begin = bench.cycle()
+    await start()
+    end = await watch
+    if end is None:
+        bench.log.info("k %d: macro %d still in test mode %d clk after START", case.k, case.macro,
+                       bench.cycle() - begin)
+    else:
+        bench.log.info("k %d: lane of macro %d finished %d clk after START", case.k, case.macro, end - begin)
+        await bench.clk_cycles(IDLE_CLK)
+
+
+def check_stopped_fall(bench, reads, what):
+    """reads holds (clk cycles after the access, RUN_STATUS) of back-to-back reads."""
+    shown = ", ".join(f"+{d}: {data:#010x}" if data is not None else f"+{d}: X" for d, data in reads)
+    bench.log.info("%s: RUN_STATUS %s", what, shown)
+    cleared = [delay for delay, data in reads if data is not None and not (data >> 1) & 1]
+    if not cleared:
+        bench.scoreboard.error(f"{what}: RUN_STATUS.STOPPED still 1 {reads[-1][0]} clk later")
+        return
+    first = cleared[0]
+    bench.log.info("%s: STOPPED seen low %d clk later", what, first)
+    if first > STOPPED_FALL_MAX + APB_READ_DELAY:
+        bench.scoreboard.error(f"{what}: RUN_STATUS.STOPPED seen low {first} clk later, "
+                               f"later than {STOPPED_FALL_MAX} + {APB_READ_DELAY}")
+    late = [(delay, data) for delay, data in reads if delay >= first and (data is None or (data >> 1) & 1)]
+    if late:
+        bench.scoreboard.error(f"{what}: RUN_STATUS.STOPPED back to 1 after its fall: {late}")
 
 
 def stall(bench, macro):
@@ -187,20 +220,7 @@ async def pop_waiting_apb(bench, case, busy_after):
         # back-to-back reads from the last pop on
         await bench.apb.burst([(False, REG["RUN_STATUS"], 0, 0xF, 0)] * FALL_READS)
         reads = [(r.cycle - pop, r.data) for r in bench.apb.history[-FALL_READS:]]
-        cleared = [delay for delay, data in reads if data is not None and not (data >> 1) & 1]
-        bench.log.info("k %d: RUN_STATUS after the last pop %s", case.k,
-                       ", ".join(f"+{d}: {data:#010x}" if data is not None else f"+{d}: X" for d, data in reads))
-        if not cleared:
-            bench.scoreboard.error(f"k {case.k}: RUN_STATUS.STOPPED still 1 {reads[-1][0]} clk after the last pop")
-        else:
-            first = cleared[0]
-            bench.log.info("k %d: STOPPED seen low %d clk after the last pop", case.k, first)
-            if first > STOPPED_FALL_MAX + APB_READ_DELAY:
-                bench.scoreboard.error(f"k {case.k}: RUN_STATUS.STOPPED seen low {first} clk after the last pop, "
-                                       f"later than {STOPPED_FALL_MAX} + {APB_READ_DELAY}")
-            late = [(delay, data) for delay, data in reads if delay >= first and (data is None or (data >> 1) & 1)]
-            if late:
-                bench.scoreboard.error(f"k {case.k}: RUN_STATUS.STOPPED back to 1 after its fall: {late}")
+        check_stopped_fall(bench, reads, f"k {case.k}, after the last pop")
         await bench.clk_cycles(SETTLE_CLK)
         done = mask & ~busy_after
         passed = done & ~case.busy_mask()
@@ -236,15 +256,8 @@ async def full_log_with_waiting_entries(dut):
         macro = MUX8[k % 2]
         case = FillCase(bench, macro, k)
         await prepare_apb(bench, case)
-        watch = cocotb.start_soon(lane_end(bench, macro, limit=20 * case.result.run_cycles + 4000))
-        start = bench.cycle()
-        await bench.write(REG["RUN_CTRL"], 1)
-        end = await watch
-        if end is None:
-            bench.log.info("k %d: macro %d still in test mode %d clk after START", k, macro, bench.cycle() - start)
-        else:
-            bench.log.info("k %d: lane of macro %d finished %d clk after START", k, macro, end - start)
-            await bench.clk_cycles(IDLE_CLK)
+        await start_and_wait(bench, case, lambda: bench.write(REG["RUN_CTRL"], 1),
+                             limit=20 * case.result.run_cycles + 4000)
 
         await check_waiting_apb(bench, case, case.busy_mask(), depth, f"k {k}: with the entries waiting")
         cycles = await bench.read(REG["RUN_CYCLES"])
@@ -273,15 +286,8 @@ async def full_log_while_another_controller_runs(dut):
     assert not case.result.logs[other], "model: macro 5 fails"
 
     await prepare_apb(bench, case)
-    watch = cocotb.start_soon(lane_end(bench, waiting, limit=20 * lanes[waiting].weight_return + 4000))
-    start = bench.cycle()
-    await bench.write(REG["RUN_CTRL"], 1)
-    end = await watch
-    if end is None:
-        bench.log.info("macro %d still in test mode %d clk after START", waiting, bench.cycle() - start)
-    else:
-        bench.log.info("lane of macro %d finished %d clk after START", waiting, end - start)
-        await bench.clk_cycles(IDLE_CLK)
+    await start_and_wait(bench, case, lambda: bench.write(REG["RUN_CTRL"], 1),
+                         limit=20 * lanes[waiting].weight_return + 4000)
     bench.scoreboard.check_equal(f"func_stall of macro {running} with the entries waiting", stall(bench, running), 1)
 
     busy = case.busy_mask() | (1 << other)
@@ -299,6 +305,68 @@ async def full_log_while_another_controller_runs(dut):
     bench.scoreboard.check_equal(f"func_stall of macro {running} once the entries are in the log",
                                  stall(bench, running), 1)
     await finish_apb(bench, case, popped)
+    bench.finish()
+
+
+@cocotb.test()
+async def abort_with_entries_waiting(dut):
+    """Safety build over APB: ABORT while fail entries wait for the full log, for k = 1 and
+    k = 6 with no pop and for k = 4 after two pops. STOPPED reads 0 in every read after the
+    ABORT, ACTIVE stays 1 for 2L + 5 cycles, the waiting entries are dropped and the log
+    keeps the entries it held."""
+    bench = await bring_up_safety(dut)
+    depth = bench.log_depth
+    mask = bench.all_ctrls
+    active_hold = 2 * bench.link_stages + 5
+    for k, pops in ((1, 0), (6, 0), (4, 2)):
+        macro = MUX8[k % 2]
+        case = FillCase(bench, macro, k)
+        what = f"k {k}, ABORT after {pops} pops"
+        await prepare_apb(bench, case)
+        await start_and_wait(bench, case, lambda: bench.write(REG["RUN_CTRL"], 1),
+                             limit=20 * case.result.run_cycles + 4000)
+        await check_waiting_apb(bench, case, case.busy_mask(), depth, f"{what}: with the entries waiting")
+
+        popped = []
+        for index in range(1, pops + 1):
+            popped += await bench.drain_apb(case.ctrl, limit=1)
+            await bench.clk_cycles(SETTLE_CLK)
+            await check_waiting_apb(bench, case, case.busy_mask(), depth, f"{what}: after pop {index}")
+
+        # abort, then back-to-back reads
+        await bench.apb.burst([(True, REG["RUN_CTRL"], 2, 0xF, 0)]
+                              + [(False, REG["RUN_STATUS"], 0, 0xF, 0)] * FALL_READS)
+        history = bench.apb.history[-(FALL_READS + 1):]
+        reads = [(r.cycle - history[0].cycle, r.data) for r in history[1:]]
+        shown = ", ".join(f"+{d}: {data:#010x}" if data is not None else f"+{d}: X" for d, data in reads)
+        bench.log.info("%s: RUN_STATUS %s", what, shown)
+        # the first read is executed after the cycle in which the ABORT is taken
+        stopped = [(delay, data) for delay, data in reads if data is None or (data >> 1) & 1]
+        if stopped:
+            bench.scoreboard.error(f"{what}: RUN_STATUS.STOPPED 1 after the ABORT was taken: {stopped}")
+        early = [(delay, data) for delay, data in reads if delay <= active_hold and (data is None or not data & 1)]
+        if early:
+            bench.scoreboard.error(f"{what}: RUN_STATUS.ACTIVE low within {active_hold} clk of the ABORT: {early}")
+
+        await bench.clk_cycles(SETTLE_CLK)
+        status = await bench.read(REG["RUN_STATUS"])
+        bench.scoreboard.check_equal(f"{what}: RUN_STATUS once the run has ended", status,
+                                     run_status(0, 0, mask, mask & ~case.busy_mask(), 0, aborted=True))
+        bench.scoreboard.check_equal(f"{what}: ctrl_done[{case.ctrl}]", ctrl_done_pin(bench, case.ctrl), 1)
+        await bench.write(REG["LOG_SEL"], case.ctrl)
+        bench.scoreboard.check_equal(f"{what}: LOG_STATUS once the run has ended", await bench.read(REG["LOG_STATUS"]),
+                                     log_status(depth, depth))
+        fail_word = await bench.read(REG["MACRO_FAIL0"] + 4 * (macro // 32))
+        bench.scoreboard.check_equal(f"{what}: MACRO_FAIL of macro {macro}", (fail_word >> (macro % 32)) & 1, 1)
+
+        # the log holds what entered before the ABORT, and nothing follows
+        drained = await bench.drain_apb(case.ctrl)
+        bench.scoreboard.compare_log(case.ctrl, popped + drained, case.log[:depth + pops])
+        await bench.clk_cycles(SETTLE_CLK)
+        bench.scoreboard.check_equal(f"{what}: LOG_STATUS after the drain", await bench.read(REG["LOG_STATUS"]),
+                                     log_status(0, depth))
+        bench.scoreboard.check_equal(f"{what}: RUN_STATUS after the drain", await bench.read(REG["RUN_STATUS"]),
+                                     run_status(0, 0, mask, mask & ~case.busy_mask(), 0, aborted=True))
     bench.finish()
 
 
@@ -334,15 +402,7 @@ async def full_log_with_waiting_entries_tap(dut):
         case = FillCase(bench, macro, k)
         await bench.load_program(case.ctrl, FILL)
         await bench.prepare(case.settings, case.faults, case.initial)
-        watch = cocotb.start_soon(lane_end(bench, macro, limit=20 * case.result.run_cycles + 6000))
-        start = bench.cycle()
-        await bench.start_run()
-        end = await watch
-        if end is None:
-            bench.log.info("k %d: macro %d still in test mode %d clk after START", k, macro, bench.cycle() - start)
-        else:
-            bench.log.info("k %d: lane of macro %d finished %d clk after START", k, macro, end - start)
-            await bench.clk_cycles(IDLE_CLK)
+        await start_and_wait(bench, case, bench.start_run, limit=20 * case.result.run_cycles + 6000)
 
         await check_waiting_tap(bench, case, True, depth, f"k {k}: with the entries waiting")
         popped = []
@@ -356,4 +416,47 @@ async def full_log_with_waiting_entries_tap(dut):
         seen["logs"] = {case.ctrl: popped}
         bench.scoreboard.compare_result(case.result, seen)
         bench.check_status(seen, case.result)
+    bench.finish()
+
+
+@cocotb.test()
+async def abort_with_entries_waiting_tap(dut):
+    """Production build through the TAP: ABORT on macro 5 with k = 3 after one pop, so two
+    entries wait. The first RUN_STATUS read after it shows STOPPED low and ABORTED high, the
+    STATUS TDR agrees once the run has ended, and the log keeps the 64 entries it held."""
+    bench = await bring_up_prod(dut)
+    depth = bench.log_depth
+    mask = bench.all_ctrls
+    macro, k, pops = MUX8[1], 3, 1
+    case = FillCase(bench, macro, k)
+    await bench.load_program(case.ctrl, FILL)
+    await bench.prepare(case.settings, case.faults, case.initial)
+    await start_and_wait(bench, case, bench.start_run, limit=20 * case.result.run_cycles + 6000)
+    await check_waiting_tap(bench, case, True, depth, "with the entries waiting")
+    popped = await bench.drain.drain_tdr(case.ctrl, limit=pops)
+    await check_waiting_tap(bench, case, True, depth, "after the pop")
+
+    await bench.reg.write(Reg.RUN_CTRL, 2)
+    status = await bench.reg.read(Reg.RUN_STATUS)
+    bench.scoreboard.check_equal("RUN_STATUS.STOPPED first read after the ABORT", (status >> 1) & 1, 0)
+    bench.scoreboard.check_equal("RUN_STATUS.ABORTED first read after the ABORT", (status >> 2) & 1, 1)
+    await bench.wait_done(max_cycles=5000)
+    await bench.clk_cycles(SETTLE_CLK)
+
+    passed = mask & ~case.busy_mask()
+    bench.scoreboard.check_equal("RUN_STATUS once the run has ended", await bench.reg.read(Reg.RUN_STATUS),
+                                 run_status(0, 0, mask, passed, 0, aborted=True))
+    snapshot = await bench.reg.status_tdr()
+    bench.scoreboard.check_equal("STATUS TDR once the run has ended",
+                                 (snapshot.valid, snapshot.active, snapshot.stopped, snapshot.aborted,
+                                  snapshot.ctrl_done, snapshot.ctrl_pass, snapshot.ctrl_busy),
+                                 (1, 0, 0, 1, mask, passed, 0))
+    await bench.reg.write(Reg.LOG_SEL, case.ctrl)
+    bench.scoreboard.check_equal("LOG_STATUS once the run has ended", await bench.reg.read(Reg.LOG_STATUS),
+                                 log_status(depth, depth))
+
+    popped += await bench.drain.drain_tdr(case.ctrl)
+    bench.scoreboard.compare_log(case.ctrl, popped, case.log[:depth + pops])
+    bench.scoreboard.check_equal("LOG_STATUS after the drain", await bench.reg.read(Reg.LOG_STATUS),
+                                 log_status(0, depth))
     bench.finish()
