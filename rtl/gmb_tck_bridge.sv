@@ -213,13 +213,18 @@ module gmb_tck_bridge
     end
   end
 
-  // next transfer
+  // next transfer. a queued access also waits for the reset synchronizer itself, because
+  // tck_sys_up_q still reads 1 at the first edge after tck was stopped over rst_n. where
+  // rst_n falls at the issuing edge, flops may disagree on the kind and owner, but the
+  // system side is then in reset and answers the transfer aborted whatever it carries.
   always_comb begin
     tck_owner_next = OWNER_REFRESH;
     tck_req_next = tck_sys_req_data;
     tck_req_next.kind = XFER_NONE;
     tck_req_next.ctrl = tdr_bridge_log_sel;
-    if (tck_reg_pending_q) begin
+    if (!tck_sys_rst_n) begin
+      tck_owner_next = OWNER_REFRESH;
+    end else if (tck_reg_pending_q) begin
       tck_owner_next = OWNER_REG;
       tck_req_next.kind = XFER_REG;
       tck_req_next.write = tck_reg_write_q;
