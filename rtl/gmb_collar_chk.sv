@@ -154,8 +154,10 @@ module gmb_collar_chk
   end
 
   // Isolation: in test mode the pins carry the test port only. Address and data are
-  // compared only with chip enable, because the test port's data flops are not reset. The
-  // write port of a two-port macro takes test writes alone.
+  // compared only with chip enable, because the test port's data flops are not reset, and
+  // the data of a read only once the test port has written them, since an unknown word
+  // never equals itself on a four-state simulator. The write port of a two-port macro
+  // takes test writes alone.
   assert property (@(posedge clk) disable iff (!rst_n)
       func_stall && !win_collar.open |->
       mem_ce == (test_valid_q && run_en && (test_we_q || !TWO_PORT)))
@@ -164,7 +166,9 @@ module gmb_collar_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       func_stall && !win_collar.open && mem_ce |->
       mem_we == test_we_q && mem_addr == test_addr_q &&
-      mem_wdata == test_word && mem_mask == WIDTH_MASK)
+      (mem_wdata == test_word || (!mem_we && $isunknown(
+      test_wdata_q
+  ))) && mem_mask == WIDTH_MASK)
   else $error("functional input reaches the macro pins in test mode");
 
   // the owner waits in test mode and in a granted window, and passes otherwise; a grant
