@@ -258,15 +258,6 @@ Weaknesses
 
    * - Item
      - Reason and state
-   * - ``rst_n`` right after a GO with ``tck`` stopped
-     - A REG_ACCESS read of ``RUN_RANGE`` shifted through cocotbext-jtag, whose ``tck`` stops
-       when its scan returns, and ``rst_n`` asserted 1 ps after that return for four ``clk``
-       cycles, ends READY with 0x3FFF0000, the reset value. The read is performed after the
-       reset, where Resets of the access path requires ABORTED and no access after the
-       reset, and the bridge checker's assertion that a completion reads ABORTED exactly
-       when the reset cut the access fails. ``rst_n`` 295 ps or more after the return ends
-       ABORTED. Suite ``access_resets`` marks the test
-       ``rst_n_after_a_read_through_cocotbext_jtag`` as a known issue, on both simulators.
    * - Interrupted fuse program
      - The bits of a fuse record are programmed lowest first and its parity bit last, so a
        PROGRAM cut by ``rst_n`` or a loss of power can leave a record whose parity passes
@@ -393,17 +384,6 @@ Weaknesses
        rename stops the coverage build until they follow it. The mode a bin counts comes
        from the wrapper's own settings register, so the bins cannot catch a wrong mode, which
        the model comparison of every test does.
-   * - Collar checker and an unwritten data register
-     - On the four-state simulator the collar checker reports "functional input reaches the
-       macro pins in test mode" (``rtl/gmb_collar_chk.sv``, line 168) in every read cycle
-       of a run whose program reads a macro before any test write to it since the
-       simulation started. ``mem_wdata`` of that macro is unknown in those read cycles
-       while the functional pins are held at 0, so no functional input reaches the pins.
-       Under ``make sim`` the first test that runs in ``log_wait`` and in ``log_wait_prod``
-       (up(r0) up(w0,r0) on macros 3 and 5) fails on it, as does any of their tests run
-       alone, with 64 reports per macro and every other check passing. ``make test`` runs
-       both suites on Verilator, where they pass. The checker and the collar were not read,
-       and whether the data register or the check must change is open.
    * - Flag monitor
      - Stopping the testbench's ECC flag monitor (``FlagMonitor.stop`` in ``dv/env/ecc.py``)
        after flags have risen failed a layout test with a cancelled task that kept running,
