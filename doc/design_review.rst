@@ -849,3 +849,81 @@ entries.
      - ``make synth`` of both tops at seed 0 (``README.rst``), suites ``ecc``, ``ecc_func``
        and ``ecc_func_safety``, unit benches ``unit_collar_ecc`` and ``unit_lane_ecc_rtl``,
        the collar's ECC proofs
+
+Test access and stop status review
+----------------------------------
+
+The cases below were found by reading the test access, the scheduler and the constraints
+of the layout build against the specification after release 1.0 had been laid out. Each
+changed the RTL or the constraints, and the layout build was laid out again afterwards.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 30 22
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - A REG_ACCESS GO scan shifted right behind another GO captures BUSY, and the first
+       access completes during its shift. The GO was gated with the status at Update-DR
+       alone, so it was performed, while the host takes a scan that captured BUSY as
+       dropped and repeats it. A second ``LOG_POP`` write removed an entry nobody read, and
+       a START or ``FUSE_CMD`` acted twice. The same held for the first GO after ``rst_n``
+       or ``trst_n``. In the converse case a GO whose scan captured READY and that met
+       ``rst_n`` at Update-DR was dropped, and the host read the previous access's READY
+       and data as its own.
+     - high
+     - The REG_ACCESS TDR registers whether its capture read BUSY and queues a GO only when
+       neither that capture nor the status at Update-DR is BUSY. A GO whose scan captured
+       another status and that meets BUSY at Update-DR ends ABORTED with read data 0.
+     - suite ``jtag`` (``go_scan_capturing_busy_back_to_back``,
+       ``log_pop_shifted_in_flight``, ``go_scan_capturing_busy_after_resets``), suite
+       ``resets`` (``rst_n_during_a_go_scan``), the access unit bench
+   * - A controller's log is full and k fail entries of a lane that has finished wait in
+       the controller's slots and pool. No lane FIFO fills behind them, so the run waits for
+       pops with ``ACTIVE`` 1 while ``RUN_STATUS.STOPPED`` reads 0, and software that
+       drains the log on STOPPED waits for ever.
+     - medium
+     - Each controller's log gives the scheduler a registered level for a full log with
+       entries waiting, which the scheduler ORs into the stopped flag in the run and drain
+       states until an abort is taken.
+     - suites ``log_wait`` and ``log_wait_prod`` (k = 1 to 6, over APB and through the
+       TAP, with pops and with an ABORT while entries wait), the scheduler's and the log's
+       checker assertions, the proof ``gmb_scheduler_flags``
+   * - ``rst_n`` alone falls at the ``tck`` edge at which the TDR takes the held response of
+       a completed access. The response was a ``clk`` register that ``rst_n`` cleared
+       asynchronously in several bits, so each ``tck`` flop could take the old or the new
+       value: a BUSY that stays in the TDR, an ERROR, or READY with part of the data
+       cleared. The ``tck`` side also read the reset synchronizer's output directly in
+       several flops.
+     - high
+     - Only an abort flag of the held response is reset. The ``tck`` side copies the
+       response and the flag bit for bit at the completing edge and decodes status, data,
+       snapshot and head from the copy one cycle later. Its decisions read the system reset
+       through one flop, and a queued access also waits for the synchronizer itself, so an
+       access queued before ``rst_n`` with ``tck`` stopped is not issued after the reset.
+     - proof ``gmb_tck_bridge`` with its deliberate proof bugs (``make formal``,
+       ``make formal-bugs``), the bridge checker, suite ``access_resets``
+       (``rst_n_at_register_read_completion``, ``rst_n_at_log_pop_completion``,
+       ``rst_n_after_a_read_through_cocotbext_jtag``), suite ``resets``
+   * - ``trst_n`` alone cuts the transfer kind of a log pop from POP to NONE at the ``clk``
+       edge that takes the request. The state register chose ISSUE or SAMPLE from the kind
+       while the request copy took its own sample, so the register block could receive the
+       pop's request with ``log_pop`` 0 and perform the last register write again, a START
+       among them.
+     - high
+     - The ``clk`` side registers the request in the taking edge and decides from that
+       copy alone in the next cycle.
+     - proof ``gmb_tck_bridge`` (the taking edge sets every other ``clk`` register the same
+       whatever the request), suite ``access_resets`` (``trst_n_at_log_pop_take``,
+       ``trst_n_at_start_write_take``)
+   * - Both constraint files cut setup and hold to every synchronizer register. That also
+       cut the four synchronizers of each online engine, whose inputs are ``clk``
+       registers, while the scheduler's copies that stand for them are timed, so nothing
+       bounded the cycle in which the engine sees ENABLE and the run.
+     - medium
+     - The false path covers only paths that the other clock launches into a
+       synchronizer. The layout report lists the setup and hold slack of every path into a
+       synchronizer at both corners.
+     - ``make synth`` and ``make pnr`` (``syn/README.rst``)

@@ -352,8 +352,8 @@ Weaknesses
        ``test_apb.tap_request_across_rst_n``) find that moment through the testbench
        hierarchy (``tb_reg_in_flight`` in ``dv/tb/gmb_tb_core.svh``, which ``gmb_tb_prod`` and
        ``gmb_tb_safety`` include), because no port shows it. A rename of the bridge's
-       ``bridge_tdr_reg_busy`` or ``tck_reg_pending_q``, or of the hierarchy to it, breaks the
-       build of those benches.
+       ``bridge_tdr_reg_busy``, ``tck_reg_pending_q`` or ``tck_done``, or of the hierarchy to
+       it, breaks the build of those benches.
    * - LOG TDR of an absent controller
      - A TDR has no error path, so a LOG scan can name a controller that the table does not
        build. It reads as an empty log (``VALID`` 0) and nothing is popped, as the
