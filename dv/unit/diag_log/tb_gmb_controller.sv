@@ -47,6 +47,7 @@ module tb_gmb_controller;
   logic [NUM_MACROS-1:0] ctrl_wrap_pool_wait;
   gmb_link_up_t [NUM_MACROS-1:0] wrap_ctrl_link;
   logic ctrl_sched_drained;
+  logic ctrl_sched_log_blocked;
   gmb_prog_wr_t access_ctrl_prog_wr = '0;
   logic [PROG_IDX_W-1:0] access_ctrl_prog_sel_index = '0;
   logic [PROG_WORD_W-1:0] ctrl_access_prog_rdata;
@@ -91,6 +92,7 @@ module tb_gmb_controller;
       .ctrl_wrap_pool_wait(ctrl_wrap_pool_wait),
       .wrap_ctrl_link(wrap_ctrl_link),
       .ctrl_sched_drained(ctrl_sched_drained),
+      .ctrl_sched_log_blocked(ctrl_sched_log_blocked),
       .access_ctrl_prog_wr(access_ctrl_prog_wr),
       .access_ctrl_prog_sel_index(access_ctrl_prog_sel_index),
       .ctrl_access_prog_rdata(ctrl_access_prog_rdata),
@@ -282,6 +284,56 @@ module tb_gmb_controller;
     if (ctrl_access_log_head.level > LOG_DEPTH) begin
       $display("error: log level %0d over depth", ctrl_access_log_head.level);
       errors++;
+    end
+  end
+
+  // The blocked level is modelled exactly from the edges. A word sent at edge s reaches
+  // the slots at edge s + L + 1, a claim of the merge reaches the log level one edge after
+  // it, and the full flag of cycle c is the level after edge c + 1 plus the pop of cycle c.
+  // After an abort the dropped entries stay counted as sent, so the level must stay low.
+  int blocked_seen = 0;
+  int blocked_dropped = 0;
+  int sent_history[$];
+  int previous_popped = 0;
+  bit previous_pop = 1'b0;
+  bit previous_clear = 1'b0;
+  bit previous_blocked = 1'b0;
+  bit entries_dropped = 1'b0;
+
+  always @(negedge clk) begin
+    automatic int level = int'(ctrl_access_log_head.level);
+    automatic int claimed = level + previous_popped;
+    automatic int waiting = 0;
+    automatic bit log_full = (level + int'(previous_pop)) == int'(LOG_DEPTH);
+    automatic bit expected;
+
+    if (sent_history.size() > LINK_STAGES + 1) begin
+      waiting = sent_history[LINK_STAGES+1] - claimed;
+    end
+    expected = log_full && (waiting > 0) && !previous_clear && !entries_dropped;
+
+    if (rst_n) begin
+      if (ctrl_sched_log_blocked !== expected) begin
+        $display("error: blocked %b, expected %b, log level %0d, %0d entries waiting",
+                 ctrl_sched_log_blocked, expected, level, waiting);
+        errors++;
+      end
+      blocked_seen += int'(ctrl_sched_log_blocked);
+      blocked_dropped += int'(previous_blocked && previous_clear);
+    end
+
+    if (sched_ctrl_run_clear) begin
+      entries_dropped = 1'b0;
+    end else if (sched_ctrl_abort) begin
+      entries_dropped = 1'b1;
+    end
+    previous_popped = popped.size();
+    previous_pop = access_ctrl_log_pop;
+    previous_clear = sched_ctrl_run_clear || sched_ctrl_abort;
+    previous_blocked = ctrl_sched_log_blocked;
+    sent_history.push_front(sent_entry.size());
+    if (sent_history.size() > LINK_STAGES + 2) begin
+      void'(sent_history.pop_back());
     end
   end
 
@@ -657,8 +709,14 @@ module tb_gmb_controller;
       junk_stamp += 1000;
     end
 
-    $display("runs %0d, entries %0d, pool grants %0d, log depth %0d, link stages %0d", RUNS,
-             total_entries, grants_seen, LOG_DEPTH, LINK_STAGES);
+    $display(
+        "runs %0d, entries %0d, pool grants %0d, blocked cycles %0d, dropped while blocked %0d",
+        RUNS, total_entries, grants_seen, blocked_seen, blocked_dropped);
+    $display("log depth %0d, link stages %0d", LOG_DEPTH, LINK_STAGES);
+    if (blocked_seen == 0) begin
+      $display("error: no entry was ever held back by a full log");
+      errors++;
+    end
     if (grants_seen == 0) begin
       $display("error: the pool was never granted");
       errors++;
