@@ -20,6 +20,7 @@ module gmb_tck_bridge_chk #(
     input logic tck_access_issue,
     input logic tck_access_complete,
     input logic tck_rsp_aborted,
+    input logic tck_rsp_errored,
     input logic [RSP_W-1:0] tck_rsp_copy,
     input logic [DATA_W-1:0] bridge_tdr_rdata,
     input logic bridge_tdr_head_valid,
@@ -49,14 +50,18 @@ module gmb_tck_bridge_chk #(
   logic tck_cut_q;
   logic sys_rsp_seen_q;
   logic tck_fall_valid_q;
-  logic [1:0] tck_fall_view_q;
-  logic [1:0] tck_view;
+  logic [DATA_W+3:0] tck_fall_view_q;
+  logic [DATA_W+3:0] tck_view;
   logic [RSP_W-2:0] sys_rsp_body;
   logic tck_rsp_copy_abort;
+  logic tck_rsp_copy_error;
+  logic [DATA_W-1:0] tck_rsp_copy_rdata;
 
-  // the abort flag leads both copies of the response
+  // the abort flag leads both copies of the response, then the error flag and the read data
   assign sys_rsp_body = sys_tck_rsp_q[RSP_W-2:0];
   assign tck_rsp_copy_abort = tck_rsp_copy[RSP_W-1];
+  assign tck_rsp_copy_error = tck_rsp_copy[RSP_W-2];
+  assign tck_rsp_copy_rdata = tck_rsp_copy[RSP_W-3-:DATA_W];
 
   always_ff @(posedge tck or negedge trst_n) begin
     if (!trst_n) begin
@@ -95,15 +100,20 @@ module gmb_tck_bridge_chk #(
     end
   end
 
-  // no reset, so that a response sampled before rst_n is still compared after it
+  // no reset, so that a response sampled before rst_n is still compared after it. the
+  // initial value keeps a random start-up value of the unreset response out of the check.
+  initial sys_rsp_seen_q = 1'b0;
+
   always_ff @(posedge clk) begin
     if (sys_sample) begin
       sys_rsp_seen_q <= 1'b1;
     end
   end
 
-  // tck-side view of the system reset, which must not move between tck edges
-  assign tck_view = {tck_sys_up, tck_issue};
+  // tck-side view of the system reset and of the response, which must not move between tck edges
+  assign tck_view = {
+    tck_sys_up, tck_issue, tck_rsp_aborted, tck_rsp_errored, bridge_tdr_head_valid, bridge_tdr_rdata
+  };
 
   always_ff @(negedge tck or negedge trst_n) begin
     if (!trst_n) begin
@@ -182,8 +192,11 @@ module gmb_tck_bridge_chk #(
   assert property (@(posedge tck) disable iff (!trst_n) tck_live_q && $past(
       tck_done && tck_rsp_copy_abort
   ) |-> !bridge_tdr_head_valid);
+  assert property (@(posedge tck) disable iff (!trst_n)
+      tck_done && !tck_rsp_copy_abort |-> !tck_rsp_aborted && tck_rsp_errored == tck_rsp_copy_error
+      && bridge_tdr_rdata == tck_rsp_copy_rdata);
 
-  // the system reset reaches the tck side's decisions at rising tck edges only
+  // the system reset reaches the tck side's decisions and outputs at rising tck edges only
   assert property (@(posedge tck) disable iff (!trst_n) tck_fall_valid_q |-> tck_view == tck_fall_view_q);
 
   // the edge that takes a request decides nothing from it. the request copy decides in the
@@ -225,6 +238,7 @@ bind gmb_tck_bridge gmb_tck_bridge_chk #(
     .tck_access_issue(tck_issue && tck_owner_next != OWNER_REFRESH),
     .tck_access_complete(tck_done && tck_owner_q != OWNER_REFRESH),
     .tck_rsp_aborted(bridge_tdr_status == ACC_ABORTED),
+    .tck_rsp_errored(bridge_tdr_status == ACC_ERROR),
     .tck_rsp_copy({tck_rsp_abort_q, tck_rsp_q}),
     .bridge_tdr_rdata(bridge_tdr_rdata),
     .bridge_tdr_head_valid(bridge_tdr_head_valid),
