@@ -18,8 +18,10 @@ logic [NUM_MACROS-1:0][SPARE_MAX-1:0][BIT_IDX_W-1:0] mem_spare_col_addr;
 `include "gmb_tb_sram.svh"
 
 // The reset tests cut a register access while its own request is high, which no port
-// shows: the bridge is busy with the access and no longer holds it queued.
+// shows: the bridge is busy with the access, no longer holds it queued and has not yet
+// copied its response. In the done cycle the copy is taken and the access reads READY.
 logic tb_reg_in_flight;
 
 assign tb_reg_in_flight = u_dut.u_core.u_hub.u_access.u_bridge.bridge_tdr_reg_busy &&
-    !u_dut.u_core.u_hub.u_access.u_bridge.tck_reg_pending_q;
+    !u_dut.u_core.u_hub.u_access.u_bridge.tck_reg_pending_q &&
+    !u_dut.u_core.u_hub.u_access.u_bridge.bridge_tdr_reg_done;
