@@ -20,8 +20,9 @@ RTL_DIR = ROOT / "rtl"
 # wall seconds of each task in a make formal held to two cores, for the order of a fresh build
 # folder; later runs go by formal/times.json in the build folder
 EXPECTED_SECONDS = {
-    "gmb_bira_queue_prove_r1c2": 300, "gmb_ecc_prove_d64": 51, "gmb_cread_order_bmc_6x2": 45,
-    "gmb_scheduler_flags_cover_3x2_link3": 30, "gmb_cread_order_bmc_3x4": 24,
+    "gmb_bira_queue_prove_r1c2": 300, "gmb_tck_bridge_prove": 104, "gmb_ecc_prove_d64": 51,
+    "gmb_cread_order_bmc_6x2": 45, "gmb_scheduler_flags_cover_3x2_link3": 30,
+    "gmb_cread_order_bmc_3x4": 24, "gmb_tck_bridge_cover": 23,
     "gmb_cread_order_bmc_4x1": 22, "gmb_collar_prove_safety_ecc": 20,
     "gmb_collar_prove_prod_2p_ecc": 19, "gmb_log_fifo_prove_depth4": 9,
     "gmb_log_fifo_prove_depth5": 8, "gmb_fail_fifo_prove_full_log_link3": 8, "gmb_ecc_prove_d32": 8,
