@@ -346,6 +346,16 @@ Weaknesses
        check restates its own enable, and the proofs take the flag as a free input. A
        reading of its sources and two benches outside the repository found no cycle in
        which it reads 1 with a fail still on its way.
+   * - Bridge proof and bit skew
+     - The proof ``gmb_tck_bridge`` takes every flop at a clock edge on one global step, so
+       it does not model a value that changes inside the sampling window of the flops that
+       copy it. The held response changes during a ``tck`` copy in one case only: ``rst_n``
+       alone while the ``tck`` side still waits for an acknowledge that the reset has not
+       yet shown it, where the ``clk`` side answers the cut request again. The abort flag is
+       already set then and stays set, so the copy reads ABORTED with read data 0 and no
+       head, and the ``tck`` side clears the snapshot valid bit in the same cycle because
+       its reset synchronizer has fallen. This follows from reading the RTL and no test
+       places such an edge.
    * - Register request cut by ``rst_n``
      - The top-level cases that cut a register request while it is itself high
        (``test_resets.rst_n_across_a_register_request``,
