@@ -12,7 +12,7 @@ set_clock_uncertainty -setup $clk_wire_margin [get_clocks clk]
 
 # The clocks are asynchronous. -allow_paths keeps the paths between them timed, because
 # a clock group would also drop the maximum delay on the bridge buses below. Every other
-# crossing is cut where it enters a synchronizer.
+# crossing is cut where it enters a synchronizer of the other clock.
 set_clock_groups -asynchronous -allow_paths -name clk_tck \
   -group [get_clocks clk] -group [get_clocks tck]
 
@@ -37,9 +37,22 @@ set_output_delay -clock tck -min [expr {-0.05 * $tck_period}] [get_ports {tdo td
 set_false_path -from [get_ports {rst_n trst_n func_rst_n*}]
 set_false_path -to [all_registers -async_pins]
 
-# A level that crosses the clocks is sampled by a synchronizer (gmb_sync), whose
-# registers are cut from their inputs.
-set_false_path -to [get_cells -hierarchical *sync_q*]
+# A synchronizer (gmb_sync) samples a level of the other clock, so the paths that the
+# other clock launches into it are cut. Paths from its own clock stay timed, because the
+# scheduler's copies of the online engine's synchronizers assume that the engine sees
+# ENABLE and the run in the same cycles.
+proc synchronizer_inputs {clock} {
+  set pins {}
+  foreach pin [all_registers -clock $clock -data_pins] {
+    if {[string match *sync_q* [get_full_name $pin]]} {
+      lappend pins $pin
+    }
+  }
+  return [delete_from_list $pins [all_registers -async_pins]]
+}
+
+set_false_path -from [get_clocks tck] -to [synchronizer_inputs clk]
+set_false_path -from [get_clocks clk] -to [synchronizer_inputs tck]
 
 # The bridge holds its request and response buses stable while the handshake level
 # crosses through two synchronizer stages, so each bus must only arrive within one period

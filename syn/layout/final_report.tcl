@@ -132,6 +132,29 @@ foreach line $figures {
 }
 close $channel
 
+# every path into a synchronizer, cut or timed
+proc layout_path_slack {pin delay corner} {
+  set paths [find_timing_paths -to $pin -path_delay $delay -corner $corner -group_path_count 1]
+  if {[llength $paths] == 0} {
+    return {cut -}
+  }
+  set path [lindex $paths 0]
+  return [list [format %.1f [get_property $path slack]] [get_full_name [get_property $path startpoint]]]
+}
+
+set channel [open $::env(REPORTS_DIR)/6_layout_synchronizers.rpt w]
+puts $channel [format "%-9s %-9s %s" "setup WC" "hold BC" "data pin, start of the setup path"]
+foreach pin [all_registers -data_pins] {
+  set name [get_full_name $pin]
+  if {![string match *sync_q* $name] || [dict exists $async_ends $name]} {
+    continue
+  }
+  lassign [layout_path_slack $pin max WC] setup start
+  lassign [layout_path_slack $pin min BC] hold
+  puts $channel [format "%-9s %-9s %s, %s" $setup $hold $name $start]
+}
+close $channel
+
 # the worst paths behind the figures
 report_checks -path_delay max -corner WC -group_path_count 5 > $::env(REPORTS_DIR)/6_layout_setup.rpt
 report_checks -path_delay min -corner BC -group_path_count 5 > $::env(REPORTS_DIR)/6_layout_hold.rpt
