@@ -85,6 +85,8 @@ $(SYNTH_TOPS:%=synth-%): synth-%: rtl/%.f syn/constraints.sdc syn/groups.tcl too
 	  gatesyn --run-record $(SYNTH_DIR)/$*$(SYNTH_SUFFIX)/run.json tools/synth.tcl $* \
 	  $(SYNTH_DIR)/$*$(SYNTH_SUFFIX)/files.f syn/constraints.sdc syn/groups.tcl \
 	  $(SYNTH_DIR)/$*$(SYNTH_SUFFIX) 2>&1 | tee $(SYNTH_DIR)/$*$(SYNTH_SUFFIX)/synth.log
+	@! grep -n 'SDC-002' $(SYNTH_DIR)/$*$(SYNTH_SUFFIX)/synth.log || \
+	  { echo "synth $*: a constraint failed or was not read as written"; exit 1; }
 	@cat $(SYNTH_DIR)/$*$(SYNTH_SUFFIX)/area.txt $(SYNTH_DIR)/$*$(SYNTH_SUFFIX)/timing.txt
 
 # layout of the reduced build under the OpenROAD flow scripts, outside CI:
@@ -142,6 +144,8 @@ pnr-synth: $(PNR_FILES) $(PNR_SDC)
 	  --sdc $(PNR_SDC) --same-polarity --effort $(PNR_EFFORT) --threads $(PNR_CORES) \
 	  --stages $(PNR_SYNTH_DIR)/stages -o $(PNR_NETLIST) -f $(PNR_FILES) 2>&1 \
 	  | tee $(PNR_SYNTH_DIR)/synth.log
+	@! grep -n 'SDC-002' $(PNR_SYNTH_DIR)/synth.log || \
+	  { echo "pnr-synth: a constraint failed or was not read as written"; exit 1; }
 
 # The netlist stands in for the flow's own synthesis. -o keeps make from rebuilding it,
 # and also from redoing any later stage, so every run starts from empty folders.
@@ -154,9 +158,16 @@ pnr-flow:
 	$(PNR_FLOW) -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc finish 2>&1 \
 	  | tee $(PNR_DIR)/flow.log
 
+# The floorplan step reads the hand-written constraints. Its only timer warnings that name
+# no constraint come from reading the libraries (STA-1140, STA-1122).
+PNR_SDC_LOG := $(PNR_DIR)/logs/asap7/$(PNR_TOP)/base/2_1_floorplan.log
+
 pnr-report:
 	$(PYTHON) scripts/layout_report.py $(PNR_DIR)/reports/asap7/$(PNR_TOP)/base \
 	  $(PNR_DIR)/logs/asap7/$(PNR_TOP)/base | tee $(PNR_DIR)/figures.txt
+	@test -s $(PNR_SDC_LOG) || { echo "pnr-report: no log $(PNR_SDC_LOG)"; exit 1; }
+	@! grep -E '^\[(WARNING|ERROR) STA-' $(PNR_SDC_LOG) | grep -v -E 'STA-(1140|1122)\]' || \
+	  { echo "pnr-report: the router warned while reading the constraints"; exit 1; }
 
 # Equivalence of the routed netlist with the RTL, in two steps that meet at the synthesized
 # netlist from which the router started. gatesyn ref writes the reference of the RTL, and
