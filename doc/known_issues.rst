@@ -19,6 +19,16 @@ at link stages 0, 1 and 3, also in the worst ends of run (suites ``cycles``,
 On the ECC entries, which are not yet released, the worst end of run at three link
 stages is one cycle over 10N + 32 (see ECC-protected macros).
 
+On the current tree, with the ECC entries, the layout build does not close. ``make pnr``
+left 362 DRC violations after routing on commit ``4a67bcc`` and 231 on commit
+``a8d7e28``, almost all on M4 along one vertical line. On ``a8d7e28`` that line is the left
+pin edge of the two-port register file, and the 70 shorts among its violations stopped
+extraction and the run's final report. The synthesis tool's estimate of the layout of the safety top misses the clock by
+24.0 ps on the owner's write path through the encoder (``make synth``, commit
+``4a67bcc``), although every group keeps its margin. ``make equivalence-bugs`` fails on
+row ``ecc_class_swapped``, whose change lies in decoder logic that the collar no longer
+reads (``syn/README.rst``, Layout).
+
 Checks not run or waived
 ------------------------
 
