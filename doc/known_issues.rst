@@ -23,9 +23,9 @@ On the current tree, with the ECC entries, the layout build does not close. ``ma
 left 362 DRC violations after routing on commit ``4a67bcc`` and 231 on commit
 ``a8d7e28``, almost all on M4 along one vertical line. On ``a8d7e28`` that line is the left
 pin edge of the two-port register file, and the 70 shorts among its violations stopped
-extraction and the run's final report. The synthesis tool's estimate of the layout of the safety top misses the clock by
-24.0 ps on the owner's write path through the encoder (``make synth``, commit
-``4a67bcc``), although every group keeps its margin. ``make equivalence-bugs`` fails on
+extraction and the run's final report. The synthesis tool's estimate of the layout of the production top misses the clock by
+4.6 ps on the owner's write path through the encoder (``make synth``, commit
+``12947ec``), although every group keeps its margin. ``make equivalence-bugs`` fails on
 row ``ecc_class_swapped``, whose change lies in decoder logic that the collar no longer
 reads (``syn/README.rst``, Layout).
 
@@ -214,10 +214,11 @@ benches ``unit_ecc``, ``unit_collar_ecc``, ``unit_ecc_record``, ``unit_lane_ecc`
    * - Implementation
      - Both tops with the full table were synthesized at seed 0 only, after the class of a
        read was moved behind the decode register, the owner's write word was rebuilt around
-       one late operand and a merge group's pop select was shortened. Every ``clk`` group met
-       its margin, but the synthesis tool's layout estimate met the clock by 0.5 ps (safety)
-       and 2.2 ps (production), on the owner's write path from ``func_wdata`` through the
-       shared encoder to ``mem_wdata``, which the specification keeps combinational. Seeds 1
+       one late operand and a merge group's pop select was shortened. On commit ``12947ec``
+       every ``clk`` group met its margin, but the synthesis tool's layout estimate missed
+       the clock by 4.6 ps in the production top, on the owner's write path from
+       ``func_wdata`` through the shared encoder to ``mem_wdata``, which the specification
+       keeps combinational, and met it by 2.3 ps in the safety top. Seeds 1
        and 2 have not been run. The layout build with its ECC entry was placed, routed,
        checked for equivalence and simulated at gate level on commits before those RTL
        changes (``make pnr``, ``make equivalence``, ``make equivalence-bugs``,
