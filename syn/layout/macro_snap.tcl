@@ -43,6 +43,56 @@ foreach inst [$block getInsts] {
   }
 }
 
+# Where a macro's obstruction on the pin layer leaves its pin edge open, the router puts
+# the pin's minimum-area patch on the +x side of the via, and on the 128 x 64 register
+# file that patch reaches the supply pins 0.048 um inside the edge and shorts to them.
+# Such a macro with its pins on the left edge is therefore mirrored in place so that
+# they face right.
+proc macro_pin_edge_open {master} {
+  set pin_layers {}
+  set pin_right 0
+  foreach mterm [$master getMTerms] {
+    if {[$mterm getSigType] ne "SIGNAL"} {
+      continue
+    }
+    foreach mpin [$mterm getMPins] {
+      foreach box [$mpin getGeometry] {
+        lappend pin_layers [[$box getTechLayer] getName]
+        set pin_right [expr {max($pin_right, [$box xMax])}]
+      }
+    }
+  }
+  if {$pin_right * 2 > [$master getWidth]} {
+    return 0
+  }
+  foreach box [$master getObstructions] {
+    set layer [$box getTechLayer]
+    if {$layer ne "NULL" && [lsearch $pin_layers [$layer getName]] >= 0
+        && [$box xMin] <= 0} {
+      return 0
+    }
+  }
+  return 1
+}
+
+set macros_mirrored 0
+foreach inst $macros {
+  set orient [$inst getOrient]
+  if {![macro_pin_edge_open [$inst getMaster]] || $orient ni {R0 MX}} {
+    continue
+  }
+  set box [$inst getBBox]
+  set x [$box xMin]
+  set y [$box yMin]
+  set status [$inst getPlacementStatus]
+  $inst setPlacementStatus PLACED
+  $inst setOrient [expr {$orient eq "R0" ? "MY" : "R180"}]
+  $inst setLocation $x $y
+  $inst setPlacementStatus $status
+  puts "macro_snap: [$inst getName] mirrored to [$inst getOrient]"
+  incr macros_mirrored
+}
+
 set moved 0
 set stuck 0
 foreach inst $macros {
