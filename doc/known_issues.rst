@@ -19,15 +19,19 @@ at link stages 0, 1 and 3, also in the worst ends of run (suites ``cycles``,
 On the ECC entries, which are not yet released, the worst end of run at three link
 stages is one cycle over 10N + 32 (see ECC-protected macros).
 
-On the current tree, with the ECC entries, the layout build does not close. ``make pnr``
-left 362 DRC violations after routing on commit ``4a67bcc`` and 231 on commit
-``a8d7e28``, almost all on M4 along one vertical line. On ``a8d7e28`` that line is the left
-pin edge of the two-port register file, and the 70 shorts among its violations stopped
-extraction and the run's final report. The synthesis tool's estimate of the layout of the safety top misses the clock by
+On the current tree, with the ECC entries, the layout build does not close. The fewest
+violations after routing were 231 (``make pnr``, commit ``a8d7e28``, and again on
+``12947ec``), all on M4 at the left pin edge of the two-port register file, and the 70
+shorts among them stopped extraction and the run's final report. The macro's abstract puts
+its ``VDD`` and ``VSS`` bars 0.024 um from many of its signal pins and leaves that edge
+open in its M4 obstruction, and the router patches those pins toward the bars. With the
+macro mirrored so that its pins face right (``make pnr``, commit ``9114e3e``) the shorts
+are gone and timing is met at both corners, but 348 spacing violations remain at the pin
+edge, because every wire on such a pin lies too close to the bars (``syn/README.rst``,
+Layout).
+The synthesis tool's estimate of the layout of the safety top misses the clock by
 24.0 ps on the owner's write path through the encoder (``make synth``, commit
-``4a67bcc``), although every group keeps its margin. ``make equivalence-bugs`` fails on
-row ``ecc_class_swapped``, whose change lies in decoder logic that the collar no longer
-reads (``syn/README.rst``, Layout).
+``4a67bcc``), although every group keeps its margin.
 
 Checks not run or waived
 ------------------------
@@ -218,11 +222,11 @@ benches ``unit_ecc``, ``unit_collar_ecc``, ``unit_ecc_record``, ``unit_lane_ecc`
        its margin, but the synthesis tool's layout estimate met the clock by 0.5 ps (safety)
        and 2.2 ps (production), on the owner's write path from ``func_wdata`` through the
        shared encoder to ``mem_wdata``, which the specification keeps combinational. Seeds 1
-       and 2 have not been run. The layout build with its ECC entry was placed, routed,
-       checked for equivalence and simulated at gate level on commits before those RTL
-       changes (``make pnr``, ``make equivalence``, ``make equivalence-bugs``,
-       ``make gatesim``), and its hold slack at the fast corner fell to 14.5 ps, on a link
-       path outside the ECC logic.
+       and 2 have not been run. On the RTL after those changes (commit ``9114e3e``) the
+       layout build with its ECC entry met timing at both corners with a hold slack of
+       13.9 ps at the fast corner but kept 348 DRC violations (see Missed targets), and its
+       netlists passed ``make equivalence``, ``make equivalence-bugs`` and
+       ``make gatesim``.
    * - Whole runs
      - ``.ci/run`` from a clean clone with an empty ``HOME`` on eight cores took 2,217 s on
        commit ``50a293f``: 1,181 tests passed and none failed (two known-issue tests of
