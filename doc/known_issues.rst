@@ -230,15 +230,13 @@ benches ``unit_ecc``, ``unit_collar_ecc``, ``unit_ecc_record``, ``unit_lane_ecc`
        netlists passed ``make equivalence``, ``make equivalence-bugs`` and
        ``make gatesim``.
    * - Whole runs
-     - ``.ci/run`` from a clean clone with an empty ``HOME`` on eight cores took 2,217 s on
-       commit ``50a293f``: 1,181 tests passed and none failed (two known-issue tests of
-       ``ecc_l3``), ``make mutants`` passed 48 of 48, ``make coverage`` passed, and
-       ``make formal`` failed three tasks of ``gmb_collar_code``, whose harness still named
-       the class register that the collar no longer holds. The harness and deliberate proof
-       bugs 4 and 24 were brought up to date on the next commit, where ``make formal``
-       passed 73 of 73 tasks and ``make formal-bugs`` caught each of its 24 bugs (bugs 4 and 24
-       in a second run, after the fix), but the whole
-       ``.ci/run`` has not been repeated on it.
+     - ``.ci/run`` from a clean clone with an empty ``HOME`` and an empty compiler cache on
+       eight cores passed on commit ``3cf98ff`` in 3,953 s of wall time and 28,038 s of
+       processor time: 1,198 tests passed and none failed (two known-issue tests of
+       ``ecc_l3``), ``make mutants`` killed 48 of 48, ``make formal`` passed 75 of 75
+       tasks and ``make coverage`` passed. That is over the half hour aimed at, and the
+       processor time alone shows that a two-core machine would exceed the two-hour limit.
+       The run time has not been cut.
    * - Code proofs
      - The encoder and decoder are proved at D = 8, 32 and 64. The proof at D = 135 did not
        finish within 300 s. The codec has no clock, so its own checkers are deferred
