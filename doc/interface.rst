@@ -278,8 +278,8 @@ carry no request on either port while ``func_stall`` is high.
 * in the safety build, while an online window of the macro is open (see Online
   transparent test);
 * in the safety build, for a macro flagged ``powerup``, from the assertion of
-  ``func_rst_n`` of its controller until its own test in the power-up run has finished
-  (see Power-up run).
+  ``func_rst_n`` of its controller until its own test in the power-up run has returned
+  its weight (see Power-up run).
 
 In test mode no functional input reaches any macro pin, whatever the functional pins do.
 A macro that is not selected by the run stays on its functional pins throughout. For a
@@ -1424,7 +1424,8 @@ REG_ACCESS
 
 Update-DR with ``GO`` = 1 queues one register access when the same scan captured a
 status other than BUSY and the status is still not BUSY at Update-DR. Otherwise the
-access is dropped and nothing changes. Update-DR with ``GO``
+access is not performed. A scan that captured BUSY changes nothing, and one that meets
+``rst_n`` ends as Resets of the access path gives. Update-DR with ``GO``
 = 0 does nothing, so a scan with ``GO`` = 0 is the polling scan.
 
 STATUS
@@ -1763,7 +1764,7 @@ for a credit, that lane's mark would hold the merge, nothing would be popped and
 credit would return, while the log was not full.
 
 At START (``run_clear``) every wrapper sets its count to its own two credits and drops
-the pool, and the controller takes the pool back. Credits and grants that meet the log
+the pool, and the controller takes the pool back. Credits and grants that meet the
 clear of START or of ABORT are dropped, and a release is taken only from the lane that
 holds the pool. ``rst_n`` clears both sides.
 

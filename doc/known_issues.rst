@@ -59,15 +59,15 @@ points and cover bins that ``make coverage`` leaves out are listed with their re
        of the flow's default activity. The timer drops the unconditional A-to-Y arc that only
        the fast-corner Liberty gives XOR2 and XNOR2. It is never faster than the faster
        conditional arc but up to 6.2 ps (x2 cells) and 32.3 ps (XOR2x1) faster than the slower
-       one. The worst hold slack through these cells is 34.4 ps against 18.3 ps for the
-       design (``make pnr``).
+       one. The worst hold slack through these cells is 51.8 ps against 13.9 ps for the
+       design (``make pnr``, commit ``9114e3e``).
    * - Gate-level simulation
      - ``make gatesim`` runs suite ``gate`` on the synthesized netlist of the layout build.
        The routed netlist is not simulated. The four-state simulator runs the netlist at
        about 3 to 18 ``clk`` cycles a second with the cocotb library loaded (about 100
        without it), so the test is limited to March C- over rows 0 to 15 of the four
-       single-port macros and the two-port March C- over the same rows of the two-port entry
-       (5,046 ``clk`` cycles).
+       single-port macros, the two-port March C- over the same rows of the two-port entry
+       and a through-mode run of the ECC entry (5,981 ``clk`` cycles on commit ``9114e3e``).
    * - Equivalence of the layout netlist
      - ``make equivalence`` proves the RTL against the synthesized netlist twice, with
        registers free and with registers paired by name against the RTL rewritten from the
