@@ -854,7 +854,7 @@ Test access and stop status review
 ----------------------------------
 
 The cases below were found by reading the test access, the scheduler and the constraints
-of the layout build against the specification after release 1.0 had been laid out. Each
+of the layout build against the specification. Each
 changed the RTL or the constraints, and the layout build was laid out again afterwards.
 
 .. list-table::
