@@ -854,8 +854,8 @@ Test access and stop status review
 ----------------------------------
 
 The cases below were found by reading the test access, the scheduler and the constraints
-of the layout build against the specification. Each
-changed the RTL or the constraints, and the layout build was laid out again afterwards.
+of the layout build against the specification. Each changed the RTL or the constraints,
+and the layout build was laid out again afterwards.
 
 .. list-table::
    :header-rows: 1
