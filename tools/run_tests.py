@@ -58,6 +58,9 @@ EXPECTED_SECONDS_VERILATOR = {
     "repair_stall": 3,
 }
 TIMES_FILE = Path("test") / "times.json"
+# what a linked model's obj folder holds that no run reads: precompiled headers, objects,
+# archives, generated sources and dependency files
+BUILD_ONLY_SUFFIXES = {".gch", ".o", ".a", ".cpp", ".h", ".d"}
 
 SUITE_DEFAULTS = {
     "parameters": {},
@@ -466,7 +469,10 @@ class Runner:
         entry["wall"] = time.monotonic() - begin
         entry["cpu"] = usage.get("cpu", 0.0)
         entry["name"] = folder.name
-        return (None, problem) if problem else (folder / "obj" / "Vtop", None)
+        if problem:
+            return None, problem
+        prune_objects(folder / "obj")
+        return folder / "obj" / "Vtop", None
 
     def make_model(self, command, folder, env, usage):
         """Verilate, then compile and link the model with the run-time library of its compile
@@ -836,6 +842,18 @@ class Runner:
             outcomes += self.merge_coverage(suites, units)
         self.save_times(self.walls)
         return outcomes, time.monotonic() - started
+
+
+def prune_objects(objects):
+    """Delete what the linked model no longer needs, the precompiled headers above all, which
+    take some 200 MB a model. The runs, their coverage files and the merge read none of it, and
+    the next build of the model verilates and compiles afresh, mostly from the compiler cache."""
+    for path in objects.iterdir():
+        if path.suffix in BUILD_ONLY_SUFFIXES and path.is_file():
+            try:
+                path.unlink()
+            except OSError as error:
+                print(f"run_tests: {rel(path)} not deleted: {error}")
 
 
 def task_name(item):
