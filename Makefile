@@ -20,6 +20,10 @@ BUILD_DIR := build
 ifneq ($(shell command -v ccache),)
 export OBJCACHE ?= ccache
 export CCACHE_DIR ?= $(abspath $(BUILD_DIR))/ccache
+# A whole run of the CI targets left about 3.2 GB in the cache, about 30 MB of it for each
+# coverage model of the suites. At 3 GB little of one run is evicted, and a build folder that
+# is kept from run to run stops there rather than at ccache's default of 5 GB.
+export CCACHE_MAXSIZE ?= 3G
 endif
 
 # make sim SUITE=name [TESTCASE=test] [SIM=verilator] [SEED=n] [BUILD_DIR=folder] [COVERAGE=1]
