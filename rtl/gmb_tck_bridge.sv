@@ -147,8 +147,9 @@ module gmb_tck_bridge
       .sync_rst_n(tck_sys_rst_n)
   );
 
-  // every tck decision reads the system reset through this one flop, because the
-  // synchronizer output falls asynchronously and flops sampling it directly could disagree
+  // the tck side reads the system reset through this one flop, because the synchronizer
+  // output falls asynchronously and flops sampling it directly could disagree. the choice
+  // of the next transfer reads the synchronizer output as well.
   always_ff @(posedge tck or negedge trst_n) begin
     if (!trst_n) begin
       tck_sys_up_q <= 1'b0;
@@ -222,18 +223,18 @@ module gmb_tck_bridge
     tck_req_next = tck_sys_req_data;
     tck_req_next.kind = XFER_NONE;
     tck_req_next.ctrl = tdr_bridge_log_sel;
-    if (!tck_sys_rst_n) begin
-      tck_owner_next = OWNER_REFRESH;
-    end else if (tck_reg_pending_q) begin
-      tck_owner_next = OWNER_REG;
-      tck_req_next.kind = XFER_REG;
-      tck_req_next.write = tck_reg_write_q;
-      tck_req_next.addr = tck_reg_addr_q;
-      tck_req_next.wdata = tck_reg_wdata_q;
-    end else if (tck_log_pending_q) begin
-      tck_owner_next = OWNER_LOG;
-      tck_req_next.kind = tck_log_pop_q ? XFER_POP : XFER_NONE;
-      tck_req_next.ctrl = tck_log_ctrl_q;
+    if (tck_sys_rst_n) begin
+      if (tck_reg_pending_q) begin
+        tck_owner_next = OWNER_REG;
+        tck_req_next.kind = XFER_REG;
+        tck_req_next.write = tck_reg_write_q;
+        tck_req_next.addr = tck_reg_addr_q;
+        tck_req_next.wdata = tck_reg_wdata_q;
+      end else if (tck_log_pending_q) begin
+        tck_owner_next = OWNER_LOG;
+        tck_req_next.kind = tck_log_pop_q ? XFER_POP : XFER_NONE;
+        tck_req_next.ctrl = tck_log_ctrl_q;
+      end
     end
   end
 

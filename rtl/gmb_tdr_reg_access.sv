@@ -38,6 +38,7 @@ module gmb_tdr_reg_access
   gmb_acc_status_e status_q;
   logic [REG_DATA_W-1:0] rdata_q;
   logic busy;
+  logic go_update;
   logic go_cut;
 
   gmb_tdr_shift #(
@@ -75,9 +76,9 @@ module gmb_tdr_reg_access
     end
   end
 
-  assign tdr_bridge_reg_go = tdr_select && tap_tdr_update && shift_value.go && !busy
-      && !captured_busy_q;
-  assign go_cut = tdr_select && tap_tdr_update && shift_value.go && busy && !captured_busy_q;
+  assign go_update = tdr_select && tap_tdr_update && shift_value.go && !captured_busy_q;
+  assign tdr_bridge_reg_go = go_update && !busy;
+  assign go_cut = go_update && busy;
   assign tdr_bridge_reg_write = shift_value.write;
   assign tdr_bridge_reg_addr = shift_value.addr;
   assign tdr_bridge_reg_wdata = shift_value.data;
