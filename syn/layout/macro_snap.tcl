@@ -75,10 +75,27 @@ proc macro_pin_edge_open {master} {
   return 1
 }
 
+# The router lands each such pin from an M5 track with a via whose M4 enclosure
+# reaches 0.023 um to either side of the track. Where no track lies on the pin edge, the
+# enclosure overhangs the inner end of the 0.024 um pin into the gap to the supply bars
+# and breaks their spacing, so every such macro, once its pins face right, is moved left
+# or right by the least amount that puts its right edge on an M5 track.
+proc macro_track_shift {block edge layer_name} {
+  set layer [[[$block getDataBase] getTech] findLayer $layer_name]
+  set shift {}
+  foreach x [[$block findTrackGrid $layer] getGridX] {
+    set delta [expr {$x - $edge}]
+    if {$shift eq {} || abs($delta) < abs($shift)} {
+      set shift $delta
+    }
+  }
+  return $shift
+}
+
 set macros_mirrored 0
 foreach inst $macros {
   set orient [$inst getOrient]
-  if {![macro_pin_edge_open [$inst getMaster]] || $orient ni {R0 MX}} {
+  if {![macro_pin_edge_open [$inst getMaster]] || $orient ni {R0 MX MY R180}} {
     continue
   }
   set box [$inst getBBox]
@@ -86,11 +103,21 @@ foreach inst $macros {
   set y [$box yMin]
   set status [$inst getPlacementStatus]
   $inst setPlacementStatus PLACED
-  $inst setOrient [expr {$orient eq "R0" ? "MY" : "R180"}]
-  $inst setLocation $x $y
+  if {$orient in {R0 MX}} {
+    $inst setOrient [expr {$orient eq "R0" ? "MY" : "R180"}]
+    $inst setLocation $x $y
+    puts "macro_snap: [$inst getName] mirrored to [$inst getOrient]"
+    incr macros_mirrored
+  }
+
+  set shift [macro_track_shift $block [[$inst getBBox] xMax] M5]
+  if {$x + $shift >= [$core xMin] && [[$inst getBBox] xMax] + $shift <= [$core xMax]} {
+    $inst setLocation [expr {$x + $shift}] $y
+    puts "macro_snap: [$inst getName] moved by [expr {$shift / double($dbu)}] um onto an M5 track"
+  } else {
+    puts "macro_snap: [$inst getName] pin edge stays off the M5 tracks"
+  }
   $inst setPlacementStatus $status
-  puts "macro_snap: [$inst getName] mirrored to [$inst getOrient]"
-  incr macros_mirrored
 }
 
 set moved 0
