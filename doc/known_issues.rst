@@ -19,16 +19,15 @@ at link stages 0, 1 and 3, also in the worst ends of run (suites ``cycles``,
 On the ECC entries, which are not yet released, the worst end of run at three link
 stages is one cycle over 10N + 32 (see ECC-protected macros).
 
-On the current tree, with the ECC entries, the layout build does not close. The fewest
-violations after routing were 231 (``make pnr``, commit ``a8d7e28``, and again on
-``12947ec``), all on M4 at the left pin edge of the two-port register file, and the 70
-shorts among them stopped extraction and the run's final report. The macro's abstract puts
-its ``VDD`` and ``VSS`` bars 0.024 um from many of its signal pins and leaves that edge
-open in its M4 obstruction, and the router patches those pins toward the bars. With the
-macro mirrored so that its pins face right (``make pnr``, commit ``9114e3e``) the shorts
-are gone and timing is met at both corners, but 348 spacing violations remain at the pin
-edge, because every wire on such a pin lies too close to the bars (``syn/README.rst``,
-Layout).
+With the ECC entries the layout build closes on commit ``e733b7f``: no DRC violation
+after routing, timing met at both corners and every net routed (``make pnr``,
+``syn/README.rst``, Layout). Before it, the two-port register file's abstract, whose
+``VDD`` and ``VSS`` bars lie 0.024 um from many of its signal pins, left 231 violations
+(70 shorts) unmirrored and 348 mirrored (commit ``9114e3e``). The router's via on each pin
+overhung the pin by 0.001 um toward the bars until the macro's pin edge was put on an M5
+track. The gap of 0.024 um between those pins and the bars lies inside the abstract and
+is not checked by the router.
+
 The synthesis tool's estimate of the layout of the production top misses the clock by
 4.6 ps on the owner's write path through the encoder (``make synth``, commit
 ``12947ec``), although every group keeps its margin. On commit ``4a67bcc`` the safety top
@@ -224,11 +223,11 @@ benches ``unit_ecc``, ``unit_collar_ecc``, ``unit_ecc_record``, ``unit_lane_ecc`
        the clock by 4.6 ps in the production top, on the owner's write path from
        ``func_wdata`` through the shared encoder to ``mem_wdata``, which the specification
        keeps combinational, and met it by 2.3 ps in the safety top. Seeds 1
-       and 2 have not been run. On the same RTL (commit ``9114e3e``) the
+       and 2 have not been run. On the same RTL (commit ``e733b7f``) the
        layout build with its ECC entry met timing at both corners with a hold slack of
-       13.9 ps at the fast corner but kept 348 DRC violations (see Missed targets), and its
-       netlists passed ``make equivalence``, ``make equivalence-bugs`` and
-       ``make gatesim``.
+       14.8 ps at the fast corner and no DRC violation, and its netlists passed
+       ``make equivalence`` and ``make gatesim``. ``make equivalence-bugs`` was last run on
+       the netlists of commit ``9114e3e``.
    * - Whole runs
      - ``.ci/run`` from a clean clone with an empty ``HOME`` and an empty compiler cache on
        eight cores passed on commit ``3cf98ff`` in 3,953 s of wall time and 28,038 s of
