@@ -58,8 +58,8 @@ points and cover bins that ``make coverage`` leaves out are listed with their re
        of the flow's default activity. The timer drops the unconditional A-to-Y arc that only
        the fast-corner Liberty gives XOR2 and XNOR2. It is never faster than the faster
        conditional arc but up to 6.2 ps (x2 cells) and 32.3 ps (XOR2x1) faster than the slower
-       one. The worst hold slack through these cells is 51.8 ps against 13.9 ps for the
-       design (``make pnr``, commit ``9114e3e``).
+       one. The worst hold slack through these cells is 51.8 ps against 14.8 ps for the
+       design (``make pnr``, commit ``e733b7f``).
    * - Gate-level simulation
      - ``make gatesim`` runs suite ``gate`` on the synthesized netlist of the layout build.
        The routed netlist is not simulated. The four-state simulator runs the netlist at
