@@ -66,7 +66,7 @@ points and cover bins that ``make coverage`` leaves out are listed with their re
        about 3 to 18 ``clk`` cycles a second with the cocotb library loaded (about 100
        without it), so the test is limited to March C- over rows 0 to 15 of the four
        single-port macros, the two-port March C- over the same rows of the two-port entry
-       and a through-mode run of the ECC entry (5,981 ``clk`` cycles on commit ``9114e3e``).
+       and a through-mode run of the ECC entry (5,981 ``clk`` cycles on commit ``e733b7f``).
    * - Equivalence of the layout netlist
      - ``make equivalence`` proves the RTL against the synthesized netlist twice, with
        registers free and with registers paired by name against the RTL rewritten from the
@@ -226,8 +226,7 @@ benches ``unit_ecc``, ``unit_collar_ecc``, ``unit_ecc_record``, ``unit_lane_ecc`
        and 2 have not been run. On the same RTL (commit ``e733b7f``) the
        layout build with its ECC entry met timing at both corners with a hold slack of
        14.8 ps at the fast corner and no DRC violation, and its netlists passed
-       ``make equivalence`` and ``make gatesim``. ``make equivalence-bugs`` was last run on
-       the netlists of commit ``9114e3e``.
+       ``make equivalence``, ``make equivalence-bugs`` and ``make gatesim``.
    * - Whole runs
      - ``.ci/run`` from a clean clone with an empty ``HOME`` and an empty compiler cache on
        eight cores passed on commit ``3cf98ff`` in 3,953 s of wall time and 28,038 s of
