@@ -57,6 +57,18 @@ coverage_file = $(if $(COVERAGE_DIR),+verilator+coverage+file+$(COVERAGE_DIR)/$(
 VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN \
           --top-module tb_lane -j $(JOBS) $(COVERAGE_FLAGS)
 
+# Once a model has linked, its generated C++, objects and precompiled headers are deleted and
+# the list of files that the simulator read is kept beside the binary. A build is then skipped
+# while its command and every listed file are unchanged, because a rebuild starts from nothing.
+MODEL_FUNCTIONS := \
+  signature() { { echo "$$1"; xargs -r cat < $$2/inputs; } | md5sum; }; \
+  current() { test -x $$2/$$3 -a -s $$2/inputs -a -s $$2/built && \
+    test "$$(cat $$2/built)" = "$$(signature "$$1" $$2)"; }; \
+  prune() { sed 's/^.* : //' $$2/*__ver.d | tr ' ' '\n' | grep . | sort -u > $$2/inputs && \
+    find $$2 -maxdepth 1 -type f \( -name '*.[oadh]' -o -name '*.gch' -o -name '*.cpp' \
+      -o -name '*.mk' -o -name '*__verFiles.dat' \) -delete && \
+    signature "$$1" $$2 > $$2/built; };
+
 .PHONY: test build test-twoport test-ecc test-ecc-rtl
 test-twoport:
 	@$(MAKE) -s test BUILDS="$(BUILDS_TWOPORT)"
@@ -73,13 +85,16 @@ $(BUILD)/bind_standin.sv: $(RTL)/gmb_mem_wrap_bind.sv
 	@awk '/^bind gmb_collar /{skip = 1} !skip {print} skip && /^\);/ {skip = 0}' $< > $@
 
 build: $(if $(filter standin,$(COLLAR)),$(BUILD)/bind_standin.sv)
-	@mkdir -p $(BUILD); set -e; for b in $(BUILDS); do \
+	@$(MODEL_FUNCTIONS) mkdir -p $(BUILD); set -e; for b in $(BUILDS); do \
 	  cfg=$${b%%:*}; rest=$${b#*:}; link=$${rest%%:*}; safety=$${rest#$$link}; \
 	  safety=$${safety#:}; name=$(ISSUE)$(COLLAR_TAG)_c$${cfg}_l$${link}$${safety:+_s$$safety}; \
 	  dir=$(BUILD)/$$name; \
-	  $(VERILATOR) $(VFLAGS) -GCONFIG=$$cfg -GLINK_STAGES=$$link -GSAFETY=$${safety:-0} \
-	    --Mdir $$dir \
-	    -o Vtb_lane $(SRCS) > $$dir.log 2>&1 || { mkdir -p $$dir; cat $$dir.log; exit 1; }; \
+	  command="$(VERILATOR) $(VFLAGS) -GCONFIG=$$cfg -GLINK_STAGES=$$link -GSAFETY=$${safety:-0} \
+	    --Mdir $$dir -o Vtb_lane $(SRCS)"; \
+	  if current "$$command" $$dir Vtb_lane; then continue; fi; \
+	  rm -f $$dir/built; \
+	  $$command > $$dir.log 2>&1 || { mkdir -p $$dir; cat $$dir.log; exit 1; }; \
+	  prune "$$command" $$dir; \
 	done
 
 test: build
