@@ -85,7 +85,8 @@ $(runs:%=run-%): run-%:
 
 # A build is skipped while its command, this file, the simulator version, the run-time
 # library and every source are as they were, so that a later make with the same RTL
-# reuses it.
+# reuses it. A configuration keeps only its binary once linked, so the precompiled headers
+# (two of about 80 MB each) do not pile up.
 runtime:
 	@mkdir -p $(RUNTIME)
 	@command="verilator $(VERILATOR_FLAGS) -Mdir $(RUNTIME) $(RTL) $(TB)"; \
@@ -114,6 +115,8 @@ build: runtime
 	  $(MAKE) --no-silent -C $$dir -f $(MODEL).mk VM_GLOBAL_FAST= VM_GLOBAL_SLOW= LIBS="$$libs"; } \
 	  > $(BUILD)/build_d$(LOG_DEPTH)_l$(LINK_STAGES).log 2>&1 \
 	  || { cat $(BUILD)/build_d$(LOG_DEPTH)_l$(LINK_STAGES).log; exit 1; }; \
+	find $$dir -maxdepth 1 -type f \( -name '*.[oadh]' -o -name '*.gch' -o -name '*.cpp' \
+	  -o -name '*.mk' -o -name '*__verFiles.dat' \) -delete; \
 	echo "$$signature" > $$dir/built
 
 one: build
