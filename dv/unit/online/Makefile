@@ -25,12 +25,27 @@ coverage_file = $(if $(COVERAGE_DIR),+verilator+coverage+file+$(COVERAGE_DIR)/$(
 VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN \
           --top-module tb_online -j 2 $(COVERAGE_FLAGS)
 
+# Once a model has linked, its generated C++, objects and precompiled headers are deleted and
+# the list of files that the simulator read is kept beside the binary. A build is then skipped
+# while its command and every listed file are unchanged, because a rebuild starts from nothing.
+MODEL_FUNCTIONS := \
+  signature() { { echo "$$1"; xargs -r cat < $$2/inputs; } | md5sum; }; \
+  current() { test -x $$2/$$3 -a -s $$2/inputs -a -s $$2/built && \
+    test "$$(cat $$2/built)" = "$$(signature "$$1" $$2)"; }; \
+  prune() { sed 's/^.* : //' $$2/*__ver.d | tr ' ' '\n' | grep . | sort -u > $$2/inputs && \
+    find $$2 -maxdepth 1 -type f \( -name '*.[oadh]' -o -name '*.gch' -o -name '*.cpp' \
+      -o -name '*.mk' -o -name '*__verFiles.dat' \) -delete && \
+    signature "$$1" $$2 > $$2/built; };
+
 .PHONY: test build
 build:
-	@mkdir -p $(BUILD); set -e; for link in $(LINKS); do \
+	@$(MODEL_FUNCTIONS) mkdir -p $(BUILD); set -e; for link in $(LINKS); do \
 	  dir=$(BUILD)/l$$link; \
-	  $(VERILATOR) $(VFLAGS) -GLINK_STAGES=$$link --Mdir $$dir \
-	    -o Vtb_online $(SRCS) > $$dir.log 2>&1 || { cat $$dir.log; exit 1; }; \
+	  command="$(VERILATOR) $(VFLAGS) -GLINK_STAGES=$$link --Mdir $$dir -o Vtb_online $(SRCS)"; \
+	  if current "$$command" $$dir Vtb_online; then continue; fi; \
+	  rm -f $$dir/built; \
+	  $$command > $$dir.log 2>&1 || { cat $$dir.log; exit 1; }; \
+	  prune "$$command" $$dir; \
 	done
 
 test: build
