@@ -39,6 +39,18 @@ VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O
 
 SHELL := bash
 
+# Once a model has linked, its generated C++, objects and precompiled headers are deleted and
+# the list of files that the simulator read is kept beside the binary. A build is then skipped
+# while its command and every listed file are unchanged, because a rebuild starts from nothing.
+MODEL_FUNCTIONS := \
+  signature() { { echo "$$1"; xargs -r cat < $$2/inputs; } | md5sum; }; \
+  current() { test -x $$2/$$3 -a -s $$2/inputs -a -s $$2/built && \
+    test "$$(cat $$2/built)" = "$$(signature "$$1" $$2)"; }; \
+  prune() { sed 's/^.* : //' $$2/*__ver.d | tr ' ' '\n' | grep . | sort -u > $$2/inputs && \
+    find $$2 -maxdepth 1 -type f \( -name '*.[oadh]' -o -name '*.gch' -o -name '*.cpp' \
+      -o -name '*.mk' -o -name '*__verFiles.dat' \) -delete && \
+    signature "$$1" $$2 > $$2/built; };
+
 .PHONY: all one build clean
 
 all:
@@ -61,11 +73,14 @@ all:
 
 build:
 	@mkdir -p $(BUILD)
-	@dir=$(BUILD)/$(TABLE)_l$(LINK_STAGES)_a$(ACK_MAX); \
-	verilator $(VERILATOR_FLAGS) -GLINK_STAGES=$(LINK_STAGES) -GACK_MAX=$(ACK_MAX) \
+	@$(MODEL_FUNCTIONS) dir=$(BUILD)/$(TABLE)_l$(LINK_STAGES)_a$(ACK_MAX); \
+	command="verilator $(VERILATOR_FLAGS) -GLINK_STAGES=$(LINK_STAGES) -GACK_MAX=$(ACK_MAX) \
 	  +define+TB_TABLE_PKG=gmb_table_$(TABLE)_pkg --Mdir $$dir -o Vtb_repair \
-	  $(RTL) $(call table_file,$(TABLE)) $(TB) > $$dir.build.log 2>&1 \
-	  || { cat $$dir.build.log; exit 1; }
+	  $(RTL) $(call table_file,$(TABLE)) $(TB)"; \
+	current "$$command" $$dir Vtb_repair && exit 0; \
+	rm -f $$dir/built; \
+	$$command > $$dir.build.log 2>&1 || { cat $$dir.build.log; exit 1; }; \
+	prune "$$command" $$dir
 
 one: build
 	$(BUILD)/$(TABLE)_l$(LINK_STAGES)_a$(ACK_MAX)/Vtb_repair +seed=$(SEED)
