@@ -30,6 +30,18 @@ VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O
 
 SHELL := bash
 
+# Once a model has linked, its generated C++, objects and precompiled headers are deleted and
+# the list of files that the simulator read is kept beside the binary. A build is then skipped
+# while its command and every listed file are unchanged, because a rebuild starts from nothing.
+MODEL_FUNCTIONS := \
+  signature() { { echo "$$1"; xargs -r cat < $$2/inputs; } | md5sum; }; \
+  current() { test -x $$2/$$3 -a -s $$2/inputs -a -s $$2/built && \
+    test "$$(cat $$2/built)" = "$$(signature "$$1" $$2)"; }; \
+  prune() { sed 's/^.* : //' $$2/*__ver.d | tr ' ' '\n' | grep . | sort -u > $$2/inputs && \
+    find $$2 -maxdepth 1 -type f \( -name '*.[oadh]' -o -name '*.gch' -o -name '*.cpp' \
+      -o -name '*.mk' -o -name '*__verFiles.dat' \) -delete && \
+    signature "$$1" $$2 > $$2/built; };
+
 .PHONY: all one build clean
 
 all: build
@@ -50,8 +62,12 @@ all: build
 
 build:
 	@mkdir -p $(BUILD)
-	@verilator $(VERILATOR_FLAGS) --Mdir $(BUILD)/obj -o Vtb_ecc $(RTL) $(TB) \
-	  > $(BUILD)/build.log 2>&1 || { cat $(BUILD)/build.log; exit 1; }
+	@$(MODEL_FUNCTIONS) \
+	command="verilator $(VERILATOR_FLAGS) --Mdir $(BUILD)/obj -o Vtb_ecc $(RTL) $(TB)"; \
+	current "$$command" $(BUILD)/obj Vtb_ecc && exit 0; \
+	rm -f $(BUILD)/obj/built; \
+	$$command > $(BUILD)/build.log 2>&1 || { cat $(BUILD)/build.log; exit 1; }; \
+	prune "$$command" $(BUILD)/obj
 
 one: build
 	$(PYTHON) $(CURDIR)/ecc_vectors.py --seed $(SEED) --out $(BUILD)/seed$(SEED)
