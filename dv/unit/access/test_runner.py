@@ -1,4 +1,6 @@
+import hashlib
 import os
+from importlib.metadata import version
 from pathlib import Path
 
 import pytest
@@ -17,6 +19,39 @@ if COVERAGE_DIR:
 
 def coverage_plusargs(name):
     return [f"+verilator+coverage+file+{Path(COVERAGE_DIR) / f'{name}.dat'}"] if COVERAGE_DIR else []
+
+
+# Once a model has linked, its generated C++, objects and precompiled headers are deleted and
+# the list of files that the simulator read is kept beside the binary. A build is then skipped
+# while its settings and every listed file are unchanged, because a rebuild starts from nothing.
+# A skipped build leaves the runner without its sources, so each test names the language.
+GENERATED = {".o", ".a", ".d", ".h", ".gch", ".cpp", ".mk"}
+
+
+def signature(folder, settings):
+    digest = hashlib.sha256(repr((settings, version("cocotb"))).encode())
+    for name in (folder / "inputs").read_text().split():
+        digest.update(Path(name).read_bytes())
+    return digest.hexdigest()
+
+
+def model_current(folder, binary, settings):
+    try:
+        return (folder / binary).is_file() and (folder / "built").read_text() == signature(folder, settings)
+    except OSError:
+        return False
+
+
+def prune(folder, settings):
+    (folder / "built").unlink(missing_ok=True)
+    inputs = set()
+    for depends in folder.glob("*__ver.d"):
+        inputs.update(depends.read_text().split(" : ", 1)[1].split())
+    (folder / "inputs").write_text("".join(f"{name}\n" for name in sorted(inputs)))
+    for path in folder.iterdir():
+        if path.is_file() and (path.suffix in GENERATED or path.name.endswith("__verFiles.dat")):
+            path.unlink()
+    (folder / "built").write_text(signature(folder, settings))
 
 SOURCES = [
     RTL / name
@@ -65,6 +100,9 @@ REGS_SOURCES = [RTL / name for name in (
 
 def build(toplevel, sources, build_dir, parameters=None):
     sim = get_runner("verilator")
+    settings = (toplevel, [str(source) for source in sources], BUILD_ARGS, parameters)
+    if model_current(Path(build_dir), toplevel, settings):
+        return sim
     sim.build(
         sources=sources,
         hdl_toplevel=toplevel,
@@ -74,6 +112,7 @@ def build(toplevel, sources, build_dir, parameters=None):
         timescale=("1ps", "1ps"),
         always=True,
     )
+    prune(Path(build_dir), settings)
     return sim
 
 
@@ -87,6 +126,7 @@ def test_access(runner, ratio):
     clk_ps, tck_ns = RATIOS[ratio]
     results = runner.test(
         hdl_toplevel="tb_access",
+        hdl_toplevel_lang="verilog",
         test_module="test_access",
         test_dir=HERE,
         build_dir=BUILD,
@@ -103,6 +143,7 @@ def test_regs_two_requesters():
     sim = build("tb_regs", REGS_SOURCES, BUILD / "regs")
     results = sim.test(
         hdl_toplevel="tb_regs",
+        hdl_toplevel_lang="verilog",
         test_module="test_regs",
         test_dir=HERE,
         build_dir=BUILD / "regs",
@@ -119,6 +160,7 @@ def test_regs_three_controllers():
     sim = build("tb_regs", REGS_SOURCES, build_dir, {"NUM_CTRLS": 3, "SAFETY_BUILD": 1})
     results = sim.test(
         hdl_toplevel="tb_regs",
+        hdl_toplevel_lang="verilog",
         test_module="test_regs_ctrls",
         test_dir=HERE,
         build_dir=build_dir,
