@@ -1,4 +1,6 @@
+import hashlib
 import os
+from importlib.metadata import version
 from pathlib import Path
 
 from cocotb_tools.runner import get_results, get_runner
@@ -22,17 +24,55 @@ BENCHES = {
 }
 
 
+# Once a model has linked, its generated C++, objects and precompiled headers are deleted and
+# the list of files that the simulator read is kept beside the binary. A build is then skipped
+# while its settings and every listed file are unchanged, because a rebuild starts from nothing.
+# A skipped build leaves the runner without its sources, so each test names the language.
+GENERATED = {".o", ".a", ".d", ".h", ".gch", ".cpp", ".mk"}
+
+
+def signature(folder, settings):
+    digest = hashlib.sha256(repr((settings, version("cocotb"))).encode())
+    for name in (folder / "inputs").read_text().split():
+        digest.update(Path(name).read_bytes())
+    return digest.hexdigest()
+
+
+def model_current(folder, binary, settings):
+    try:
+        return (folder / binary).is_file() and (folder / "built").read_text() == signature(folder, settings)
+    except OSError:
+        return False
+
+
+def prune(folder, settings):
+    (folder / "built").unlink(missing_ok=True)
+    inputs = set()
+    for depends in folder.glob("*__ver.d"):
+        inputs.update(depends.read_text().split(" : ", 1)[1].split())
+    (folder / "inputs").write_text("".join(f"{name}\n" for name in sorted(inputs)))
+    for path in folder.iterdir():
+        if path.is_file() and (path.suffix in GENERATED or path.name.endswith("__verFiles.dat")):
+            path.unlink()
+    (folder / "built").write_text(signature(folder, settings))
+
+
 def build(toplevel):
     names, _ = BENCHES[toplevel]
+    sources = [RTL / name for name in names] + [HERE / f"{toplevel}.sv"]
+    settings = (toplevel, [str(source) for source in sources], BUILD_ARGS)
     sim = get_runner("verilator")
+    if model_current(BUILD / toplevel, toplevel, settings):
+        return sim
     sim.build(
-        sources=[RTL / name for name in names] + [HERE / f"{toplevel}.sv"],
+        sources=sources,
         hdl_toplevel=toplevel,
         build_dir=BUILD / toplevel,
         build_args=BUILD_ARGS,
         timescale=("1ps", "1ps"),
         always=True,
     )
+    prune(BUILD / toplevel, settings)
     return sim
 
 
@@ -43,6 +83,7 @@ def run(toplevel):
                 if COVERAGE_DIR else [])
     results = sim.test(
         hdl_toplevel=toplevel,
+        hdl_toplevel_lang="verilog",
         test_module=module,
         test_dir=HERE,
         build_dir=BUILD / toplevel,
