@@ -1,7 +1,9 @@
+import hashlib
 import os
 import re
 import sys
 from concurrent.futures import ThreadPoolExecutor
+from importlib.metadata import version
 from pathlib import Path
 
 import pytest
@@ -45,6 +47,39 @@ CONFIGS = {
 }
 
 
+# Once a model has linked, its generated C++, objects and precompiled headers are deleted and
+# the list of files that the simulator read is kept beside the binary. A build is then skipped
+# while its settings and every listed file are unchanged, because a rebuild starts from nothing.
+# A skipped build leaves the runner without its sources, so each test names the language.
+GENERATED = {".o", ".a", ".d", ".h", ".gch", ".cpp", ".mk"}
+
+
+def signature(folder, settings):
+    digest = hashlib.sha256(repr((settings, version("cocotb"))).encode())
+    for name in (folder / "inputs").read_text().split():
+        digest.update(Path(name).read_bytes())
+    return digest.hexdigest()
+
+
+def model_current(folder, binary, settings):
+    try:
+        return (folder / binary).is_file() and (folder / "built").read_text() == signature(folder, settings)
+    except OSError:
+        return False
+
+
+def prune(folder, settings):
+    (folder / "built").unlink(missing_ok=True)
+    inputs = set()
+    for depends in folder.glob("*__ver.d"):
+        inputs.update(depends.read_text().split(" : ", 1)[1].split())
+    (folder / "inputs").write_text("".join(f"{name}\n" for name in sorted(inputs)))
+    for path in folder.iterdir():
+        if path.is_file() and (path.suffix in GENERATED or path.name.endswith("__verFiles.dat")):
+            path.unlink()
+    (folder / "built").write_text(signature(folder, settings))
+
+
 def checker_sources():
     """The wrapper's bind file and every checker it binds, the analyzer's among them."""
     bind = RTL / "gmb_mem_wrap_bind.sv"
@@ -57,9 +92,13 @@ def build_config(name):
     parameters = {"SPARE_ROWS": spare_rows, "SPARE_COLS": spare_cols, "WIDTH": width,
                   "DEPTH": depth, "COL_MUX_LOG2": col_mux_log2}
     folder = BUILD / name
+    sources = [RTL / source for source in DESIGN] + checker_sources() + [HERE / "tb_bira.sv"]
+    settings = ([str(source) for source in sources], BUILD_ARGS, parameters)
     sim = get_runner("verilator")
+    if model_current(folder, "tb_bira", settings):
+        return sim, folder
     sim.build(
-        sources=[RTL / source for source in DESIGN] + checker_sources() + [HERE / "tb_bira.sv"],
+        sources=sources,
         hdl_toplevel="tb_bira",
         build_dir=folder,
         build_args=BUILD_ARGS,
@@ -68,6 +107,7 @@ def build_config(name):
         always=True,
         log_file=folder / "build.log",
     )
+    prune(folder, settings)
     return sim, folder
 
 
@@ -78,6 +118,7 @@ def run_config(name):
     try:
         sim.test(
             hdl_toplevel="tb_bira",
+            hdl_toplevel_lang="verilog",
             test_module="test_bira_unit",
             test_dir=folder,
             build_dir=folder,
