@@ -1,7 +1,9 @@
+import hashlib
 import os
 import re
 import sys
 from concurrent.futures import ThreadPoolExecutor
+from importlib.metadata import version
 from pathlib import Path
 
 import pytest
@@ -37,6 +39,39 @@ CONFIGS = {
 }
 
 
+# Once a model has linked, its generated C++, objects and precompiled headers are deleted and
+# the list of files that the simulator read is kept beside the binary. A build is then skipped
+# while its settings and every listed file are unchanged, because a rebuild starts from nothing.
+# A skipped build leaves the runner without its sources, so each test names the language.
+GENERATED = {".o", ".a", ".d", ".h", ".gch", ".cpp", ".mk"}
+
+
+def signature(folder, settings):
+    digest = hashlib.sha256(repr((settings, version("cocotb"))).encode())
+    for name in (folder / "inputs").read_text().split():
+        digest.update(Path(name).read_bytes())
+    return digest.hexdigest()
+
+
+def model_current(folder, binary, settings):
+    try:
+        return (folder / binary).is_file() and (folder / "built").read_text() == signature(folder, settings)
+    except OSError:
+        return False
+
+
+def prune(folder, settings):
+    (folder / "built").unlink(missing_ok=True)
+    inputs = set()
+    for depends in folder.glob("*__ver.d"):
+        inputs.update(depends.read_text().split(" : ", 1)[1].split())
+    (folder / "inputs").write_text("".join(f"{name}\n" for name in sorted(inputs)))
+    for path in folder.iterdir():
+        if path.is_file() and (path.suffix in GENERATED or path.name.endswith("__verFiles.dat")):
+            path.unlink()
+    (folder / "built").write_text(signature(folder, settings))
+
+
 def checker_sources():
     """The wrapper's bind file and every checker it binds, the collar's among them."""
     bind = RTL / "gmb_mem_wrap_bind.sv"
@@ -47,17 +82,23 @@ def checker_sources():
 def build_config(name):
     data_bits, read_latency, ports, _ = CONFIGS[name]
     folder = BUILD / name
+    parameters = {"DATA_BITS": data_bits, "READ_LATENCY": read_latency, "PORTS": ports}
+    sources = [RTL / source for source in DESIGN] + checker_sources() + [HERE / "tb_collar_ecc.sv"]
+    settings = ([str(source) for source in sources], BUILD_ARGS, parameters)
     sim = get_runner("verilator")
+    if model_current(folder, "tb_collar_ecc", settings):
+        return sim, folder
     sim.build(
-        sources=[RTL / source for source in DESIGN] + checker_sources() + [HERE / "tb_collar_ecc.sv"],
+        sources=sources,
         hdl_toplevel="tb_collar_ecc",
         build_dir=folder,
         build_args=BUILD_ARGS,
-        parameters={"DATA_BITS": data_bits, "READ_LATENCY": read_latency, "PORTS": ports},
+        parameters=parameters,
         timescale=("1ps", "1ps"),
         always=True,
         log_file=folder / "build.log",
     )
+    prune(folder, settings)
     return sim, folder
 
 
@@ -68,6 +109,7 @@ def run_config(name):
     try:
         sim.test(
             hdl_toplevel="tb_collar_ecc",
+            hdl_toplevel_lang="verilog",
             test_module="test_collar_ecc",
             test_dir=folder,
             build_dir=folder,
