@@ -387,6 +387,11 @@ def build_table(table, build, args):
         print(result.stdout + result.stderr)
         sys.exit(f"run_issue_test: compile failed for table {table}")
 
+    # the run needs only the binary, and the precompiled headers alone take about 150 MB
+    for path in (build / "obj").iterdir():
+        if path.name != "tb_gmb_issue" and path.is_file():
+            path.unlink()
+
 
 def run_table(table, build, cases, macros, args):
     """Runs the cases of one table and returns the number that failed."""
