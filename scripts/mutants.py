@@ -204,6 +204,28 @@ def known_test(test):
 
 def run_one(row, test, dest, timeout, build_timeout=None):
     """Verdict of one mutant, or of the unmutated copy when row is None, and the run time."""
+    try:
+        return run_copy(row, test, dest, timeout, build_timeout)
+    finally:
+        tidy(dest)
+
+
+def tidy(dest):
+    """Delete the copied sources and the builds of a finished run and keep its logs."""
+    for copy in ("rtl", "tree/rtl", "tree/dv", "tree/tools"):
+        shutil.rmtree(dest / copy, ignore_errors=True)
+    if not dest.is_dir():
+        return
+    # deepest paths first, so that a folder is empty once its files are gone
+    for path in sorted(dest.rglob("*"), reverse=True):
+        if path.is_dir() and not path.is_symlink():
+            if not any(path.iterdir()):
+                path.rmdir()
+        elif path.suffix != ".log":
+            path.unlink()
+
+
+def run_copy(row, test, dest, timeout, build_timeout):
     if not known_test(test):
         return "no test", 0.0
     if not apply(row, dest):
