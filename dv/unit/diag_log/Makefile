@@ -86,7 +86,8 @@ $(runs:%=run-%): run-%:
 # A build is skipped while its command, this file, the simulator version, the run-time
 # library and every source are as they were, so that a later make with the same RTL
 # reuses it. A configuration keeps only its binary once linked, so the precompiled headers
-# (two of about 80 MB each) do not pile up.
+# (two of about 80 MB each) do not pile up. A rebuild starts in an empty folder, because a
+# build stopped part way can leave a precompiled header that make takes as current.
 runtime:
 	@mkdir -p $(RUNTIME)
 	@command="verilator $(VERILATOR_FLAGS) -Mdir $(RUNTIME) $(RTL) $(TB)"; \
@@ -108,7 +109,7 @@ build: runtime
 	command="verilator $(VERILATOR_FLAGS) -GLOG_DEPTH=$(LOG_DEPTH) -GLINK_STAGES=$(LINK_STAGES) -Mdir $$dir $(RTL) $(TB)"; \
 	signature=$$({ echo "$$command"; verilator --version; cat $(CURDIR)/Makefile $(RUNTIME)/built $(RTL) $(TB); } | md5sum); \
 	if [ -x $$dir/$(MODEL) ] && [ "$$(cat $$dir/built 2>/dev/null)" = "$$signature" ]; then exit 0; fi; \
-	rm -f $$dir/built; \
+	rm -rf $$dir; \
 	libs=$$(for object in $$(cat $(RUNTIME)/global_objects); do echo -n "$(RUNTIME)/$$object "; done); \
 	test -n "$$libs" || { echo "no run-time objects in $(RUNTIME)"; exit 1; }; \
 	{ MAKEFLAGS= $$command && \

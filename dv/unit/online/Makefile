@@ -28,6 +28,8 @@ VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-MULTID
 # Once a model has linked, its generated C++, objects and precompiled headers are deleted and
 # the list of files that the simulator read is kept beside the binary. A build is then skipped
 # while its command and every listed file are unchanged, because a rebuild starts from nothing.
+# A rebuild starts in an empty folder, because a build stopped part way can leave a precompiled
+# header that make takes as current.
 MODEL_FUNCTIONS := \
   signature() { { echo "$$1"; xargs -r cat < $$2/inputs; } | md5sum; }; \
   current() { test -x $$2/$$3 -a -s $$2/inputs -a -s $$2/built && \
@@ -43,7 +45,7 @@ build:
 	  dir=$(BUILD)/l$$link; \
 	  command="$(VERILATOR) $(VFLAGS) -GLINK_STAGES=$$link --Mdir $$dir -o Vtb_online $(SRCS)"; \
 	  if current "$$command" $$dir Vtb_online; then continue; fi; \
-	  rm -f $$dir/built; \
+	  rm -rf $$dir; \
 	  $$command > $$dir.log 2>&1 || { cat $$dir.log; exit 1; }; \
 	  prune "$$command" $$dir; \
 	done

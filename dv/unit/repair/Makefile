@@ -42,6 +42,8 @@ SHELL := bash
 # Once a model has linked, its generated C++, objects and precompiled headers are deleted and
 # the list of files that the simulator read is kept beside the binary. A build is then skipped
 # while its command and every listed file are unchanged, because a rebuild starts from nothing.
+# A rebuild starts in an empty folder, because a build stopped part way can leave a precompiled
+# header that make takes as current.
 MODEL_FUNCTIONS := \
   signature() { { echo "$$1"; xargs -r cat < $$2/inputs; } | md5sum; }; \
   current() { test -x $$2/$$3 -a -s $$2/inputs -a -s $$2/built && \
@@ -78,7 +80,7 @@ build:
 	  +define+TB_TABLE_PKG=gmb_table_$(TABLE)_pkg --Mdir $$dir -o Vtb_repair \
 	  $(RTL) $(call table_file,$(TABLE)) $(TB)"; \
 	current "$$command" $$dir Vtb_repair && exit 0; \
-	rm -f $$dir/built; \
+	rm -rf $$dir; \
 	$$command > $$dir.build.log 2>&1 || { cat $$dir.build.log; exit 1; }; \
 	prune "$$command" $$dir
 

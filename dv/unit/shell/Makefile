@@ -40,6 +40,8 @@ SHELL := bash
 # Once a model has linked, its generated C++, objects and precompiled headers are deleted and
 # the list of files that the simulator read is kept beside the binary. A build is then skipped
 # while its command and every listed file are unchanged, because a rebuild starts from nothing.
+# A rebuild starts in an empty folder, because a build stopped part way can leave a precompiled
+# header that make takes as current.
 MODEL_FUNCTIONS := \
   signature() { { echo "$$1"; xargs -r cat < $$2/inputs; } | md5sum; }; \
   current() { test -x $$2/$$3 -a -s $$2/inputs -a -s $$2/built && \
@@ -70,7 +72,7 @@ build:
 	@$(MODEL_FUNCTIONS) \
 	command="verilator $(VERILATOR_FLAGS) --Mdir $(BUILD)/obj -o Vtb_repair_shell $(RTL) $(TB)"; \
 	current "$$command" $(BUILD)/obj Vtb_repair_shell && exit 0; \
-	rm -f $(BUILD)/obj/built; \
+	rm -rf $(BUILD)/obj; \
 	$$command > $(BUILD)/build.log 2>&1 || { cat $(BUILD)/build.log; exit 1; }; \
 	prune "$$command" $(BUILD)/obj
 
