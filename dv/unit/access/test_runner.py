@@ -42,15 +42,22 @@ def model_current(folder, binary, settings):
         return False
 
 
-def prune(folder, settings):
+def clear(folder):
+    """Delete the generated files of the model in folder, which may be left from a build stopped
+    part way."""
     (folder / "built").unlink(missing_ok=True)
+    if folder.is_dir():
+        for path in folder.iterdir():
+            if path.is_file() and (path.suffix in GENERATED or path.name.endswith("__verFiles.dat")):
+                path.unlink()
+
+
+def prune(folder, settings):
     inputs = set()
     for depends in folder.glob("*__ver.d"):
         inputs.update(depends.read_text().split(" : ", 1)[1].split())
+    clear(folder)
     (folder / "inputs").write_text("".join(f"{name}\n" for name in sorted(inputs)))
-    for path in folder.iterdir():
-        if path.is_file() and (path.suffix in GENERATED or path.name.endswith("__verFiles.dat")):
-            path.unlink()
     (folder / "built").write_text(signature(folder, settings))
 
 SOURCES = [
@@ -103,6 +110,7 @@ def build(toplevel, sources, build_dir, parameters=None):
     settings = (toplevel, [str(source) for source in sources], BUILD_ARGS, parameters)
     if model_current(Path(build_dir), toplevel, settings):
         return sim
+    clear(Path(build_dir))
     sim.build(
         sources=sources,
         hdl_toplevel=toplevel,

@@ -60,15 +60,22 @@ def model_current(folder, binary, settings):
         return False
 
 
-def prune(folder, settings):
+def clear(folder):
+    """Delete the generated files of the model in folder, which may be left from a build stopped
+    part way."""
     (folder / "built").unlink(missing_ok=True)
+    if folder.is_dir():
+        for path in folder.iterdir():
+            if path.is_file() and (path.suffix in GENERATED or path.name.endswith("__verFiles.dat")):
+                path.unlink()
+
+
+def prune(folder, settings):
     inputs = set()
     for depends in folder.glob("*__ver.d"):
         inputs.update(depends.read_text().split(" : ", 1)[1].split())
+    clear(folder)
     (folder / "inputs").write_text("".join(f"{name}\n" for name in sorted(inputs)))
-    for path in folder.iterdir():
-        if path.is_file() and (path.suffix in GENERATED or path.name.endswith("__verFiles.dat")):
-            path.unlink()
     (folder / "built").write_text(signature(folder, settings))
 
 
@@ -88,6 +95,7 @@ def build_config(name):
     sim = get_runner("verilator")
     if model_current(folder, "tb_collar_ecc", settings):
         return sim, folder
+    clear(folder)
     sim.build(
         sources=sources,
         hdl_toplevel="tb_collar_ecc",
