@@ -5,6 +5,7 @@ import argparse
 import json
 import os
 import random
+import shutil
 import subprocess
 import sys
 from pathlib import Path
@@ -382,6 +383,8 @@ def build_table(table, build, args):
     ] + [str(path) for path in source_paths(args.rtl_root.resolve(), table)]
     if COVERAGE_DIR:
         compile_cmd.append("--coverage-line")
+    # a build stopped part way can leave a precompiled header that make takes as current
+    shutil.rmtree(build / "obj", ignore_errors=True)
     result = subprocess.run(compile_cmd, cwd=build, capture_output=True, text=True)
     if result.returncode != 0:
         print(result.stdout + result.stderr)
