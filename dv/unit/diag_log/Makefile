@@ -85,7 +85,9 @@ $(runs:%=run-%): run-%:
 
 # A build is skipped while its command, this file, the simulator version, the run-time
 # library and every source are as they were, so that a later make with the same RTL
-# reuses it.
+# reuses it. A configuration keeps only its binary once linked, so the precompiled headers
+# (two of about 80 MB each) do not pile up. A rebuild starts in an empty folder, because a
+# build stopped part way can leave a precompiled header that make takes as current.
 runtime:
 	@mkdir -p $(RUNTIME)
 	@command="verilator $(VERILATOR_FLAGS) -Mdir $(RUNTIME) $(RTL) $(TB)"; \
@@ -107,13 +109,15 @@ build: runtime
 	command="verilator $(VERILATOR_FLAGS) -GLOG_DEPTH=$(LOG_DEPTH) -GLINK_STAGES=$(LINK_STAGES) -Mdir $$dir $(RTL) $(TB)"; \
 	signature=$$({ echo "$$command"; verilator --version; cat $(CURDIR)/Makefile $(RUNTIME)/built $(RTL) $(TB); } | md5sum); \
 	if [ -x $$dir/$(MODEL) ] && [ "$$(cat $$dir/built 2>/dev/null)" = "$$signature" ]; then exit 0; fi; \
-	rm -f $$dir/built; \
+	rm -rf $$dir; \
 	libs=$$(for object in $$(cat $(RUNTIME)/global_objects); do echo -n "$(RUNTIME)/$$object "; done); \
 	test -n "$$libs" || { echo "no run-time objects in $(RUNTIME)"; exit 1; }; \
 	{ MAKEFLAGS= $$command && \
 	  $(MAKE) --no-silent -C $$dir -f $(MODEL).mk VM_GLOBAL_FAST= VM_GLOBAL_SLOW= LIBS="$$libs"; } \
 	  > $(BUILD)/build_d$(LOG_DEPTH)_l$(LINK_STAGES).log 2>&1 \
 	  || { cat $(BUILD)/build_d$(LOG_DEPTH)_l$(LINK_STAGES).log; exit 1; }; \
+	find $$dir -maxdepth 1 -type f \( -name '*.[oadh]' -o -name '*.gch' -o -name '*.cpp' \
+	  -o -name '*.mk' -o -name '*__verFiles.dat' \) -delete; \
 	echo "$$signature" > $$dir/built
 
 one: build

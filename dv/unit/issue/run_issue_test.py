@@ -5,6 +5,7 @@ import argparse
 import json
 import os
 import random
+import shutil
 import subprocess
 import sys
 from pathlib import Path
@@ -382,10 +383,17 @@ def build_table(table, build, args):
     ] + [str(path) for path in source_paths(args.rtl_root.resolve(), table)]
     if COVERAGE_DIR:
         compile_cmd.append("--coverage-line")
+    # a build stopped part way can leave a precompiled header that make takes as current
+    shutil.rmtree(build / "obj", ignore_errors=True)
     result = subprocess.run(compile_cmd, cwd=build, capture_output=True, text=True)
     if result.returncode != 0:
         print(result.stdout + result.stderr)
         sys.exit(f"run_issue_test: compile failed for table {table}")
+
+    # the run needs only the binary, and the precompiled headers alone take about 150 MB
+    for path in (build / "obj").iterdir():
+        if path.name != "tb_gmb_issue" and path.is_file():
+            path.unlink()
 
 
 def run_table(table, build, cases, macros, args):
