@@ -42,6 +42,8 @@ RUNTIME := $(BUILD)/runtime
 
 SHELL := bash
 
+include $(CURDIR)/../model_cache.mk
+
 # d<depth>_l<link> per configuration
 config_dirs := $(foreach config,$(CONFIGS),d$(subst _,_l,$(config)))
 runs := $(foreach dir,$(config_dirs),$(foreach seed,$(SEEDS),$(dir)_s$(seed)))
@@ -105,7 +107,7 @@ runtime:
 	echo "$$signature" > $(RUNTIME)/built
 
 build: runtime
-	@dir=$(BUILD)/d$(LOG_DEPTH)_l$(LINK_STAGES); \
+	@$(MODEL_FUNCTIONS) dir=$(BUILD)/d$(LOG_DEPTH)_l$(LINK_STAGES); \
 	command="verilator $(VERILATOR_FLAGS) -GLOG_DEPTH=$(LOG_DEPTH) -GLINK_STAGES=$(LINK_STAGES) -Mdir $$dir $(RTL) $(TB)"; \
 	signature=$$({ echo "$$command"; verilator --version; cat $(CURDIR)/Makefile $(RUNTIME)/built $(RTL) $(TB); } | md5sum); \
 	if [ -x $$dir/$(MODEL) ] && [ "$$(cat $$dir/built 2>/dev/null)" = "$$signature" ]; then exit 0; fi; \
@@ -116,8 +118,7 @@ build: runtime
 	  $(MAKE) --no-silent -C $$dir -f $(MODEL).mk VM_GLOBAL_FAST= VM_GLOBAL_SLOW= LIBS="$$libs"; } \
 	  > $(BUILD)/build_d$(LOG_DEPTH)_l$(LINK_STAGES).log 2>&1 \
 	  || { cat $(BUILD)/build_d$(LOG_DEPTH)_l$(LINK_STAGES).log; exit 1; }; \
-	find $$dir -maxdepth 1 -type f \( -name '*.[oadh]' -o -name '*.gch' -o -name '*.cpp' \
-	  -o -name '*.mk' -o -name '*__verFiles.dat' \) -delete; \
+	clear_generated $$dir; \
 	echo "$$signature" > $$dir/built
 
 one: build
