@@ -14,6 +14,7 @@ module gmb_collar
     input logic win_gnt,
     input gmb_win_down_t win_collar,
     output gmb_win_up_t collar_win,
+    output logic collar_wrap_win_stall,
 
     input logic wrap_collar_run_en,
     input logic wrap_collar_run_clear,
@@ -125,6 +126,7 @@ module gmb_collar
 
   assign collar_wrap_test_mode = test_mode_q;
   assign func_stall = test_mode_q | test_wait_q | win_stall | wrap_collar_hold;
+  assign collar_wrap_win_stall = win_stall;
 
   // Online window. The stall follows win_req and win_gnt as registered where it enters,
   // as the engine sees it, while the window bus, LINK_STAGES behind the engine, opens

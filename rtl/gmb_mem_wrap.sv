@@ -125,6 +125,7 @@ module gmb_mem_wrap
   gmb_bira_t bira_result;
   logic seg_wrap_so;
   logic seg_wrap_loaded;
+  logic collar_wrap_win_stall;
   logic powerup_hold_q;
   logic wrap_collar_hold;
 
@@ -400,6 +401,8 @@ module gmb_mem_wrap
         .clk(clk),
         .rst_n(rst_n),
         .func_rst_n(func_rst_n),
+        .win_rst_n(win_rst_n),
+        .wrap_seg_hold(collar_wrap_win_stall),
         .wrap_seg_shift(hub_wrap_link.repair_shift),
         .wrap_seg_si(hub_wrap_link.repair_si),
         .wrap_seg_capture(hub_wrap_link.repair_capture),
@@ -446,7 +449,8 @@ module gmb_mem_wrap
         hub_wrap_link.repair_update,
         hub_wrap_link.repair_update_all,
         hub_wrap_link.repair_si,
-        lane_wrap_push_entry
+        lane_wrap_push_entry,
+        collar_wrap_win_stall
     };
   end
 
@@ -494,6 +498,7 @@ module gmb_mem_wrap
       .win_gnt(win_gnt),
       .win_collar(hub_wrap_win),
       .collar_win(wrap_hub_win),
+      .collar_wrap_win_stall(collar_wrap_win_stall),
       .wrap_collar_run_en(run_q[UNIT_COLLAR].run_en),
       .wrap_collar_run_clear(run_q[UNIT_COLLAR].run_clear),
       .wrap_collar_abort(run_q[UNIT_COLLAR].run_abort),

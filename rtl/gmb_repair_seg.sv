@@ -6,7 +6,9 @@ module gmb_repair_seg
     input logic clk,
     input logic rst_n,
     input logic func_rst_n,
+    input logic win_rst_n,
 
+    input logic wrap_seg_hold,
     input logic wrap_seg_shift,
     input logic wrap_seg_si,
     input logic wrap_seg_capture,
@@ -67,6 +69,7 @@ module gmb_repair_seg
 
   logic [SEG_W-1:0] shift_q;
   gmb_repair_t repair_q;
+  gmb_repair_t held_q;
   logic loaded_q;
   gmb_repair_t wanted;
   logic update_take;
@@ -106,7 +109,18 @@ module gmb_repair_seg
       bira_seg_result.not_analysed, bira_seg_result.row_new, bira_seg_result.col_new
   };
 
+  // An online window reads and writes back its words through one repair, so the outputs
+  // keep their value while the window holds the macro. A reset, load or soft repair in that
+  // time reaches them at the release.
+  always_ff @(posedge clk or negedge win_rst_n) begin
+    if (!win_rst_n) begin
+      held_q <= '0;
+    end else if (!wrap_seg_hold) begin
+      held_q <= repair_q;
+    end
+  end
+
   assign seg_wrap_loaded = loaded_q;
-  assign seg_mem_repair = repair_q;
+  assign seg_mem_repair  = wrap_seg_hold ? held_q : repair_q;
 
 endmodule
