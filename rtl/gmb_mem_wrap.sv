@@ -379,6 +379,8 @@ module gmb_mem_wrap
 
   // redundancy analysis and the repair segment
   if (HAS_SPARES) begin : g_repair
+    gmb_repair_t seg_bira_in_use;
+
     gmb_bira #(
         .CFG(CFG)
     ) u_bira (
@@ -391,7 +393,7 @@ module gmb_mem_wrap
         .wrap_bira_not_analysed(run_not_analysed),
         .lane_bira_fail_valid(lane_wrap_push),
         .lane_bira_fail(lane_wrap_push_entry),
-        .seg_bira_in_use(mem_repair),
+        .seg_bira_in_use(seg_bira_in_use),
         .bira_wrap_result(bira_result)
     );
 
@@ -411,6 +413,7 @@ module gmb_mem_wrap
         .bira_seg_result(bira_result),
         .seg_wrap_so(seg_wrap_so),
         .seg_wrap_loaded(seg_wrap_loaded),
+        .seg_bira_in_use(seg_bira_in_use),
         .seg_mem_repair(mem_repair)
     );
   end else begin : g_no_repair

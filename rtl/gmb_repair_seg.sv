@@ -18,6 +18,7 @@ module gmb_repair_seg
 
     output logic seg_wrap_so,
     output logic seg_wrap_loaded,
+    output gmb_repair_t seg_bira_in_use,
     output gmb_repair_t seg_mem_repair
 );
 
@@ -120,7 +121,10 @@ module gmb_repair_seg
     end
   end
 
+  // The analysis takes the update stage, not the held outputs, because a run cleared during
+  // a window starts at its release and tests through the update stage.
   assign seg_wrap_loaded = loaded_q;
+  assign seg_bira_in_use = repair_q;
   assign seg_mem_repair  = wrap_seg_hold ? held_q : repair_q;
 
 endmodule
