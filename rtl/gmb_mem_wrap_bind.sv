@@ -4,6 +4,7 @@ bind gmb_mem_wrap gmb_mem_wrap_chk #(
 ) u_mem_wrap_chk (
     .clk(clk),
     .rst_n(rst_n),
+    .win_rst_n(win_rst_n),
     .hub_wrap_link(hub_wrap_link),
     .wrap_hub_link(wrap_hub_link),
     .credit_q(8'(credit_q)),
@@ -12,7 +13,9 @@ bind gmb_mem_wrap gmb_mem_wrap_chk #(
     .lane_wrap_push_entry(lane_wrap_push_entry),
     .run_clear(run_clear),
     .run_not_analysed(run_not_analysed),
-    .collar_wrap_ecc_event(collar_wrap_ecc_event)
+    .collar_wrap_ecc_event(collar_wrap_ecc_event),
+    .hub_wrap_win(hub_wrap_win),
+    .collar_wrap_win_stall(collar_wrap_win_stall)
 );
 
 bind gmb_lane gmb_lane_chk #(
@@ -119,12 +122,15 @@ bind gmb_repair_seg gmb_repair_seg_chk #(
     .clk(clk),
     .rst_n(rst_n),
     .func_rst_n(func_rst_n),
+    .win_rst_n(win_rst_n),
+    .wrap_seg_hold(wrap_seg_hold),
     .wrap_seg_shift(wrap_seg_shift),
     .wrap_seg_capture(wrap_seg_capture),
     .wrap_seg_update(wrap_seg_update),
     .wrap_seg_update_all(wrap_seg_update_all),
     .bira_seg_result(bira_seg_result),
     .wanted(wanted),
+    .repair_q(repair_q),
     .seg_wrap_loaded(seg_wrap_loaded),
     .seg_mem_repair(seg_mem_repair)
 );

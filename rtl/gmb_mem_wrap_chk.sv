@@ -8,6 +8,7 @@ module gmb_mem_wrap_chk
     input logic clk,
     // verilator lint_off SYNCASYNCNET
     input logic rst_n,
+    input logic win_rst_n,
     // verilator lint_on SYNCASYNCNET
     input gmb_link_down_t hub_wrap_link,
     input gmb_link_up_t wrap_hub_link,
@@ -17,7 +18,9 @@ module gmb_mem_wrap_chk
     input gmb_fail_t lane_wrap_push_entry,
     input logic run_clear,
     input logic run_not_analysed,
-    input gmb_ecc_event_t collar_wrap_ecc_event
+    input gmb_ecc_event_t collar_wrap_ecc_event,
+    input gmb_win_down_t hub_wrap_win,
+    input logic collar_wrap_win_stall
     // verilator lint_on UNUSEDSIGNAL
 );
 
@@ -148,5 +151,11 @@ module gmb_mem_wrap_chk
       collar_wrap_ecc_event
   ))
   else $error("ecc event of the collar dropped or changed on its way to the link");
+
+  // the repair segment holds its outputs through every window operation at the macro pins
+  window_inside_repair_hold :
+  assert property (@(posedge clk) disable iff (!win_rst_n)
+      hub_wrap_win.open |-> collar_wrap_win_stall)
+  else $error("window operation at the macro pins without the repair hold");
 
 endmodule

@@ -7,13 +7,16 @@ module gmb_repair_seg_chk
     // verilator lint_off SYNCASYNCNET
     input logic rst_n,
     input logic func_rst_n,
+    input logic win_rst_n,
     // verilator lint_on SYNCASYNCNET
+    input logic wrap_seg_hold,
     input logic wrap_seg_shift,
     input logic wrap_seg_capture,
     input logic wrap_seg_update,
     input logic wrap_seg_update_all,
     input gmb_bira_t bira_seg_result,
     input gmb_repair_t wanted,
+    input gmb_repair_t repair_q,
     input logic seg_wrap_loaded,
     input gmb_repair_t seg_mem_repair
 );
@@ -23,12 +26,15 @@ module gmb_repair_seg_chk
 
   assign update_take = wrap_seg_update_all || (wrap_seg_update && !seg_wrap_loaded);
 
-  // the repair outputs move only with an update of this segment or its own reset
+  // the repair outputs move only with an update of this segment, its own reset or the
+  // release of a window's hold
   repair_only_on_update :
   assert property (@(posedge clk) disable iff (!func_rst_n) $changed(
       seg_mem_repair
-  ) |-> $past(
+  ) |-> ($past(
       update_take
+  ) && !wrap_seg_hold) || $fell(
+      wrap_seg_hold
   ));
 
   shift_keeps_repair :
@@ -36,7 +42,31 @@ module gmb_repair_seg_chk
       (wrap_seg_shift || wrap_seg_capture) && !wrap_seg_update && !wrap_seg_update_all |=>
       $stable(
       seg_mem_repair
+  ) || $fell(
+      wrap_seg_hold
   ));
+
+  // Window hold. The outputs keep the value of the cycle before the rise until the hold
+  // falls, through func_rst_n, updates and shifts alike, and follow the update stage
+  // otherwise.
+  hold_rise_keeps_repair :
+  assert property (@(posedge clk) disable iff (!win_rst_n)
+      !wrap_seg_hold ##1 wrap_seg_hold |-> $stable(
+      seg_mem_repair
+  ))
+  else $error("repair outputs moved as the window's hold rose");
+
+  hold_keeps_repair :
+  assert property (@(posedge clk) disable iff (!win_rst_n)
+      wrap_seg_hold ##1 wrap_seg_hold |-> $stable(
+      seg_mem_repair
+  ))
+  else $error("repair outputs moved while the window's hold stayed on");
+
+  repair_from_update_stage :
+  assert property (@(posedge clk) disable iff (!win_rst_n)
+      !wrap_seg_hold |-> seg_mem_repair == repair_q)
+  else $error("repair outputs not the update stage without the window's hold");
 
   loaded_only_on_update :
   assert property (@(posedge clk) disable iff (!func_rst_n) $rose(
@@ -61,10 +91,10 @@ module gmb_repair_seg_chk
 
   // A result that is not analysed adds no spare to the image that a capture takes, for a
   // program as for a soft repair, and a soft repair (a capture, then an update with no shift
-  // between) leaves the repair outputs as they are.
+  // between) leaves the update stage as it is.
   not_analysed_image_kept :
   assert property (@(posedge clk) disable iff (!func_rst_n)
-      wrap_seg_capture && bira_seg_result.not_analysed |-> wanted == seg_mem_repair);
+      wrap_seg_capture && bira_seg_result.not_analysed |-> wanted == repair_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -79,7 +109,7 @@ module gmb_repair_seg_chk
   not_analysed_soft_repair_kept :
   assert property (@(posedge clk) disable iff (!func_rst_n)
       wrap_seg_update_all && soft_kept_q |=> $stable(
-      seg_mem_repair
+      repair_q
   ));
 
   one_chain_strobe :
