@@ -16,6 +16,7 @@ module gmb_collar
     input logic win_gnt,
     input gmb_win_down_t win_collar,
     output gmb_win_up_t collar_win,
+    output logic collar_wrap_win_stall,
 
     input logic wrap_collar_run_en,
     input logic wrap_collar_run_clear,
@@ -111,6 +112,7 @@ module gmb_collar
   assign collar_wrap_test_mode = test_mode_q;
   assign func_stall = test_mode_q | wrap_collar_hold;
   assign collar_win = '0;
+  assign collar_wrap_win_stall = 1'b0;
 
   // test port, held for the next run cycle; a coded write is encoded, then injected
   always_ff @(posedge clk or negedge rst_n) begin

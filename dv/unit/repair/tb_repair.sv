@@ -24,6 +24,7 @@ module tb_repair;
   logic [NUM_CTRLS-1:0] func_rst_n = '0;
   logic hub_rst_n;
   logic [NUM_CTRLS-1:0] hub_func_rst_n;
+  logic [NUM_CTRLS-1:0] hub_win_rst_n;
 
   gmb_fuse_cmd_e fuse_cmd = FUSE_CMD_NONE;
   gmb_fuse_status_t status;
@@ -45,7 +46,10 @@ module tb_repair;
 
   gmb_bira_t bira_result[NUM_MACROS];
   gmb_repair_t repair[NUM_MACROS];
+  gmb_repair_t in_use[NUM_MACROS];
   logic [NUM_MACROS-1:0] loaded;
+  // an online window's hold of each macro's repair outputs
+  logic [NUM_MACROS-1:0] hold = '0;
 
   // eFuse contents, bits that refuse to program, and the reads of each word
   word_t efuse[FUSE_WORDS];
@@ -76,6 +80,12 @@ module tb_repair;
         .clk(clk),
         .rst_n(func_rst_n[ctrl]),
         .sync_rst_n(hub_func_rst_n[ctrl])
+    );
+
+    gmb_reset_sync u_win_rst_sync (
+        .clk(clk),
+        .rst_n(rst_n | func_rst_n[ctrl]),
+        .sync_rst_n(hub_win_rst_n[ctrl])
     );
   end
 
@@ -148,6 +158,7 @@ module tb_repair;
     if (HAS_SPARES) begin : g_seg
       logic seg_so;
       logic seg_loaded;
+      gmb_repair_t seg_in_use;
       gmb_repair_t seg_repair;
 
       gmb_repair_seg #(
@@ -156,6 +167,8 @@ module tb_repair;
           .clk(clk),
           .rst_n(hub_rst_n),
           .func_rst_n(hub_func_rst_n[CTRL]),
+          .win_rst_n(hub_win_rst_n[CTRL]),
+          .wrap_seg_hold(hold[macro]),
           .wrap_seg_shift(wrap_down.repair_shift),
           .wrap_seg_si(wrap_down.repair_si),
           .wrap_seg_capture(wrap_down.repair_capture),
@@ -164,6 +177,7 @@ module tb_repair;
           .bira_seg_result(bira_result[macro]),
           .seg_wrap_so(seg_so),
           .seg_wrap_loaded(seg_loaded),
+          .seg_bira_in_use(seg_in_use),
           .seg_mem_repair(seg_repair)
       );
 
@@ -174,6 +188,7 @@ module tb_repair;
       end
 
       assign repair[macro] = seg_repair;
+      assign in_use[macro] = seg_in_use;
       assign loaded[macro] = seg_loaded;
     end else begin : g_no_seg
       always_comb begin
@@ -182,6 +197,7 @@ module tb_repair;
       end
 
       assign repair[macro] = '0;
+      assign in_use[macro] = '0;
       assign loaded[macro] = 1'b1;
     end
   end
@@ -884,6 +900,82 @@ module tb_repair;
     finish_test("soft_race", errors_at_start);
   endtask
 
+  task automatic check_in_use(string what, logic [NUM_MACROS-1:0] macros, repair_set_t expected);
+    for (int macro = 0; macro < NUM_MACROS; macro++) begin
+      if (macros[macro]) begin
+        check($sformatf("%s: update stage of macro %0d", what, macro), 64'(in_use[macro]),
+              64'(expected[macro]));
+      end
+    end
+  endtask
+
+  // An online window holds the repair outputs of one controller's macros through rst_n, a
+  // func_rst_n and its reload, a load and a soft repair. The outputs show the update stage
+  // from the first cycle without the hold.
+  task automatic test_hold();
+    int unsigned errors_at_start = errors;
+    int ctrl = pick_ctrl();
+    logic [NUM_MACROS-1:0] own = macros_of(ctrl);
+    repair_set_t fused = decode(efuse_image());
+    repair_set_t soft_repairs;
+    logic [NUM_MACROS-1:0] held = '0;
+    for (int macro = 0; macro < NUM_MACROS; macro++) begin
+      held[macro] = own[macro] && has_spares(macro);
+    end
+
+    // a soft repair first, so that the reload changes the update stage
+    random_bira(60);
+    expect_repair = soft_result(expect_repair);
+    command(FUSE_CMD_SOFT);
+    check_repairs("hold: soft repair before the window");
+
+    @(negedge clk);
+    hold = held;
+    freeze(held);
+
+    // rst_n alone
+    @(negedge clk);
+    rst_n = 1'b0;
+    cycles($urandom_range(6, 2));
+    @(negedge clk);
+    rst_n = 1'b1;
+    wait_idle("hold: rst_n alone");
+    check_in_use("hold: rst_n alone", held, expect_repair);
+
+    // func_rst_n, then the reload's updates
+    pulse_func(ctrl, $urandom_range(6, 1));
+    wait_idle("hold: func_rst_n reload");
+    check_in_use("hold: func_rst_n reload", held, fused);
+    for (int macro = 0; macro < NUM_MACROS; macro++) begin
+      if (held[macro]) begin
+        check($sformatf("hold: loaded flag of macro %0d", macro), 64'(loaded[macro]), 64'(1));
+      end
+    end
+
+    // a load and a soft repair, both update_all
+    command(FUSE_CMD_LOAD);
+    check_in_use("hold: load", held, fused);
+    expect_repair = fused;
+    clear_bira();
+    random_bira(60);
+    soft_repairs = soft_result(fused);
+    command(FUSE_CMD_SOFT);
+    check_in_use("hold: soft repair", held, soft_repairs);
+    check("hold: LOADED", 64'(status.loaded), 64'(1));
+
+    // release
+    @(negedge clk);
+    hold   = '0;
+    frozen = '0;
+    @(posedge clk);
+    expect_repair = soft_repairs;
+    check_repairs("hold: first cycle after the release");
+    clear_bira();
+    command(FUSE_CMD_LOAD);
+    expect_repair = fused;
+    finish_test("hold", errors_at_start);
+  endtask
+
   initial begin
     int unsigned seed;
     if (!$value$plusargs("seed=%d", seed)) begin
@@ -922,6 +1014,7 @@ module tb_repair;
     end
     test_no_marker();
     test_soft_race();
+    test_hold();
     efuse[0] = 32'h0000_0100;
     test_program("marker_conflict", 50);
 
@@ -947,12 +1040,15 @@ bind gmb_repair_seg gmb_repair_seg_chk #(
     .clk(clk),
     .rst_n(rst_n),
     .func_rst_n(func_rst_n),
+    .win_rst_n(win_rst_n),
+    .wrap_seg_hold(wrap_seg_hold),
     .wrap_seg_shift(wrap_seg_shift),
     .wrap_seg_capture(wrap_seg_capture),
     .wrap_seg_update(wrap_seg_update),
     .wrap_seg_update_all(wrap_seg_update_all),
     .bira_seg_result(bira_seg_result),
     .wanted(wanted),
+    .repair_q(repair_q),
     .seg_wrap_loaded(seg_wrap_loaded),
     .seg_mem_repair(seg_mem_repair)
 );
