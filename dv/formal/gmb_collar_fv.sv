@@ -104,6 +104,7 @@ module gmb_collar_fv
     logic uncorrectable;
     gmb_ecc_event_t ecc_event;
     logic stall;
+    logic win_stall;
     logic test_mode;
 
     assign func = copy == 0 ? func_a : func_b;
@@ -123,6 +124,7 @@ module gmb_collar_fv
         .win_gnt(win_gnt),
         .win_collar(win_collar),
         .collar_win(collar_win),
+        .collar_wrap_win_stall(win_stall),
         .wrap_collar_run_en(run_en),
         .wrap_collar_run_clear(run_clear),
         .wrap_collar_abort(abort),
@@ -271,6 +273,8 @@ module gmb_collar_fv
       // the owner is stalled in test mode and while a window holds the macro
       if (test_mode_a) assert (stall_a);
       if (SAFETY && win_held_q && win_req) assert (stall_a);
+      // the repair segment's hold is the window's own part of the stall
+      assert (g_copy[0].win_stall == (SAFETY && win_held_q && win_req));
       // while stalled, no functional input reaches either port
       if (stall_a) assert (mem_a == mem_b);
       if (stall_a) assert (mem_re_a == mem_re_b && mem_raddr_a == mem_raddr_b);

@@ -47,6 +47,7 @@ EXPECTED_SECONDS = {
     "gmb_bira_queue_prove_r1c0": 1, "gmb_regs_rsp_prove_safety": 1, "gmb_cread_next_cover_3x4": 1,
     "gmb_collar_cover_prod": 1, "gmb_cread_next_cover_6x2": 1, "gmb_cread_next_cover_4x1": 1,
     "gmb_cread_order_cover_6x2_single": 1, "gmb_ecc_cover_d8": 1, "gmb_log_fifo_cover_depth4": 1,
+    "gmb_repair_hold_prove_r1c1": 1, "gmb_repair_hold_prove_r2c0": 1, "gmb_repair_hold_cover_r1c1": 1,
 }
 
 
