@@ -927,3 +927,34 @@ and the layout build was laid out again afterwards.
        synchronizer. The layout report lists the setup and hold slack of every path into a
        synchronizer at both corners.
      - ``make synth`` and ``make pnr`` (``syn/README.rst``)
+
+Online window and repair review
+-------------------------------
+
+The case below was seen on the layout build with ``func_rst_n`` asserted alone at random
+points of online windows on macros with fused spares. Its fix changed the RTL of the repair
+segment, the collar and the wrapper.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 30 22
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - ``func_rst_n[c]`` alone during an online window of a macro whose spare row or spare
+       column replaces cells of the window. The reset cleared the macro's repair outputs at
+       once, so the write-back went through the cleared repair into the replaced cells, and
+       the spare kept what the interrupted element had written. Once the repair was loaded
+       again, the owner read complemented bits in those words.
+     - high
+     - The repair outputs of a macro are held while a window holds it, from the rise of the
+       window's stall to the release, so the write-back goes through the repair that the
+       window was granted with. A reset, load or soft repair in that time reaches the
+       outputs at the release. The loaded flag and the stall of an unloaded repair are not
+       held (specification rule).
+     - suite ``online_repair_reset`` on the layout testbench, suites ``online_repair_hold``
+       and ``online_repair_hold_l0`` (``test_online_repair_hold``) on the safety testbench,
+       the hold test of the repair unit bench ``dv/unit/repair``, and the proof
+       ``gmb_repair_hold``

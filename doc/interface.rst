@@ -1677,7 +1677,7 @@ Resets
    * - ``rst_n``
      - aborts every run, clears logs, results, analyzer results and registers, and takes every collar out of test mode. Repair outputs, loaded flags, power-up due flags and holds are kept, and an open online window is restored and released. A bridge transfer queued or in flight ends ABORTED, never with a hang.
    * - ``func_rst_n[c]``
-     - resets the functional side of controller c's wrappers and marks their repair not loaded, so their stalls rise until the repair is loaded again. In the safety build it sets the power-up due flag of controller c and the hold of its ``powerup`` macros. An open online window of controller c is restored and released.
+     - resets the functional side of controller c's wrappers and marks their repair not loaded, so their stalls rise until the repair is loaded again. In the safety build it sets the power-up due flag of controller c and the hold of its ``powerup`` macros. An open online window of controller c is restored and released (see Online transparent test).
    * - ``rst_n`` and ``func_rst_n[c]`` together
      - also reset controller c's online engine and drop its open window
    * - ``trst_n``, Test-Logic-Reset
@@ -1930,11 +1930,12 @@ soft repair leaves out every controller that is in functional reset or not loade
 its start, or whose ``func_rst_n`` is asserted before the update. Their segments are
 reloaded from the fuses instead.
 
-Load and soft repair change repair outputs at once. Software issues ``SOFT_REPAIR`` and
-``LOAD`` only while the owners of the affected macros are idle, because the contents an
-owner sees in a repaired row or column change with the repair. A ``func_rst_n[c]``
-during a run that tests controller c's macros clears their repair until it is
-reloaded, so reads of repaired rows or columns in that time can fail.
+Load, soft repair and ``func_rst_n[c]`` change the repair outputs at once, except while
+an online window holds the macro (see Online transparent test). Software issues
+``SOFT_REPAIR`` and ``LOAD`` only while the owners of the affected macros are idle,
+because the contents an owner sees in a repaired row or column change with the repair. A
+``func_rst_n[c]`` during a run that tests controller c's macros clears their repair until
+it is reloaded, so reads of repaired rows or columns in that time can fail.
 
 The image is ``FUSE_WORDS`` (256) words of 32 bits. Word 0 holds the marker
 ``FUSE_MARKER`` (0x474D4655). Word 1 + k holds the record of the k-th spare in chain
@@ -2160,7 +2161,10 @@ A window runs:
    down(r ~a, w a) up(r a), where a is each word's buffered content and every write
    takes its data from the buffer, so each read and its write issue back to back;
 #. the comparison of each element's read signature with its prediction, and the
-   release, at which ``func_stall[m]`` and ``win_req[m]`` fall together.
+   release, the cycle in which ``win_req[m]`` falls.
+
+``func_stall[m]`` falls with ``win_req[m]`` at the release unless the macro is held for a
+run or, after ``func_rst_n[c]``, for its repair load or power-up test (see below).
 
 After the window every word holds its previous contents, unless the macro is faulty.
 A signature that differs raises ``safety_error[c]`` with cause 2 (see Fault report) and
@@ -2168,8 +2172,22 @@ nothing else. Signature aliasing, with a probability of about 2^-32 per element,
 the only way a wrong read can go unreported. The online test writes nothing into the
 fail log. ``ONLINE_COUNT.WINDOWS`` counts the windows that completed.
 
-A window of W words keeps ``func_stall[m]`` high for at most 16W + 32 ``clk`` cycles,
-counted from the rise of ``func_stall[m]``.
+The repair outputs of macro m (``mem_spare_row_en``, ``mem_spare_row_addr``,
+``mem_spare_col_en`` and ``mem_spare_col_addr``, which drive the repair shells in the
+layout build) keep the value of cycle g + 1 from cycle g + 2, in which ``func_stall[m]``
+rises, until the release. A ``func_rst_n[c]``, a load or a soft repair that changes the
+macro's repair segment in that time reaches the outputs in the release cycle. From then on
+they follow the segment again, which holds 0 from the assertion of ``func_rst_n[c]`` until
+the reload after it. Every read and write of a window, a write-back after a reset
+included, therefore goes through the repair that was in use when the window was granted,
+and the owner reads every window word with its previous contents once the reload has
+restored that repair. A soft repair that was never programmed is not restored by the
+reload, which changes what the owner reads in its rows and columns, inside the window and
+outside it (see Repair chain and fuses). ``REPAIR_STATUS.LOADED`` and the stall of a macro
+whose repair is not loaded are not held and follow the segment at once.
+
+A window of W words lasts at most 16W + 32 ``clk`` cycles, counted from the rise of
+``func_stall[m]`` to the release.
 The signatures are compared before the release, so that the window is counted and a
 mismatch reaches the fault report in the cycle in which ``win_req[m]`` falls.
 
@@ -2183,8 +2201,10 @@ the first element waits only for words that the prediction pass has not yet buff
 Each operation crosses the link to the macro and each read returns across it, so the
 window is released 2L + RL + 3 cycles after its last read leaves the engine. A window of
 64 words at L = 3 and RL = 2 is offline for 652 cycles, and one of a single word for 33.
-A write-back after a reset adds at most n + L + 2 cycles, which keeps the window within
-the limit.
+A write-back after a reset adds at most n + L + 2 cycles to the window, counted to its
+release, which keeps it within 16W + 32 cycles. Where ``func_stall[m]`` stays high after
+such a release, it is held by the macro's repair load or power-up test, which are not part
+of the window (see the table below).
 
 A START can be held by the engines, with ``RUN_STATUS.ACTIVE`` at 1 and no macro in test
 mode. The run goes on from the first cycle, counted from the cycle in which the START is
@@ -2216,10 +2236,14 @@ mode, and a functional request in between is performed.
    * - ``rst_n`` alone or ``func_rst_n[c]`` alone during an open window
      - the engine stops the test, writes back from the buffer every word it has written
        in this window, then releases the window. It reports no fault and does not count
-       the window. The owner stays stalled until the release. ``win_req[m]`` can fall
-       before ``func_stall[m]``, and the window is released when ``func_stall[m]`` falls.
-       The registers still follow ``rst_n``, so after ``rst_n`` the engine is disabled once
-       the window is released.
+       the window. At the release ``win_req[m]`` falls, and ``ONLINE_STATUS.OPEN`` and
+       ``RESTORE`` read 0 from then. ``func_stall[m]`` falls at the release after
+       ``rst_n`` alone, and after ``func_rst_n[c]`` alone on a macro without spares that is
+       not flagged ``powerup``. On a macro with spares it stays high after the release
+       while the macro's repair is not yet loaded again by the reload that the end of
+       ``func_rst_n[c]`` starts. On a ``powerup`` macro it stays high until the macro's
+       power-up test releases it (see Power-up run). The registers still follow ``rst_n``,
+       so after ``rst_n`` the engine is disabled once the window is released.
    * - ``rst_n`` alone while the online registers are written or a request waits
      - a request not yet granted is withdrawn and not counted. The window's registered
        settings stay as they were taken until the release. After the reset the engine is
@@ -2227,9 +2251,10 @@ mode, and a functional request in between is performed.
        values of that time
    * - ``rst_n`` and ``func_rst_n[c]`` asserted together
      - the engine and its window state are reset, the window is dropped and its words
-       may be left complemented. ``func_stall[m]`` falls when the later of the two
-       resets is asserted, not at a ``clk`` edge, so a request that the owner still holds
-       is performed on the next rising edge
+       may be left complemented. The window's stall ends when the later of the two
+       resets is asserted, not at a ``clk`` edge. Where neither a repair load nor a
+       power-up test holds the macro, ``func_stall[m]`` falls then, and a request that the
+       owner still holds is performed on the next rising edge
    * - a run active (``RUN_STATUS.ACTIVE``)
      - from the fourth cycle in which ``RUN_STATUS.ACTIVE`` reads 1, no window is requested,
        and a requested window that is not yet granted is withdrawn without being counted.
