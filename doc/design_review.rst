@@ -954,7 +954,8 @@ segment, the collar and the wrapper.
        window was granted with. A reset, load or soft repair in that time reaches the
        outputs at the release. The loaded flag and the stall of an unloaded repair are not
        held (specification rule).
-     - suite ``online_repair_reset`` on the layout testbench, suites ``online_repair_hold``
-       and ``online_repair_hold_l0`` (``test_online_repair_hold``) on the safety testbench,
-       the hold test of the repair unit bench ``dv/unit/repair``, and the proof
-       ``gmb_repair_hold``
+     - suites ``online_repair_reset`` and ``online_repair_load`` on the layout testbench,
+       suites ``online_repair_hold`` and ``online_repair_hold_l0`` on the safety testbench,
+       the hold test of the repair unit bench ``dv/unit/repair``, the proof
+       ``gmb_repair_hold`` with deliberate proof bugs 32 to 35, and ``make synth``, ``make
+       pnr``, ``make equivalence`` and ``make gatesim`` of the layout build laid out again

@@ -2174,8 +2174,8 @@ fail log. ``ONLINE_COUNT.WINDOWS`` counts the windows that completed.
 
 The repair outputs of macro m (``mem_spare_row_en``, ``mem_spare_row_addr``,
 ``mem_spare_col_en`` and ``mem_spare_col_addr``, which drive the repair shells in the
-layout build) keep the value of cycle g + 1 from cycle g + 2, in which ``func_stall[m]``
-rises, until the release. A ``func_rst_n[c]``, a load or a soft repair that changes the
+layout build) keep the value they have at the end of cycle g + 1 from cycle g + 2, in
+which ``func_stall[m]`` rises, until the release. A ``func_rst_n[c]``, a load or a soft repair that changes the
 macro's repair segment in that time reaches the outputs in the release cycle. From then on
 they follow the segment again, which holds 0 from the assertion of ``func_rst_n[c]`` until
 the reload after it. Every read and write of a window, a write-back after a reset
@@ -2184,7 +2184,8 @@ and the owner reads every window word with its previous contents once the reload
 restored that repair. A soft repair that was never programmed is not restored by the
 reload, which changes what the owner reads in its rows and columns, inside the window and
 outside it (see Repair chain and fuses). ``REPAIR_STATUS.LOADED`` and the stall of a macro
-whose repair is not loaded are not held and follow the segment at once.
+whose repair is not loaded are not held and follow the segment at once, and the redundancy
+analysis takes the spares in use from the segment, not from the held outputs.
 
 A window of W words lasts at most 16W + 32 ``clk`` cycles, counted from the rise of
 ``func_stall[m]`` to the release.

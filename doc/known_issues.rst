@@ -297,13 +297,6 @@ Weaknesses
        macro then resolves as the specification states (spare 0 is used). VERIFY counts such
        a record as a mismatch and a later PROGRAM as a conflict. This was found by reading
        the fuse controller and is not tested.
-   * - Repair checker and online windows
-     - The bound checker of the repair segment (``repair_only_on_update`` and
-       ``shift_keeps_repair``) still requires the repair outputs to change only after an
-       update of the segment. The outputs of a macro in an online window keep their value
-       and follow a load, a soft repair or ``func_rst_n`` of that time at the release, so the
-       checker fails in the release cycle. Suite ``online_repair_load`` fails for this
-       reason and is marked as a known issue.
    * - Spares of one kind on one row or bit
      - No status bit shows that a load has put both spares of a kind on one row or data bit,
        which wastes one spare. Only ``REPAIR_ROWS`` and ``REPAIR_COLS`` show it. The rule
