@@ -19,24 +19,21 @@ at link stages 0, 1 and 3, also in the worst ends of run (suites ``cycles``,
 On the ECC entries, which are not yet released, the worst end of run at three link
 stages is one cycle over 10N + 32 (see ECC-protected macros).
 
-With the ECC entries the layout build closes on commit ``a9531a4``: no DRC violation
-after routing, timing met at both corners and every net routed (``make pnr``,
-``syn/README.rst``, Layout). Before it, the two-port register file's abstract, whose
-``VDD`` and ``VSS`` bars lie 0.024 um from many of its signal pins, left 231 violations
-(70 shorts) unmirrored and 348 mirrored (commit ``9114e3e``). The router's via on each pin
-overhung the pin by 0.001 um toward the bars until the macro's pin edge was put on an M5
-track. The gap of 0.024 um between those pins and the bars lies inside the abstract and
-is not checked by the router.
+With the ECC entries the layout build closes on the RTL of commit ``15ae01a``, laid out by
+a new run, with no DRC violation after routing, timing met at both corners and every net
+routed (``make pnr``, ``syn/README.rst``, Layout). Before it, the two-port register file's
+abstract, whose ``VDD`` and ``VSS`` bars lie 0.024 um from many of its signal pins, left
+231 violations (70 shorts) unmirrored and 348 mirrored (commit ``9114e3e``). The router's
+via on each pin overhung the pin by 0.001 um toward the bars until the macro's pin edge was
+put on an M5 track. The gap of 0.024 um between those pins and the bars lies inside the
+abstract and is not checked by the router.
 
-In the safety top with the full table the groups ``outputs`` and ``link_out`` miss the
-100 ps margin by 270.4 ps (``make synth``, commit ``a9531a4``, seed 0). The path runs from
-the ``open`` bit of macro 49's window bus stage (``g_macro[49].u_win_down_pipe``) through
-the collar's pin select to ``mem_we[49]``, ``mem_addr`` and ``mem_wdata`` of that macro, on
-nets of 128 to 132 loads that group slack leaves unbuffered. The synthesis tool's estimate
-of the layout, which buffers them, meets the clock by 4.4 ps, and every other group keeps
-its margin. At seed 1 on the same commit those groups keep the margin, but ``log_fifo``
-misses it by 9.9 ps at one end, from a diagnosis group's merge stamp to the log FIFO's full
-flag, with the estimate met by 3.4 ps. The production top was run at seed 0 only.
+With the full table and its ECC entries every ``clk`` group keeps the 100 ps margin and the
+synthesis tool's estimate of the layout meets the clock in every run on the RTL of commit
+``15ae01a`` (``make synth``, both tops at seeds 0, 1 and 2). The room left is small. The
+lowest group is the safety top's scheduler at 2.6 ps at seed 1, on the path from an online
+engine's state to the scheduler's ``free_q``, and the lowest estimate is 0.5 ps in the same
+run, on the owner's write through the encoder.
 
 The estimate of the production top meets the clock by 2.2 ps on the owner's write path
 through the encoder, where it missed by 4.6 ps on commit ``12947ec``. On commit ``4a67bcc``
@@ -69,16 +66,16 @@ points and cover bins that ``make coverage`` leaves out are listed with their re
        of the flow's default activity. The timer drops the unconditional A-to-Y arc that only
        the fast-corner Liberty gives XOR2 and XNOR2. It is never faster than the faster
        conditional arc but up to 6.2 ps (x2 cells) and 32.3 ps (XOR2x1) faster than the slower
-       one. The worst hold slack through these cells is 52.7 ps against 10.0 ps for the
-       design (``make pnr``, commit ``a9531a4``).
+       one. The worst hold slack through these cells is 42.2 ps against 19.0 ps for the
+       design (``make pnr``, commit ``15ae01a``).
    * - Gate-level simulation
      - ``make gatesim`` runs suite ``gate`` on the synthesized netlist of the layout build.
-       The routed netlist was run once, on commit ``a9531a4`` (``make gatesim
+       The routed netlist was run on commit ``15ae01a`` (``make gatesim
        GATESIM_NETLIST=<routed netlist>``), without timing. The four-state simulator runs
        the netlist at about 3 to 18 ``clk`` cycles a second with the cocotb library loaded
        (about 100 without it), so the test is limited to March C- over rows 0 to 15 of the four
        single-port macros, the two-port March C- over the same rows of the two-port entry
-       and a through-mode run of the ECC entry (5,981 ``clk`` cycles on commit ``a9531a4``).
+       and a through-mode run of the ECC entry (5,981 ``clk`` cycles on commit ``15ae01a``).
    * - Equivalence of the layout netlist
      - ``make equivalence`` proves the RTL against the synthesized netlist twice, with
        registers free and with registers paired by name against the RTL rewritten from the
@@ -230,17 +227,17 @@ benches ``unit_ecc``, ``unit_collar_ecc``, ``unit_ecc_record``, ``unit_lane_ecc`
    * - Implementation
      - Both tops with the full table were synthesized after the class of a read was moved
        behind the decode register, the owner's write word was rebuilt around one late
-       operand and a merge group's pop select was shortened. On commit ``a9531a4`` (seed 0)
-       every ``clk`` group of the production top met its margin and the synthesis tool's
-       layout estimate met the clock by 2.2 ps on the owner's write path from ``func_wdata``
-       through the shared encoder to ``mem_wdata``, which the specification keeps
-       combinational. In the safety top the estimate met the clock by 4.4 ps, but the groups
-       ``outputs`` and ``link_out`` missed their margin by 270.4 ps (see Missed targets).
-       At seed 1 the safety top kept those groups and missed in ``log_fifo`` by 9.9 ps.
-       Seed 2, and seed 1 of the production top, have not been run. On the same commit the
-       layout build with its ECC entry met timing at both corners with a hold slack of
-       10.0 ps at the fast corner and no DRC violation, and its netlists passed
-       ``make equivalence``, ``make equivalence-bugs`` and ``make gatesim``.
+       operand and a merge group's pop select was shortened. On the RTL of commit
+       ``15ae01a`` every ``clk`` group of both tops kept its margin and the synthesis
+       tool's layout estimate met the clock, at 2.2 ps (production) and 2.9 ps (safety) at
+       seed 0 on the owner's write path from ``func_wdata`` through the shared encoder to
+       ``mem_wdata``, which the specification keeps combinational. The safety top also kept
+       every margin at seeds 1 and 2, with the estimate met by 0.5 ps and 7.2 ps. The
+       production top kept every margin at seeds 1 and 2 as well, with the estimate met by
+       5.9 ps and 5.2 ps. On the same commit the layout build with its ECC entry met timing
+       at both corners with a hold slack of 19.0 ps at the fast corner and no DRC
+       violation, and its netlists passed ``make equivalence``, ``make equivalence-bugs``
+       and ``make gatesim``.
    * - Whole runs
      - ``.ci/run`` from a clean clone with an empty ``HOME`` and an empty compiler cache on
        eight cores passed on commit ``1cdfbf8`` in 4,183 s of wall time and 30,737 s of
