@@ -240,17 +240,19 @@ benches ``unit_ecc``, ``unit_collar_ecc``, ``unit_ecc_record``, ``unit_lane_ecc`
        and ``make gatesim``.
    * - Whole runs
      - ``.ci/run`` from a clean clone with an empty ``HOME`` and an empty compiler cache on
-       eight cores passed on commit ``1cdfbf8`` in 4,183 s of wall time and 30,737 s of
-       processor time: 1,198 tests passed and none failed (two known-issue tests of
-       ``ecc_l3``), ``make mutants`` killed 48 of 48, ``make formal`` passed 75 of 75
-       tasks and ``make coverage`` passed. ``build/`` held 3.6 GB at its end. That is over
+       eight cores passed on commit ``75075a8`` in 2,339 s of wall time and 17,263 s of
+       processor time: 1,213 tests passed and none failed (two known-issue tests of
+       ``ecc_l3``), ``make mutants`` killed 48 of 48, ``make formal`` passed 78 of 78
+       tasks and ``make coverage`` passed. ``build/`` held 3.7 GB at its end. That is over
        the half hour aimed at, and the processor time alone shows that a two-core machine
-       would exceed the two-hour limit. The run time has not been cut.
+       would take about two hours and twenty minutes, over the two-hour limit. The run time
+       has not been cut.
    * - Compile time of the largest model
      - The coverage model of the 32-macro power-up table with ECC entries (suite
-       ``ecc_powerup``) took 1,709 s of processor time to build on one thread in that run,
-       so its C++ compile ended about 130 s inside the test runner's compile limit of
-       1,800 s. On a slower machine the build can reach the limit, which fails the suite.
+       ``ecc_powerup``) was ready 1,235 s after its build started in that run, and took
+       1,709 s of processor time on one thread on commit ``1cdfbf8`` on a slower machine,
+       about 130 s inside the test runner's compile limit of 1,800 s. On a slower machine
+       the build can reach the limit, which fails the suite.
    * - Code proofs
      - The encoder and decoder are proved at D = 8, 32 and 64. The proof at D = 135 did not
        finish within 300 s. The codec has no clock, so its own checkers are deferred
