@@ -800,7 +800,7 @@ entries.
        analyzer takes no fail and gives the not-analysed verdict (``DONE``,
        ``NOT_ANALYSED``, no ``REPAIRABLE``, no new spare) in the cycle in which it would
        give the verdict of a run without a fail. Soft repair and fuse programming use done
-       and repairable results only, so they leave such a macro's repair outputs as they are.
+       and repairable results only, so they leave such a macro's repair as it is.
      - analyzer bench ``unit_bira`` (``not_analysed_runs``, ``not_analysed_cleared``),
        repair bench ``unit_repair`` (``not_analysed_program``,
        ``not_analysed_soft_repair``, ``not_analysed_second_insertion``), the analyzer's

@@ -908,7 +908,7 @@ Every exception that ECC entries make to the rest of this specification is liste
   ``REPAIR_ROWS`` and ``REPAIR_COLS`` show the spares in use at START. The result is
   ready when the lane finishes, so ``ctrl_done`` never waits for an analysis. The macro's
   bit of ``UNREPAIRABLE`` stays 0. Soft repair and fuse programming take no allocation
-  from a macro whose result is not analysed, and leave its repair outputs as they are.
+  from a macro whose result is not analysed, and leave its repair as it is.
   This holds for an entry without spares too.
 
 A spare column of an ECC entry replaces one raw bit, data or check, with all its column
@@ -1803,8 +1803,8 @@ decides whether the macro's free spares can cover them.
 A fail at physical row r with ``fail_bits`` bit i set is the failing cell (r, i). A
 spare row covers every cell of one physical row (at every column select), and a spare
 column covers every cell of one data bit (all its bit lines). At START the analyzer
-reads the spares in use from the macro's repair outputs (``mem_spare_*``, fused or
-soft repair). Only the other spares are free. A failing cell in a row replaced by a
+takes the spares in use, fused or soft repair, from the macro's repair (see Repair chain
+and fuses). Only the other spares are free. A failing cell in a row replaced by a
 spare row in use can be covered only by a free spare column, and one in a data bit
 replaced by a spare column in use only by a free spare row.
 
@@ -1862,23 +1862,30 @@ cycle t + 5 + Q + L, so ``ctrl_done`` rises in cycle t + 6 + Q + L at the earlie
 rises later when the weight return or the log of the run ends later (see Run results).
 
 The result of a macro is cleared by a START that selects it, by ABORT (for every macro)
-and by ``rst_n``, and stays until then. ``ROW_EN``, ``COL_EN``, ``REPAIR_ROWS`` and
-``REPAIR_COLS`` show the result's allocation. The repair applied at the moment is on
-``mem_spare_*``. It is read through ``REPAIR_SEL`` and the ``REPAIR_*``
-registers (through ``REG_ACCESS`` from the TAP). ``REPAIR_STATUS.DONE`` rises once the
-lane has finished and the verdict is ready, and ``ctrl_done[c]`` waits for the verdict
-of every selected macro of controller c. The March C- target of Targets holds for a
-macro with two spare rows and two spare columns with a fail on its last read.
+and by ``rst_n``, and stays until then. It is read through ``REPAIR_SEL`` and the
+``REPAIR_*`` registers (through ``REG_ACCESS`` from the TAP), where ``ROW_EN``,
+``COL_EN``, ``REPAIR_ROWS`` and ``REPAIR_COLS`` show the result's allocation. The
+allocation becomes the macro's repair only through a soft repair (see Repair chain and
+fuses). ``REPAIR_STATUS.DONE`` rises once the lane has finished and the verdict is
+ready, and ``ctrl_done[c]`` waits for the verdict of every selected macro of controller
+c. The March C- target of Targets holds for a macro with two spare rows and two spare
+columns with a fail on its last read.
 
 Repair chain and fuses
 ----------------------
 
-The repair outputs of a macro with spares come from the update stage of its repair
-segment. The segments of all wrappers with spares form one serial chain in macro index
-order, each with a shift stage in front of its update stage, so the outputs never
-change while the chain shifts. The fuse controller in the hub loads the chain from the
-eFuse block, applies soft repair, programs fuses and verifies them. Macros without
-spares have no segment and their repair outputs stay 0.
+The repair of a macro with spares, its spare rows and columns in use, is held in the
+update stage of its repair segment. The repair outputs (``mem_spare_*``) show the update
+stage, except while an online window holds the macro, when they keep their value until
+the window's release (see Online transparent test). Everything else that uses the repair
+reads the update stage, in a window too: the analyzer at START, soft repair and the
+wanted image of program and verify.
+
+The segments of all wrappers with spares form one serial chain in macro index order,
+each with a shift stage in front of its update stage, so neither the repair nor the
+outputs change while the chain shifts. The fuse controller in the hub loads the chain
+from the eFuse block, applies soft repair, programs fuses and verifies them. Macros
+without spares have no segment and their repair outputs stay 0.
 
 Each segment has a loaded flag (``REPAIR_STATUS.LOADED``). ``func_rst_n[c]`` clears the
 update stages and loaded flags of controller c's segments and nothing else of the
@@ -1899,7 +1906,7 @@ stages are reset by ``rst_n`` only. A macro without spares always counts as load
    * - soft repair
      - ``FUSE_CMD`` = SOFT_REPAIR
      - every macro whose analyzer result is done and repairable gets its allocation (the
-       spares in use and the new ones) on its repair outputs, the others keep theirs
+       spares in use and the new ones) as its repair, the others keep theirs
    * - program
      - ``FUSE_CMD`` = PROGRAM
      - programs the wanted image into blank records, as below
@@ -1907,16 +1914,16 @@ stages are reset by ``rst_n`` only. A macro without spares always counts as load
      - ``FUSE_CMD`` = VERIFY
      - reads the marker and every record back and compares them with the wanted image
 
-The wanted image is what a soft repair would leave on the repair outputs: for every
-spare, its current output, or the analyzer's new allocation where the analyzer result
+The wanted image is the repair that a soft repair would leave: for every spare, its
+value in the update stage, or the analyzer's new allocation where the analyzer result
 is done and repairable. A load after ``rst_n`` alone finds every segment loaded and
 reads nothing, so a reset of the test logic never changes a repair under a running
 owner. A segment whose ``func_rst_n`` is still asserted cannot be loaded and is left for
 the load that the end of that reset starts. After each load the fuse controller loads
 again while a segment of a controller out of functional reset is not loaded, so a
 ``func_rst_n[c]`` held through a load or pulsed in the middle of a shift is followed by
-a reload of controller c's segments once it ends. No other controller's repair outputs
-change, and a controller held in functional reset does not keep the fuse controller
+a reload of controller c's segments once it ends. No other controller's repair
+changes, and a controller held in functional reset does not keep the fuse controller
 busy.
 
 The hub passes each segment's serial output on to the next segment, so the chain
@@ -1930,8 +1937,7 @@ soft repair leaves out every controller that is in functional reset or not loade
 its start, or whose ``func_rst_n`` is asserted before the update. Their segments are
 reloaded from the fuses instead.
 
-Load, soft repair and ``func_rst_n[c]`` change the repair outputs at once, except while
-an online window holds the macro (see Online transparent test). Software issues
+Load, soft repair and ``func_rst_n[c]`` change the repair at once. Software issues
 ``SOFT_REPAIR`` and ``LOAD`` only while the owners of the affected macros are idle,
 because the contents an owner sees in a repaired row or column change with the repair. A
 ``func_rst_n[c]`` during a run that tests controller c's macros clears their repair until
@@ -2183,9 +2189,9 @@ included, therefore goes through the repair that was in use when the window was 
 and the owner reads every window word with its previous contents once the reload has
 restored that repair. A soft repair that was never programmed is not restored by the
 reload, which changes what the owner reads in its rows and columns, inside the window and
-outside it (see Repair chain and fuses). ``REPAIR_STATUS.LOADED`` and the stall of a macro
-whose repair is not loaded are not held and follow the segment at once, and the redundancy
-analysis takes the spares in use from the segment, not from the held outputs.
+outside it (see Repair chain and fuses). Only the outputs are held.
+``REPAIR_STATUS.LOADED``, the stall of a macro whose repair is not loaded and everything
+that Repair chain and fuses lists as reading the update stage follow the segment at once.
 
 A window of W words lasts at most 16W + 32 ``clk`` cycles, counted from the rise of
 ``func_stall[m]`` to the release.
